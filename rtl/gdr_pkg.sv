@@ -294,10 +294,12 @@ package gdr_pkg;
   } gdr_hm_wdata_t;
 
   // internal read and write requests toward an AXI master
-  // a request of any length; the bus engine splits it into legal bursts
+  // a request of any length; the bus engine splits it into legal bursts.
+  // llrs is the exact LLR count of an llr fetch and zero for other clients
   typedef struct packed {
     logic [ADDR_W-1:0]   addr;
     logic [BUS_BEATS_W-1:0] beats;
+    logic [E_W-1:0]      llrs;
     logic [JID_W-1:0]    tag;
   } gdr_bus_req_t;
 

@@ -1,0 +1,62 @@
+VARIANT ?= la
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+TOP_la := gdr_top_la
+TOP_in := gdr_top_in
+FILELIST_la := rtl/gdr_la.f
+FILELIST_in := rtl/gdr_in.f
+LINT_WAIVERS := dv/lint/waivers.vlt
+
+UNIT_TESTS :=
+TOP_TESTS_la :=
+TOP_TESTS_in :=
+MEASUREMENTS :=
+
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/model/unit.mk)
+include $(wildcard dv/harness/harness.mk)
+
+.PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule ci clean
+
+all: lint elab test
+
+# lint: verilator -Wall and slang on each shipped build
+lint: lint-la lint-in
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(FILELIST_$*) --top-module $(TOP_$*)
+	$(SLANG) -f $(FILELIST_$*) --top $(TOP_$*) --error-limit=50
+
+# elab: yosys elaborates the whole build; any latch, loop, undriven or multiply driven net fails
+elab: elab-la elab-in
+
+elab-%:
+	@mkdir -p build/elab
+	$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f $(FILELIST_$*) --top $(TOP_$*); \
+	  hierarchy -top $(TOP_$*); proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; check -assert"
+	@echo "elab-$*: clean"
+
+# test: unit tests and the top-level suite of one build
+test:
+	$(PYTHON) scripts/run_suite.py $(UNIT_TESTS) $(TOP_TESTS_$(VARIANT))
+
+test-list:
+	@echo $(UNIT_TESTS) $(TOP_TESTS_$(VARIANT))
+
+vectors:
+	$(PYTHON) scripts/gen_vectors.py --out vec
+
+schedule:
+	$(PYTHON) scripts/gen_schedule.py
+
+# the continuous-integration entry point
+ci:
+	$(PYTHON) scripts/run_suite.py lint-la lint-in elab-la elab-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in)
+
+clean:
+	rm -rf build vec

@@ -1,0 +1,20 @@
+Gondar-LDPC
+===========
+
+.. toctree::
+   :maxdepth: 2
+
+   overview
+   interface
+   datapath
+   layer_order
+   queues
+   parser
+   scheduling
+   llr_pool
+   frontend
+   harq
+   engine
+   output
+   verification
+   design_review

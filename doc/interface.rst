@@ -1,0 +1,435 @@
+Interface
+=========
+
+Gondar-LDPC is delivered as two tops that share one datapath, ``gdr_core``.
+``gdr_top_la`` is the look-aside build with AXI4-Lite control and two AXI4
+masters. ``gdr_top_in`` is the inline build with APB control, an input and an
+output AXI4-Stream, and on-chip HARQ storage. Both run on one clock and one
+active-low asynchronous reset.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - top
+     - default
+     - meaning
+   * - ``LANES``
+     - both
+     - 384
+     - decoder lanes; every lifting size up to ``LANES`` is supported (96 in
+       the layout build)
+   * - ``HARQ_BYTES``
+     - ``gdr_top_in``
+     - 2,097,152
+     - on-chip HARQ storage (262,144 in the layout build)
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``clk_i``
+     - in
+     - the only clock, 533 MHz target
+   * - ``rst_ni``
+     - in
+     - asynchronous reset, active low, released synchronously inside the block
+   * - ``irq_o[15:0]``
+     - out
+     - one level interrupt per queue
+
+While ``rst_ni`` is low, and for two clock cycles after it rises, every ready
+output and every master valid output is low, so no port accepts or starts a
+transfer. The first cycle in which a ready output is high is a normal cycle:
+an access in it is accepted. Reset returns every queue, index, deficit,
+statistic, pool chain and HARQ process to its initial state. RAM contents are
+not cleared. The AXI slaves and interconnect attached to the masters must be
+reset together with the block, so no response of a transaction issued before
+the reset arrives after it.
+
+Look-aside build ports
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - protocol
+     - description
+   * - ``s_axil_*``
+     - AXI4-Lite slave, 18-bit address, 32-bit data
+     - register access; one read and one write in progress; ``SLVERR`` for an
+       unmapped address
+   * - ``m0_axi_*``
+     - AXI4 master, 64-bit address, 256-bit data, 4-bit ID
+     - host memory: descriptor fetch, LLR fetch, output writes and completion
+       writes
+   * - ``m1_axi_*``
+     - AXI4 master, 64-bit address, 256-bit data, 4-bit ID
+     - card memory holding the HARQ soft bits
+
+Both masters issue INCR bursts of 32-byte beats (``AxSIZE`` 5) of at most 32
+beats that never cross a 4 KiB boundary, with up to 16 reads and 16 writes
+outstanding each. ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and ``AxQOS`` are driven
+to zero. A read burst is returned in order for one ID, and data of different
+IDs may interleave. ``SLVERR`` and ``DECERR`` responses are reported as
+errors (see :ref:`errors`).
+
+Inline build ports
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - protocol
+     - description
+   * - ``apb_*``
+     - APB (AMBA 4), 18-bit address, 32-bit data, ``pstrb``
+     - register access and the on-chip rings; ``pslverr`` for an unmapped
+       address
+   * - ``s_axis_llr_*``
+     - AXI4-Stream slave, 256-bit ``tdata``, 32-bit ``tkeep``, 24-bit
+       ``tuser``
+     - input LLRs from the demapper
+   * - ``m_axis_out_*``
+     - AXI4-Stream master, 256-bit ``tdata``, 32-bit ``tkeep``, 48-bit
+       ``tuser``
+     - decoded transport blocks
+
+Input stream
+~~~~~~~~~~~~
+
+Each beat carries up to 32 LLRs of 8 bits, LLR i in ``tdata[8i+7:8i]``.
+``tkeep`` marks the valid LLRs, which must be the low bytes of the beat. A
+beat with ``tkeep`` zero is dropped. ``tlast`` ends the LLRs of one job.
+``s_axis_llr_tready`` is low only during reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tuser`` bits
+     - field
+   * - 3:0
+     - queue
+   * - 8:4
+     - descriptor ring slot (ring index modulo 32)
+   * - 16:9
+     - generation, equal to word 7 bits 7:0 of the posted descriptor
+   * - 23:17
+     - reserved, zero
+
+LLRs of a job may arrive at any time after the doorbell that posts its
+descriptor, for any number of posted descriptors, interleaved beat by beat
+across jobs. The rules for accepting and dropping beats are given in
+:doc:`llr_pool`. Software must give a ring slot a different generation each
+time it reuses the slot, so that late beats of the earlier job are dropped.
+
+Output stream
+~~~~~~~~~~~~~
+
+The decoded bytes of a transport block leave in one chunk per code block, in
+code-block order. Chunks of different queues may interleave at chunk
+boundaries. A chunk starts at byte 0 of a beat, ``tkeep`` marks the valid low
+bytes of its last beat, and ``tlast`` is set on the last beat of the
+transport block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tuser`` bits
+     - field
+   * - 31:0
+     - job tag of the code block
+   * - 35:32
+     - queue
+   * - 40:36
+     - status (see :ref:`status`)
+   * - 41
+     - code-block CRC passed
+   * - 42
+     - transport-block CRC passed (valid on the ``tlast`` beat)
+   * - 43
+     - last beat of the chunk
+   * - 47:44
+     - reserved, zero
+
+The byte layout of a transport block is given in :doc:`output`.
+
+Descriptor
+----------
+
+Software posts one 64-byte descriptor per code block. Words are 32-bit and
+little-endian, word w at byte offset 4w. Bits not listed are reserved and
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 31:0
+     - job tag, returned in the completion
+   * - 1
+     - 8:0
+     - lifting size Zc
+   * - 1
+     - 12
+     - base graph (0 for BG1, 1 for BG2)
+   * - 1
+     - 17:16
+     - redundancy version rv
+   * - 1
+     - 27:24
+     - modulation order Qm (1, 2, 4, 6 or 8)
+   * - 2
+     - 16:0
+     - rate-matched length E
+   * - 3
+     - 14:0
+     - circular buffer size Ncb
+   * - 4
+     - 13:0
+     - filler bit count F
+   * - 5
+     - 20:0
+     - transport block size A
+   * - 6
+     - 7:0
+     - code-block count C
+   * - 6
+     - 15:8
+     - code-block index
+   * - 6
+     - 19:16
+     - HARQ process number
+   * - 6
+     - 20
+     - new-data indicator
+   * - 6
+     - 21
+     - HARQ enable (combine with and store soft bits)
+   * - 6
+     - 22
+     - early-termination enable
+   * - 6
+     - 28:24
+     - iteration limit (1 to 31)
+   * - 7
+     - 7:0
+     - generation (inline build)
+   * - 9:8
+     - 63:0
+     - LLR address (look-aside build, 32-byte aligned)
+   * - 11:10
+     - 63:0
+     - output address of the transport block (look-aside build, 32-byte
+       aligned, the same in every code block of a transport block)
+
+In the look-aside build the LLRs of a job are read from the LLR address as
+bytes, one 8-bit LLR per byte in transmission order, E bytes in all. Every
+transmission of a transport block posts all C code blocks in index order as
+consecutive descriptors of one queue. The checks and their status codes are
+given in :doc:`parser`.
+
+Completion
+----------
+
+Every accepted descriptor produces exactly one 16-byte completion on its own
+queue, in submission order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 31:0
+     - job tag
+   * - 1
+     - 4:0
+     - status
+   * - 1
+     - 8
+     - code-block CRC passed
+   * - 1
+     - 9
+     - transport-block CRC passed (valid when bit 10 is set)
+   * - 1
+     - 10
+     - last code block of the transport block
+   * - 1
+     - 11
+     - soft bits stored (HARQ-stored)
+   * - 1
+     - 12
+     - converged (see :doc:`datapath`)
+   * - 1
+     - 20:16
+     - iterations used
+   * - 1
+     - 27:24
+     - queue
+   * - 2
+     - 15:0
+     - ring index of the descriptor
+   * - 3
+     - 19:0
+     - engine cycles of the decode
+
+.. _status:
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - ``OK``
+     - decoded; the CRC flags give the result
+   * - 1
+     - ``ERR_BG``
+     - code block too long for the base graph
+   * - 2
+     - ``ERR_ZC``
+     - lifting size not in the standard's set, or above ``LANES``
+   * - 3
+     - ``ERR_QM``
+     - modulation order not supported
+   * - 4
+     - ``ERR_E``
+     - E zero, not a multiple of Qm, above 131,064, above 32 times the
+       transmitted span, or above the queue's LLR pool share
+   * - 5
+     - ``ERR_NCB``
+     - Ncb outside its range
+   * - 6
+     - ``ERR_FILLER``
+     - A, C, Zc and F disagree with the segmentation rules
+   * - 7
+     - ``ERR_CB_SEQ``
+     - code-block index out of sequence
+   * - 8
+     - ``ERR_ITER``
+     - iteration limit zero
+   * - 9
+     - ``ERR_HARQ_GEOM``
+     - retransmission with a geometry other than the stored one
+   * - 10
+     - ``ERR_LLR_COUNT``
+     - the number of LLRs received differs from E (inline build)
+   * - 11
+     - ``ERR_POOL``
+     - the queue's LLR pool share overran (inline build)
+   * - 12
+     - ``ERR_DESC_BUS``
+     - error response on the descriptor fetch
+   * - 13
+     - ``ERR_LLR_BUS``
+     - error response on the LLR fetch
+   * - 14
+     - ``ERR_OUT_BUS``
+     - error response on an output write
+   * - 15
+     - ``ERR_HARQ_BUS``
+     - error response on a HARQ access; the process is dropped
+   * - 16
+     - ``FLUSHED``
+     - the queue was flushed before the job completed
+   * - 17
+     - ``ERR_ADDR``
+     - LLR or output address not 32-byte aligned (look-aside build)
+
+Registers
+---------
+
+.. include:: registers.inc
+
+.. _errors:
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - a descriptor check fails
+     - error completion on the job's own queue, no decode, no HARQ change
+   * - LLR count mismatch or share overrun (inline build)
+     - error completion
+   * - error response on a descriptor or LLR fetch, an output write or a
+       completion write
+     - error completion where a job is known, error status bit, the queue
+       keeps running
+   * - error response on a HARQ access
+     - the job's completion fails and the process is dropped
+   * - HARQ pages unavailable
+     - decode, store nothing, HARQ-stored flag clear
+   * - CRC failure
+     - data delivered, CRC flags clear
+   * - queue flush
+     - ``FLUSHED`` completions (see :doc:`queues`)
+
+Requests that meet
+------------------
+
+The outcome when two requests meet on one address or resource is listed
+below. Where the table says the order is free, software and the testbench
+must accept either order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a doorbell and a flush of the same queue in one cycle
+     - the flush takes effect first; the doorbell moves the producer index,
+       and the descriptors it posts are dropped with the others until the
+       flush is done
+   * - a doorbell during a flush
+     - the producer index moves and the consumer index follows it, so the
+       posted descriptors are dropped; after flush-done new doorbells are
+       fetched normally
+   * - a register write to a queue with jobs in flight (weight, quota,
+       share, slot limit, iteration cap)
+     - takes effect for decisions made after the write; jobs already parsed
+       keep the iteration limit and E check of their parse, jobs already
+       dispatched keep their reservations
+   * - disabling a queue with jobs in flight
+     - fetch stops; fetched jobs complete normally
+   * - two engines finishing in the same cycle
+     - both are accepted; completions still leave in submission order per
+       queue, and across queues the order is free
+   * - two queues' heads ready in the same cycle
+     - released round robin; the order across queues is free
+   * - a HARQ prefetch and a write-back of the same pages
+     - the prefetch of a later job waits until the write-back of the
+       earlier job of the same process is acknowledged
+   * - a new-data flush of a process and an in-flight job of it
+     - the pages are freed only after the in-flight job's writes are
+       acknowledged
+   * - a transport-block CRC pass and a later admitted job of the process
+     - the pages are not freed
+   * - an input beat for a slot whose job has completed
+     - dropped and counted, unless the slot was posted again with the same
+       generation
+   * - a register read and a hardware update of the same counter
+     - the read returns the value before or after the update; the order is
+       free
