@@ -314,7 +314,8 @@ module gdr_core
 
   // descriptor checks
   gdr_job_parser #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .INLINE(INLINE)
   ) u_job_parser (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -566,7 +567,12 @@ module gdr_core
     .cpl_o             (cpl)
   );
 
-  `GDR_ASSERT(pool_rd_only_when_requested, pool_rd_valid |-> !$isunknown(pool_rd_data))
+  // an engine that is neither decoding nor reading out has nothing to report
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_check
+    `GDR_ASSERT(idle_engine_quiet, !engine_busy[engine] |-> !done_valid[engine] && !rd_valid[engine])
+  end
+
+  `GDR_ASSERT(pool_rd_known, pool_rd_valid |-> !$isunknown(pool_rd_data))
   `GDR_ASSERT_KNOWN(reg_rsp_known, reg_rsp_valid_o)
   `GDR_ASSERT_KNOWN(irq_known, irq_o)
 

@@ -54,6 +54,8 @@ module gdr_top_in
   logic [REG_DATA_W-1:0] reg_rsp_rdata;
   logic reg_rsp_error;
 
+  // the host-memory clients of the core stay idle in this build
+  /* verilator lint_off UNUSEDSIGNAL */
   logic desc_rd_req_valid;
   gdr_bus_req_t desc_rd_req;
   logic desc_rd_data_ready;
@@ -63,6 +65,7 @@ module gdr_top_in
   gdr_wr_data_t cpl_wr_data;
   logic llr_fetch_req_valid;
   gdr_bus_req_t llr_fetch_req;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic pool_wr_valid;
   logic pool_wr_ready;
@@ -96,7 +99,10 @@ module gdr_top_in
   gdr_hm_wdata_t hm_wr;
   logic hm_wr_ack_valid;
   logic hm_wr_ack_error;
+  // the card-memory base address has no use with on-chip storage
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ADDR_W-1:0] harq_base;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // reset release
   gdr_rst_sync u_rst_sync (
@@ -259,7 +265,7 @@ module gdr_top_in
     .wr_ack_error_o (hm_wr_ack_error)
   );
 
-  `GDR_ASSERT_KNOWN(irq_known, irq_o)
-  `GDR_ASSERT_KNOWN(tready_known, s_axis_llr_tready_o)
+  `GDR_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
+  `GDR_ASSERT_KNOWN(tready_known, s_axis_llr_tready_o, clk_i, rst_n)
 
 endmodule

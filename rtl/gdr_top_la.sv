@@ -430,6 +430,6 @@ module gdr_top_la
     .axi_rready_o (m1_axi_rready_o)
   );
 
-  `GDR_ASSERT_KNOWN(irq_known, irq_o)
+  `GDR_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
 
 endmodule

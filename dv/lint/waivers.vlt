@@ -2,3 +2,9 @@
 // package constants are shared by every unit and the testbench; not every build uses each one
 lint_off -rule UNUSEDPARAM -file "*/gdr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/gdr_bg_pkg.sv"
+// reserved descriptor bits are ignored by definition
+lint_off -rule UNUSEDSIGNAL -file "*/gdr_pkg.sv" -match "*'raw'*"
+// 'queue' is the specification's field name; it clashes only with a C++ word in generated code
+lint_off -rule SYMRSVDWORD -file "*/gdr_pkg.sv"
+// the input stream's tready is the released reset itself, so it is high exactly when the block is out of reset
+lint_off -rule SYNCASYNCNET -file "*/gdr_top_in.sv"
