@@ -304,7 +304,7 @@ Status codes
      - decoded; the CRC flags give the result
    * - 1
      - ``ERR_BG``
-     - code block too long for the base graph
+     - the transport block would need more than 255 code blocks
    * - 2
      - ``ERR_ZC``
      - lifting size not in the standard's set, or above ``LANES``

@@ -354,7 +354,7 @@ package gdr_pkg;
   typedef struct packed {
     logic                enable;
     logic [7:0]          weight;
-    logic [HARQ_PAGE_W-1:0] harq_quota;
+    logic [HARQ_PAGE_W:0] harq_quota;
     logic [POOL_PAGE_W:0] pool_share;
     logic [OUT_SLOT_W:0] slot_limit;
     logic [ITER_W-1:0]   iter_cap;

@@ -1,0 +1,178 @@
+Queues
+======
+
+The queue manager (``gdr_queue_mgr``) keeps 16 queues. Each queue has a
+descriptor ring, written by software and read by the block, and a completion
+ring, written by the block and read by software. In the look-aside build both
+rings are in host memory. In the inline build each queue has 32 descriptor
+slots and 32 completion entries on chip, reached through the register
+windows. The registers are listed in :doc:`interface`.
+
+Indices
+-------
+
+Ring indices are free-running 16-bit counters. An index i refers to ring
+position i mod R, where R is the ring size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - written by
+     - meaning
+   * - ``desc_pi``
+     - software (doorbell)
+     - one past the last posted descriptor
+   * - ``desc_ci``
+     - block
+     - the next descriptor to fetch
+   * - ``cpl_pi``
+     - block
+     - completions written into the ring
+   * - ``cpl_ci``
+     - software
+     - completions consumed
+
+In the look-aside build the descriptor ring holds 2^``desc_ring_log2``
+descriptors of 64 bytes at ``desc_base`` and the completion ring
+2^``cpl_ring_log2`` entries of 16 bytes at ``cpl_base`` (log2 values above 16
+act as 16). In the inline build both sizes are 32 and the log2 fields are
+ignored. Software must keep ``desc_pi - desc_ci`` at most the descriptor ring
+size, and in the inline build it must not rewrite a descriptor slot before the
+completion of the descriptor in it has been written.
+
+Fetch rule
+----------
+
+A descriptor is fetched only while all of the following hold:
+
+* the queue is enabled and not flushing;
+* ``desc_ci`` differs from ``desc_pi``;
+* fewer than 32 jobs of the queue are fetched and not yet written to the
+  completion ring;
+* a completion entry is free to reserve, that is
+  ``(cpl_pi - cpl_ci) + outstanding`` is below the completion ring size,
+  where outstanding counts the jobs fetched and not yet written.
+
+The reservation is taken at the fetch, so a queue whose software stops reading
+its completion ring stops fetching once the ring is full and no other queue is
+affected. ``desc_ci`` advances when the fetch is issued. The permission is
+evaluated from registered state, so a change of enable, a doorbell or a
+consumer update takes effect for fetches one or two cycles later. A flush
+request blocks fetches of its queue in the same cycle.
+
+Each queue has a buffer of four fetched descriptors. The buffers are handed to
+the parser round robin over the queues with a non-empty buffer, at up to one
+descriptor per cycle. The job identity is ``{queue, desc index mod 32}``.
+
+In the look-aside build a queue has at most one read request in flight. A
+request reads 1 to 4 consecutive descriptors (2 to 8 beats of 32 bytes) from
+``desc_base + 64 (desc_ci mod R)``, never past the end of the ring, and its tag
+is the identity of the first descriptor. The beats of one request return in
+order. An error response on either beat of a descriptor marks that descriptor
+with a bus error, and the parser completes it with ``ERR_DESC_BUS``. In the
+inline build one descriptor is read from the on-chip ring per cycle.
+
+Completions
+-----------
+
+Completions arrive from the output packer in submission order for each queue.
+The queue manager fills in the ring index of the descriptor, counts the
+statistics at acceptance and writes the entry at position ``cpl_pi`` (plus the
+writes in flight) of the queue's completion ring.
+
+In the look-aside build an entry is written as one 32-byte beat to
+``cpl_base + 16 (position mod R)`` rounded down to 32 bytes, with the 16 byte
+strobes of its half, and the writes of one queue are issued in order. The entry
+counts as written, and ``cpl_pi`` advances, when the write response returns.
+An error response advances ``cpl_pi`` as well and is counted in
+``S_ERRORS``, so the ring stays in step and the queue keeps running. In the
+inline build the entry is written into the on-chip ring one cycle after
+acceptance and ``cpl_pi`` advances in the same cycle.
+
+Posted slots (inline build)
+---------------------------
+
+The ingress asks whether a descriptor slot is posted (``slot_lookup_*``). The
+answer is combinational from registers: ``slot_lookup_posted_o`` and
+``slot_lookup_gen_o`` follow ``slot_lookup_queue_i`` and ``slot_lookup_slot_i``
+in the same cycle.
+
+Slot s of queue q is posted while it holds a descriptor whose index i
+satisfies ``oldest <= i < desc_pi``, where oldest is the index of the oldest
+descriptor of the queue whose completion is not yet written. A slot becomes
+posted in the second cycle after the doorbell event that posts it and stops
+being posted in the cycle after its completion is written. While the queue is
+flushing, no slot of it is posted, and the descriptors that a flush drops are
+never posted again.
+
+``slot_lookup_gen_o`` is the generation field (word 7, bits 7:0) of the slot,
+taken from a shadow copy that every window write of word 7 updates.
+
+Flush
+-----
+
+Writing 1 to bit 1 of ``Q_CTRL`` (or to bit 0 of ``CTRL`` for every queue)
+starts a flush:
+
+1. ``flush_active_o[q]`` rises and the flush-done bit clears. Fetch stops.
+2. ``desc_ci`` is set to ``desc_pi`` and follows it while the flush lasts, so
+   posted descriptors that were not fetched, including those of doorbells
+   during the flush, are dropped without a completion.
+3. Jobs already fetched complete through the normal path with status
+   ``FLUSHED`` (set by the units downstream).
+4. Once no job of the queue is outstanding and ``harq_idle_i[q]`` is high,
+   ``flush_free_o[q]`` pulses for one cycle while ``flush_active_o[q]`` is
+   still high.
+5. In the next cycle ``flush_active_o[q]`` falls and the flush-done bit is
+   set. Descriptors posted from then on are fetched normally, and their
+   completions carry their own ring index.
+
+A flush request during a flush restarts it.
+
+Interrupts
+----------
+
+``irq_o[q]`` is a level. It is set when the number of unconsumed completions
+``cpl_pi - cpl_ci`` reaches ``irq_count`` (count zero turns this off), or
+when the completion ring has been non-empty for ``irq_timer`` cycles (timer
+zero turns this off). Once set it stays high until software makes ``cpl_ci``
+equal ``cpl_pi``, and it falls in the cycle after that. The timer runs from
+the cycle the ring leaves the empty state and is not restarted by a partial
+consumption, so it can fire earlier than the age of the oldest unconsumed
+entry.
+
+Statistics
+----------
+
+The counters of :doc:`interface` count every completion accepted from the
+output packer, including malformed and flushed jobs. They are updated one
+cycle after acceptance.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a doorbell and a flush request of the same queue in one cycle
+     - the producer index moves and the posted descriptors are dropped
+   * - a doorbell in the cycle of ``flush_free_o``
+     - dropped, because the queue is still flushing
+   * - a fetch and a flush request of the same queue in one cycle
+     - the fetch is not issued
+   * - a completion accepted and a write response of the same queue in one
+       cycle (look-aside build)
+     - both take effect; the outstanding count changes by their sum
+   * - a window read of a descriptor and a fetch from the on-chip ring
+     - the window read goes first and the fetch waits one cycle
+   * - a window write to a slot that is posted and not yet fetched
+     - the fetch may read the old or the new words; software must not do
+       this
+   * - a software consumer update and a completion write in one cycle
+     - both take effect; the interrupt follows the new indices in the next
+       cycle
+   * - descriptors of several queues ready for the parser
+     - handed over round robin; the order across queues is free

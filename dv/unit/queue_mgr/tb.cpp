@@ -1,0 +1,911 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "Vgdr_queue_mgr.h"
+#include "verilated.h"
+
+#if !defined(TB_INLINE)
+#error "TB_INLINE must match the verilated parameter"
+#endif
+
+namespace {
+
+constexpr bool kInline = TB_INLINE != 0;
+constexpr int kQueues = 16;
+
+struct Layout {
+  std::vector<std::pair<std::string, int>> fields;
+  int total() const {
+    int bits = 0;
+    for (const auto& f : fields) bits += f.second;
+    return bits;
+  }
+  int lsb(const std::string& name) const {
+    int pos = total();
+    for (const auto& f : fields) {
+      pos -= f.second;
+      if (f.first == name) return pos;
+    }
+    std::fprintf(stderr, "no field %s\n", name.c_str());
+    std::exit(2);
+  }
+  int width(const std::string& name) const {
+    for (const auto& f : fields)
+      if (f.first == name) return f.second;
+    std::exit(2);
+  }
+};
+
+const Layout kDesc{{{"tag", 32}, {"bg", 1}, {"zc", 9}, {"rv", 2}, {"qm", 4}, {"e", 17},
+                    {"ncb", 15}, {"filler", 14}, {"tbs", 21}, {"cb_count", 8}, {"cb_index", 8},
+                    {"harq_proc", 4}, {"ndi", 1}, {"harq_en", 1}, {"et_en", 1},
+                    {"iter_limit", 5}, {"generation", 8}, {"llr_addr", 64}, {"out_addr", 64}}};
+const Layout kCfg{{{"enable", 1}, {"weight", 8}, {"harq_quota", 13}, {"pool_share", 10},
+                   {"slot_limit", 6}, {"iter_cap", 5}, {"desc_ring_log2", 5},
+                   {"cpl_ring_log2", 5}, {"desc_base", 64}, {"cpl_base", 64}, {"irq_count", 8},
+                   {"irq_timer", 16}}};
+const Layout kCpl{{{"tag", 32}, {"status", 5}, {"cb_crc_ok", 1}, {"tb_crc_ok", 1},
+                   {"tb_last", 1}, {"harq_stored", 1}, {"converged", 1}, {"iterations", 5},
+                   {"queue", 4}, {"ring_index", 16}, {"cycles", 20}}};
+const Layout kStatus{{{"desc_pi", 16}, {"desc_ci", 16}, {"cpl_pi", 16}, {"cpl_ci", 16},
+                      {"flushing", 1}, {"flush_done", 1}, {"completed", 32}, {"errors", 32},
+                      {"harq_not_stored", 32}, {"cycles", 32}}};
+const Layout kBusReq{{{"addr", 64}, {"beats", 13}, {"llrs", 17}, {"tag", 9}}};
+const Layout kRdData{{{"data", 256}, {"last", 1}, {"error", 1}, {"tag", 9}}};
+const Layout kWrData{{{"data", 256}, {"strb", 32}, {"last", 1}}};
+
+template <typename W>
+void put_bits(W& words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int pos = lsb + i;
+    uint32_t mask = 1u << (pos % 32);
+    if ((value >> i) & 1u)
+      words[pos / 32] |= mask;
+    else
+      words[pos / 32] &= ~mask;
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int pos = lsb + i;
+    value |= static_cast<uint64_t>((words[pos / 32] >> (pos % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+using Raw = std::array<uint32_t, 16>;
+
+// fields of a raw descriptor, per the word layout of the descriptor table
+std::map<std::string, uint64_t> unpack_desc(const Raw& w) {
+  return {{"tag", w[0]},
+          {"zc", w[1] & 0x1ff},
+          {"bg", (w[1] >> 12) & 1},
+          {"rv", (w[1] >> 16) & 3},
+          {"qm", (w[1] >> 24) & 15},
+          {"e", w[2] & 0x1ffff},
+          {"ncb", w[3] & 0x7fff},
+          {"filler", w[4] & 0x3fff},
+          {"tbs", w[5] & 0x1fffff},
+          {"cb_count", w[6] & 0xff},
+          {"cb_index", (w[6] >> 8) & 0xff},
+          {"harq_proc", (w[6] >> 16) & 15},
+          {"ndi", (w[6] >> 20) & 1},
+          {"harq_en", (w[6] >> 21) & 1},
+          {"et_en", (w[6] >> 22) & 1},
+          {"iter_limit", (w[6] >> 24) & 31},
+          {"generation", w[7] & 0xff},
+          {"llr_addr", w[8] | (static_cast<uint64_t>(w[9]) << 32)},
+          {"out_addr", w[10] | (static_cast<uint64_t>(w[11]) << 32)}};
+}
+
+struct Stats {
+  uint64_t checks = 0;
+  uint64_t mismatches = 0;
+  void expect(bool ok, const std::string& what) {
+    ++checks;
+    if (ok) return;
+    if (mismatches < 25) std::printf("mismatch: %s\n", what.c_str());
+    ++mismatches;
+  }
+};
+
+struct Posted {
+  uint16_t index;
+  Raw raw;
+  bool bus_error = false;
+};
+
+struct Delivered {
+  uint16_t index;
+  uint32_t tag;
+};
+
+struct CplSent {
+  uint16_t index;
+  uint32_t tag;
+  int status;
+  int stored;
+  int cycles;
+  int iterations;
+};
+
+struct ReadBurst {
+  int queue;
+  uint64_t addr;
+  int beats;
+  int tag;
+  uint64_t due;
+};
+
+struct WriteReq {
+  uint64_t addr;
+  int tag;
+};
+
+struct Queue {
+  bool enabled = true;
+  int desc_log2 = 5;
+  int cpl_log2 = 5;
+  uint64_t desc_base = 0;
+  uint64_t cpl_base = 0;
+  int irq_count = 1;
+  int irq_timer = 0;
+
+  uint16_t desc_pi = 0;
+  uint16_t cpl_ci = 0;
+  std::map<uint16_t, Posted> ring;      // posted descriptors by index
+  std::deque<uint16_t> expect_order;    // indices that must be delivered, in order
+  std::deque<Delivered> to_complete;    // delivered and not yet completed
+  std::deque<CplSent> expect_cpl;       // completions sent, waiting to appear in the ring
+  uint16_t cpl_written = 0;             // completions seen written
+  uint64_t completed = 0, errors = 0, not_stored = 0, cycles = 0;
+  bool flushing = false;
+  bool flush_done = false;
+  int flush_free_seen = 0;
+  uint64_t flush_clear_at = 0;
+  uint64_t flush_set_at = 0;
+  // irq reference
+  uint32_t age = 0;
+  bool irq = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* ctx) : top_(new Vgdr_queue_mgr(ctx)), rng_(777) {}
+  int run();
+
+ private:
+  std::unique_ptr<Vgdr_queue_mgr> top_;
+  std::mt19937_64 rng_;
+  Stats stats_;
+  Queue q_[kQueues];
+  uint64_t cycle_ = 0;
+  int ready_pct_ = 80;
+  int cpl_pct_ = 50;
+  int err_pct_ = 0;
+  int harq_idle_pct_ = 100;
+  bool auto_consume_ = true;
+  uint32_t hold_mask_ = 0;
+  bool check_stats_ = false;
+
+  // event inputs for the next edge
+  struct Doorbell {
+    int queue;
+    uint16_t index;
+    std::vector<uint16_t> posted;
+  };
+  std::deque<Doorbell> doorbells_;
+  int db_pending_[kQueues] = {};
+  int win_writes_[kQueues] = {};
+  uint64_t stable_until_[kQueues] = {};
+  uint32_t flush_ending_ = 0;
+  std::deque<std::pair<int, uint16_t>> cpl_cis_;
+  uint32_t flush_pulse_ = 0;
+
+  // LA bus models
+  std::deque<ReadBurst> reads_;
+  int read_beat_ = 0;
+  std::deque<WriteReq> write_reqs_;
+  std::deque<std::pair<std::array<uint32_t, 8>, uint32_t>> write_data_;  // data, strobes
+  std::deque<std::pair<uint64_t, std::pair<int, bool>>> write_rsps_;      // due, tag, error
+  std::map<uint64_t, std::array<uint8_t, 16>> host_cpl_;                  // completion memory
+
+  // IN window traffic
+  struct WinOp {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    int kind;  // 0 plain, 1 completion read check, 2 descriptor read check
+    int queue;
+    uint32_t expect;
+  };
+  std::deque<WinOp> win_ops_;
+  bool win_waiting_ = false;
+  WinOp win_cur_{};
+
+  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool chance(int pct) { return rand_int(0, 99) < pct; }
+
+  void drive_cfg();
+  void post(int queue, int count);
+  void tick();
+  void sample_outputs(bool& cpl_taken);
+  void check_status();
+  void check_irq();
+  void settle(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+  bool idle();
+  uint16_t oldest_open(int q);
+  void run_until_idle(uint64_t limit, const std::string& what);
+};
+
+void Bench::drive_cfg() {
+  for (int q = 0; q < kQueues; q++) {
+    auto& w = top_->queue_cfg_i[q];
+    for (int i = 0; i < 7; i++) w[i] = 0;
+    put_bits(w, kCfg.lsb("enable"), 1, q_[q].enabled);
+    put_bits(w, kCfg.lsb("desc_ring_log2"), 5, q_[q].desc_log2);
+    put_bits(w, kCfg.lsb("cpl_ring_log2"), 5, q_[q].cpl_log2);
+    put_bits(w, kCfg.lsb("desc_base"), 64, q_[q].desc_base);
+    put_bits(w, kCfg.lsb("cpl_base"), 64, q_[q].cpl_base);
+    put_bits(w, kCfg.lsb("irq_count"), 8, q_[q].irq_count);
+    put_bits(w, kCfg.lsb("irq_timer"), 16, q_[q].irq_timer);
+  }
+}
+
+// writes count descriptors behind the producer index and rings the doorbell
+void Bench::post(int queue, int count) {
+  Queue& s = q_[queue];
+  uint16_t index = s.desc_pi;
+  for (int i = 0; i < count; i++, index++) {
+    Posted p;
+    p.index = index;
+    for (auto& w : p.raw) w = static_cast<uint32_t>(rng_());
+    p.bus_error = !kInline && chance(err_pct_);
+    s.ring[index] = p;
+    if (kInline) {
+      uint32_t slot = index & 31;
+      for (int word = 0; word < 16; word++) {
+        win_ops_.push_back({true, 0x10000u + 0x800u * queue + 0x40u * slot + 4u * word,
+                            p.raw[word], 0, queue, 0});
+        win_writes_[queue]++;
+      }
+      // read two words back, one stored and one reserved
+      win_ops_.push_back({false, 0x10000u + 0x800u * queue + 0x40u * slot + 4u * 5, 0, 2, queue,
+                          p.raw[5]});
+      win_ops_.push_back({false, 0x10000u + 0x800u * queue + 0x40u * slot + 4u * 13, 0, 2, queue,
+                          0});
+    }
+  }
+  Doorbell db;
+  db.queue = queue;
+  db.index = index;
+  for (uint16_t i = s.desc_pi; i != index; i++) db.posted.push_back(i);
+  s.desc_pi = index;
+  db_pending_[queue]++;
+  doorbells_.push_back(db);
+}
+
+bool Bench::idle() {
+  for (auto& s : q_) {
+    if (!s.expect_order.empty() || !s.to_complete.empty() || !s.expect_cpl.empty()) return false;
+  }
+  return doorbells_.empty() && win_ops_.empty() && !win_waiting_ && reads_.empty() &&
+         write_reqs_.empty() && write_rsps_.empty();
+}
+
+void Bench::run_until_idle(uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!idle() && cycle_ - start < limit) tick();
+  stats_.expect(idle(), what + " drained");
+  // statistics are compared once the completion pipeline is empty
+  settle(8);
+  check_stats_ = true;
+  tick();
+  check_stats_ = false;
+  if (!idle()) {
+    for (int q = 0; q < kQueues; q++) {
+      const Queue& s = q_[q];
+      if (!s.expect_order.empty() || !s.to_complete.empty() || !s.expect_cpl.empty())
+        std::printf("  queue %d: %zu to deliver, %zu to complete, %zu to write\n", q,
+                    s.expect_order.size(), s.to_complete.size(), s.expect_cpl.size());
+    }
+  }
+}
+
+void Bench::check_status() {
+  for (int q = 0; q < kQueues; q++) {
+    const auto& w = top_->queue_status_o[q];
+    Queue& s = q_[q];
+    auto field = [&](const char* name) {
+      return get_bits(w, kStatus.lsb(name), kStatus.width(name));
+    };
+    if (check_stats_) {
+      char text[200];
+      std::snprintf(text, sizeof text, "queue %d statistics (completed %llu/%llu)", q,
+                    (unsigned long long)field("completed"), (unsigned long long)s.completed);
+      stats_.expect(field("completed") == (s.completed & 0xffffffffu) &&
+                        field("errors") == (s.errors & 0xffffffffu) &&
+                        field("harq_not_stored") == (s.not_stored & 0xffffffffu) &&
+                        field("cycles") == (s.cycles & 0xffffffffu),
+                    text);
+    }
+    if (db_pending_[q] == 0 && cycle_ > stable_until_[q]) {
+      stats_.expect(field("desc_pi") == s.desc_pi, "queue " + std::to_string(q) + " desc_pi");
+    }
+    if (cycle_ > s.flush_clear_at + 1 && cycle_ > s.flush_set_at + 1) {
+      stats_.expect(field("flushing") == (s.flushing ? 1u : 0u), "flushing status");
+      stats_.expect(field("flush_done") == (s.flush_done ? 1u : 0u), "flush-done status");
+    }
+    if (s.flushing && cycle_ > stable_until_[q] && cycle_ > s.flush_set_at + 1) {
+      stats_.expect(field("desc_ci") == field("desc_pi"), "consumer follows producer in a flush");
+    }
+    if (!kInline) {
+      stats_.expect(field("cpl_pi") == s.cpl_written, "queue " + std::to_string(q) + " cpl_pi");
+    }
+  }
+}
+
+// interrupt rule: level set by count or by age, cleared when the ring is consumed
+void Bench::check_irq() {
+  for (int q = 0; q < kQueues; q++) {
+    Queue& s = q_[q];
+    const auto& w = top_->queue_status_o[q];
+    uint16_t pi = get_bits(w, kStatus.lsb("cpl_pi"), 16);
+    uint16_t ci = get_bits(w, kStatus.lsb("cpl_ci"), 16);
+    bool got = (top_->irq_o >> q) & 1u;
+    stats_.expect(got == s.irq, "queue " + std::to_string(q) + " irq level at cycle " +
+                                    std::to_string(cycle_));
+    stats_.expect(((top_->irq_status_o >> q) & 1u) == got, "irq status mirrors irq");
+    uint16_t pending = pi - ci;
+    bool empty = pending == 0;
+    bool count_hit = s.irq_count != 0 && pending >= s.irq_count;
+    bool timer_hit = s.irq_timer != 0 && s.age >= static_cast<uint32_t>(s.irq_timer);
+    if (empty)
+      s.irq = false;
+    else if (count_hit || timer_hit)
+      s.irq = true;
+    if (empty)
+      s.age = 0;
+    else if (s.age != 0xffff)
+      s.age++;
+  }
+}
+
+void Bench::sample_outputs(bool& cpl_taken) {
+  // descriptors to the parser
+  if (top_->desc_valid_o && top_->desc_ready_i) {
+    int jid = top_->desc_jid_o;
+    int queue = jid >> 5;
+    Queue& s = q_[queue];
+    if (s.expect_order.empty()) {
+      stats_.expect(false, "descriptor delivered on queue " + std::to_string(queue) +
+                               " with nothing expected");
+    } else {
+      uint16_t index = s.expect_order.front();
+      s.expect_order.pop_front();
+      const Posted& p = s.ring[index];
+      stats_.expect((jid & 31) == (index & 31), "descriptor slot");
+      stats_.expect(top_->desc_error_o == p.bus_error, "descriptor error flag");
+      if (!p.bus_error) {
+        auto want = unpack_desc(p.raw);
+        for (const auto& kv : want) {
+          uint64_t got = get_bits(top_->desc_o, kDesc.lsb(kv.first), kDesc.width(kv.first));
+          stats_.expect(got == kv.second, "descriptor field " + kv.first);
+        }
+      }
+      // the fetch rule: at most 32 jobs in flight and a reserved completion entry
+      int in_flight = static_cast<int>(s.to_complete.size() + s.expect_cpl.size()) + 1;
+      int unconsumed = static_cast<uint16_t>(s.cpl_written - s.cpl_ci);
+      int cpl_size = kInline ? 32 : (1 << s.cpl_log2);
+      stats_.expect(in_flight <= 32, "at most 32 jobs in flight");
+      stats_.expect(in_flight + unconsumed <= cpl_size, "completion entry reserved");
+      s.to_complete.push_back({index, p.raw[0]});
+    }
+  }
+
+  // completions accepted from the packer
+  if (cpl_taken) {
+    const auto& w = top_->cpl_i;
+    int queue = get_bits(w, kCpl.lsb("queue"), 4);
+    Queue& s = q_[queue];
+    CplSent c;
+    c.index = s.to_complete.front().index;
+    c.tag = s.to_complete.front().tag;
+    c.status = get_bits(w, kCpl.lsb("status"), 5);
+    c.stored = get_bits(w, kCpl.lsb("harq_stored"), 1);
+    c.cycles = get_bits(w, kCpl.lsb("cycles"), 20);
+    c.iterations = get_bits(w, kCpl.lsb("iterations"), 5);
+    s.to_complete.pop_front();
+    s.expect_cpl.push_back(c);
+    s.completed++;
+    if (c.status != 0) s.errors++;
+    if (c.status == 0 && !c.stored) s.not_stored++;
+    s.cycles += c.cycles;
+  }
+
+  if (!kInline) {
+    // descriptor read requests
+    if (top_->desc_rd_req_valid_o && top_->desc_rd_req_ready_i) {
+      const auto& w = top_->desc_rd_req_o;
+      uint64_t addr = get_bits(w, kBusReq.lsb("addr"), 64);
+      int beats = get_bits(w, kBusReq.lsb("beats"), 13);
+      int tag = get_bits(w, kBusReq.lsb("tag"), 9);
+      int queue = tag >> 5;
+      Queue& s = q_[queue];
+      uint64_t offset = addr - s.desc_base;
+      uint64_t ring_bytes = 64ull << s.desc_log2;
+      stats_.expect(addr % 32 == 0 && beats >= 2 && beats <= 8 && beats % 2 == 0,
+                    "read request shape");
+      stats_.expect(offset < ring_bytes && offset + 32ull * beats <= ring_bytes,
+                    "read request inside the ring");
+      uint64_t slot_mask = std::min<uint64_t>(31, (1ull << s.desc_log2) - 1);
+      stats_.expect(((offset / 64) & slot_mask) == (static_cast<uint64_t>(tag) & slot_mask),
+                    "read tag slot");
+      stats_.expect(get_bits(w, kBusReq.lsb("llrs"), 17) == 0, "llrs field zero");
+      reads_.push_back({queue, addr, beats, tag, cycle_ + rand_int(2, 40)});
+    }
+    // completion write requests and data
+    if (top_->cpl_wr_req_valid_o && top_->cpl_wr_req_ready_i) {
+      const auto& w = top_->cpl_wr_req_o;
+      write_reqs_.push_back({get_bits(w, kBusReq.lsb("addr"), 64),
+                             static_cast<int>(get_bits(w, kBusReq.lsb("tag"), 9))});
+      stats_.expect(get_bits(w, kBusReq.lsb("beats"), 13) == 1, "completion write is one beat");
+    }
+    if (top_->cpl_wr_data_valid_o && top_->cpl_wr_data_ready_i) {
+      std::array<uint32_t, 8> data;
+      for (int i = 0; i < 8; i++)
+        data[i] = get_bits(top_->cpl_wr_data_o, kWrData.lsb("data") + 32 * i, 32);
+      uint32_t strb = get_bits(top_->cpl_wr_data_o, kWrData.lsb("strb"), 32);
+      stats_.expect(get_bits(top_->cpl_wr_data_o, kWrData.lsb("last"), 1) == 1, "write last");
+      write_data_.push_back({data, strb});
+    }
+  }
+
+  if (top_->flush_free_o) {
+    for (int q = 0; q < kQueues; q++) {
+      if (!((top_->flush_free_o >> q) & 1u)) continue;
+      Queue& s = q_[q];
+      stats_.expect(s.flushing, "flush_free only while flushing");
+      stats_.expect(s.to_complete.empty() && s.expect_cpl.empty(),
+                    "flush_free after every fetched job completed");
+      stats_.expect((top_->harq_idle_i >> q) & 1u, "flush_free only when harq idle");
+      s.flush_free_seen++;
+      flush_ending_ |= 1u << q;
+    }
+  }
+}
+
+void Bench::tick() {
+  // a flush drops what was posted and not fetched; fetched jobs still arrive
+  top_->flush_req_i = flush_pulse_;
+  for (int q = 0; q < kQueues; q++) {
+    if ((flush_pulse_ >> q) & 1u) {
+      Queue& s = q_[q];
+      s.flushing = true;
+      s.flush_done = false;
+      s.flush_set_at = cycle_;
+      uint16_t fetched_end = get_bits(top_->queue_status_o[q], kStatus.lsb("desc_ci"), 16);
+      while (!s.expect_order.empty() &&
+             static_cast<int16_t>(s.expect_order.back() - fetched_end) >= 0) {
+        s.expect_order.pop_back();
+      }
+    }
+  }
+  flush_pulse_ = 0;
+
+  // event inputs
+  top_->doorbell_valid_i = 0;
+  top_->cpl_ci_valid_i = 0;
+  // software rings the doorbell only after its descriptors are written
+  if (!doorbells_.empty() && win_writes_[doorbells_.front().queue] == 0 && chance(50)) {
+    const Doorbell& db = doorbells_.front();
+    Queue& s = q_[db.queue];
+    top_->doorbell_valid_i = 1;
+    top_->doorbell_queue_i = db.queue;
+    top_->doorbell_index_i = db.index;
+    if (!s.flushing) {
+      for (uint16_t i : db.posted) s.expect_order.push_back(i);
+    }
+    db_pending_[db.queue]--;
+    stable_until_[db.queue] = cycle_ + 3;
+    doorbells_.pop_front();
+  } else if (!cpl_cis_.empty()) {
+    top_->cpl_ci_valid_i = 1;
+    top_->cpl_ci_queue_i = cpl_cis_.front().first;
+    top_->cpl_ci_index_i = cpl_cis_.front().second;
+    q_[cpl_cis_.front().first].cpl_ci = cpl_cis_.front().second;
+    cpl_cis_.pop_front();
+  }
+  uint32_t idle_mask = 0;
+  for (int q = 0; q < kQueues; q++) idle_mask |= (chance(harq_idle_pct_) ? 1u : 0u) << q;
+  top_->harq_idle_i = idle_mask;
+  drive_cfg();
+
+  top_->desc_ready_i = chance(ready_pct_);
+
+  // completions, oldest delivered job of a random queue
+  top_->cpl_valid_i = 0;
+  if (chance(cpl_pct_)) {
+    int start = rand_int(0, kQueues - 1);
+    for (int i = 0; i < kQueues; i++) {
+      int q = (start + i) % kQueues;
+      if (q_[q].to_complete.empty()) continue;
+      auto& w = top_->cpl_i;
+      for (int k = 0; k < 3; k++) w[k] = 0;
+      put_bits(w, kCpl.lsb("tag"), 32, q_[q].to_complete.front().tag);
+      put_bits(w, kCpl.lsb("status"), 5, chance(20) ? rand_int(1, 17) : 0);
+      put_bits(w, kCpl.lsb("harq_stored"), 1, rand_int(0, 1));
+      put_bits(w, kCpl.lsb("converged"), 1, rand_int(0, 1));
+      put_bits(w, kCpl.lsb("iterations"), 5, rand_int(0, 31));
+      put_bits(w, kCpl.lsb("queue"), 4, q);
+      put_bits(w, kCpl.lsb("ring_index"), 16, rand_int(0, 0xffff));
+      put_bits(w, kCpl.lsb("cycles"), 20, rand_int(0, (1 << 20) - 1));
+      top_->cpl_valid_i = 1;
+      break;
+    }
+  }
+
+  if (!kInline) {
+    top_->desc_rd_req_ready_i = chance(ready_pct_);
+    // read data, one beat per cycle in request order
+    top_->desc_rd_data_valid_i = 0;
+    if (!reads_.empty() && reads_.front().due <= cycle_ && chance(80)) {
+      const ReadBurst& r = reads_.front();
+      auto& w = top_->desc_rd_data_i;
+      for (int i = 0; i < 9; i++) w[i] = 0;
+      uint64_t addr = r.addr + 32ull * read_beat_;
+      Queue& s = q_[r.queue];
+      uint16_t slot_index = static_cast<uint16_t>((addr - s.desc_base) / 64);
+      // the ring position names the descriptor; find the posted one with that position
+      const Posted* p = nullptr;
+      for (auto& kv : s.ring) {
+        if ((kv.first & ((1u << s.desc_log2) - 1)) == slot_index) p = &kv.second;
+      }
+      bool half = ((addr - s.desc_base) / 32) & 1;
+      if (p) {
+        for (int i = 0; i < 8; i++)
+          put_bits(w, kRdData.lsb("data") + 32 * i, 32, p->raw[(half ? 8 : 0) + i]);
+      }
+      put_bits(w, kRdData.lsb("last"), 1, read_beat_ + 1 == r.beats);
+      put_bits(w, kRdData.lsb("error"), 1, p && p->bus_error && chance(50) ? 1 : (p && p->bus_error && half));
+      put_bits(w, kRdData.lsb("tag"), 9, r.tag);
+      top_->desc_rd_data_valid_i = 1;
+    }
+    top_->cpl_wr_req_ready_i = chance(ready_pct_);
+    top_->cpl_wr_data_ready_i = chance(ready_pct_);
+    top_->cpl_wr_rsp_valid_i = 0;
+    if (!write_rsps_.empty() && write_rsps_.front().first <= cycle_) {
+      top_->cpl_wr_rsp_valid_i = 1;
+      top_->cpl_wr_rsp_i = (write_rsps_.front().second.second ? 1u << 9 : 0u) |
+                           static_cast<uint32_t>(write_rsps_.front().second.first);
+    }
+  } else {
+    // window accesses, one at a time
+    top_->win_req_valid_i = 0;
+    if (!win_waiting_ && !win_ops_.empty()) {
+      win_cur_ = win_ops_.front();
+      top_->win_req_valid_i = 1;
+      top_->win_req_write_i = win_cur_.write;
+      top_->win_req_addr_i = win_cur_.addr;
+      top_->win_req_wdata_i = win_cur_.data;
+    }
+    top_->slot_lookup_queue_i = rand_int(0, kQueues - 1);
+    top_->slot_lookup_slot_i = rand_int(0, 31);
+  }
+
+  // software catches up on a ring now and then
+  if (auto_consume_ && cpl_cis_.empty() && chance(5)) {
+    int q = rand_int(0, kQueues - 1);
+    if (!((hold_mask_ >> q) & 1u) && q_[q].cpl_written != q_[q].cpl_ci)
+      cpl_cis_.push_back({q, q_[q].cpl_written});
+  }
+
+  top_->clk_i = 0;
+  top_->eval();
+
+  bool cpl_taken = top_->cpl_valid_i && top_->cpl_ready_o;
+  sample_outputs(cpl_taken);
+  check_irq();
+  check_status();
+
+  if (!kInline) {
+    if (top_->desc_rd_data_valid_i && top_->desc_rd_data_ready_o) {
+      read_beat_++;
+      if (read_beat_ == reads_.front().beats) {
+        read_beat_ = 0;
+        reads_.pop_front();
+      }
+    }
+    // a completion write lands when both its request and data have gone
+    while (!write_reqs_.empty() && !write_data_.empty()) {
+      WriteReq r = write_reqs_.front();
+      auto d = write_data_.front();
+      write_reqs_.pop_front();
+      write_data_.pop_front();
+      bool error = chance(err_pct_);
+      stats_.expect(r.addr % 32 == 0, "completion write aligned");
+      stats_.expect(d.second == 0xffffu || d.second == 0xffff0000u, "completion strobes");
+      int half = d.second == 0xffffu ? 0 : 1;
+      std::array<uint8_t, 16> entry{};
+      for (int b = 0; b < 16; b++) entry[b] = (d.first[half * 4 + b / 4] >> (8 * (b % 4))) & 0xff;
+      if (!error) host_cpl_[r.addr + 16 * half] = entry;
+      write_rsps_.push_back({cycle_ + rand_int(1, 30), {r.tag, error}});
+    }
+    if (top_->cpl_wr_rsp_valid_i) {
+      int tag = write_rsps_.front().second.first;
+      bool error = write_rsps_.front().second.second;
+      write_rsps_.pop_front();
+      int queue = tag >> 5;
+      Queue& s = q_[queue];
+      CplSent c = s.expect_cpl.front();
+      s.expect_cpl.pop_front();
+      uint64_t addr = s.cpl_base + 16ull * (s.cpl_written & ((1u << s.cpl_log2) - 1));
+      if (error) {
+        s.errors++;
+      } else {
+        auto it = host_cpl_.find(addr);
+        stats_.expect(it != host_cpl_.end(), "completion written at its ring position");
+        if (it != host_cpl_.end()) {
+          auto& e = it->second;
+          uint32_t w0 = e[0] | e[1] << 8 | e[2] << 16 | static_cast<uint32_t>(e[3]) << 24;
+          uint32_t w1 = e[4] | e[5] << 8 | e[6] << 16 | static_cast<uint32_t>(e[7]) << 24;
+          uint32_t w2 = e[8] | e[9] << 8 | e[10] << 16 | static_cast<uint32_t>(e[11]) << 24;
+          uint32_t w3 = e[12] | e[13] << 8 | e[14] << 16 | static_cast<uint32_t>(e[15]) << 24;
+          stats_.expect(w0 == c.tag, "completion tag");
+          stats_.expect((w1 & 31) == static_cast<uint32_t>(c.status), "completion status");
+          stats_.expect(((w1 >> 24) & 15) == static_cast<uint32_t>(queue), "completion queue");
+          stats_.expect(((w1 >> 16) & 31) == static_cast<uint32_t>(c.iterations),
+                        "completion iterations");
+          stats_.expect(((w1 >> 11) & 1) == static_cast<uint32_t>(c.stored), "completion stored");
+          stats_.expect((w2 & 0xffff) == c.index, "completion ring index");
+          stats_.expect(w3 == static_cast<uint32_t>(c.cycles), "completion cycles");
+          host_cpl_.erase(it);
+        }
+      }
+      s.cpl_written++;
+      if (auto_consume_ && !((hold_mask_ >> queue) & 1u) && chance(70))
+        cpl_cis_.push_back({queue, s.cpl_written});
+    }
+  } else {
+    // completions appear in the on-chip ring one cycle after acceptance
+    for (int q = 0; q < kQueues; q++) {
+      Queue& s = q_[q];
+      uint16_t pi = get_bits(top_->queue_status_o[q], kStatus.lsb("cpl_pi"), 16);
+      while (s.cpl_written != pi && !s.expect_cpl.empty()) {
+        CplSent c = s.expect_cpl.front();
+        s.expect_cpl.pop_front();
+        uint32_t base = 0x20000u + 0x200u * q + 0x10u * (s.cpl_written & 31);
+        win_ops_.push_front({false, base + 12, 0, 1, q, static_cast<uint32_t>(c.cycles)});
+        win_ops_.push_front({false, base + 8, 0, 1, q, c.index});
+        win_ops_.push_front({false, base + 0, 0, 1, q, c.tag});
+        s.cpl_written++;
+        if (auto_consume_ && !((hold_mask_ >> q) & 1u) && chance(70))
+          cpl_cis_.push_back({q, s.cpl_written});
+      }
+      stats_.expect(s.cpl_written == pi, "queue " + std::to_string(q) + " cpl_pi");
+    }
+    if (win_waiting_ && top_->win_rsp_valid_o) {
+      if (win_cur_.kind != 0) {
+        stats_.expect(top_->win_rsp_rdata_o == win_cur_.expect,
+                      std::string(win_cur_.kind == 1 ? "completion" : "descriptor") +
+                          " window read at " + std::to_string(win_cur_.addr));
+      }
+      win_waiting_ = false;
+    }
+    if (top_->win_req_valid_i && top_->win_req_ready_o) {
+      if (win_ops_.front().write) win_writes_[win_ops_.front().queue]--;
+      win_ops_.pop_front();
+      win_waiting_ = true;
+    }
+    // posted-slot lookup against the slots that have been stable for a few cycles
+    {
+      int q = top_->slot_lookup_queue_i;
+      int slot = top_->slot_lookup_slot_i;
+      Queue& s = q_[q];
+      bool want = false;
+      int gen = -1;
+      // posted: index in [oldest not written, desc_pi) and not dropped by a flush
+      bool known = !s.flushing && db_pending_[q] == 0 && cycle_ > stable_until_[q] &&
+                   cycle_ > s.flush_clear_at;
+      if (known) {
+        uint16_t oldest = s.desc_pi;
+        if (!s.expect_cpl.empty())
+          oldest = s.expect_cpl.front().index;
+        else if (!s.to_complete.empty())
+          oldest = s.to_complete.front().index;
+        else if (!s.expect_order.empty())
+          oldest = s.expect_order.front();
+        for (uint16_t i = oldest; i != s.desc_pi; i++) {
+          if ((i & 31) == slot && s.ring.count(i)) {
+            want = true;
+            gen = s.ring[i].raw[7] & 0xff;
+          }
+        }
+        stats_.expect(top_->slot_lookup_posted_o == want,
+                      "posted lookup queue " + std::to_string(q) + " slot " +
+                          std::to_string(slot) + " at " + std::to_string(cycle_));
+        if (want) stats_.expect(top_->slot_lookup_gen_o == gen, "posted generation");
+      }
+    }
+  }
+
+  top_->clk_i = 1;
+  top_->eval();
+  for (int q = 0; q < kQueues; q++) {
+    if ((flush_ending_ >> q) & 1u) {
+      q_[q].flushing = false;
+      q_[q].flush_done = true;
+      q_[q].flush_clear_at = cycle_ + 1;
+    }
+  }
+  flush_ending_ = 0;
+  cycle_++;
+}
+
+// oldest descriptor of a queue whose completion is not yet written
+uint16_t Bench::oldest_open(int q) {
+  const Queue& s = q_[q];
+  if (!s.expect_cpl.empty()) return s.expect_cpl.front().index;
+  if (!s.to_complete.empty()) return s.to_complete.front().index;
+  if (!s.expect_order.empty()) return s.expect_order.front();
+  for (const auto& db : doorbells_) {
+    if (db.queue == q && !db.posted.empty()) return db.posted.front();
+  }
+  return s.desc_pi;
+}
+
+int Bench::run() {
+  top_->rst_ni = 0;
+  top_->clk_i = 0;
+  drive_cfg();
+  top_->eval();
+  for (int i = 0; i < 4; i++) {
+    top_->clk_i = 1;
+    top_->eval();
+    top_->clk_i = 0;
+    top_->eval();
+  }
+  top_->rst_ni = 1;
+  top_->eval();
+
+  // ring geometry, interrupt settings
+  for (int q = 0; q < kQueues; q++) {
+    Queue& s = q_[q];
+    s.desc_log2 = kInline ? 5 : rand_int(3, 6);
+    s.cpl_log2 = kInline ? 5 : rand_int(2, 6);
+    s.desc_base = (rng_() & 0x0000fffffffff000ull) | (static_cast<uint64_t>(q) << 8);
+    s.cpl_base = (rng_() & 0x0000ffffffff0000ull) | (static_cast<uint64_t>(q) << 5);
+    s.irq_count = std::vector<int>{0, 1, 2, 5, 40}[rand_int(0, 4)];
+    s.irq_timer = std::vector<int>{0, 0, 10, 100}[rand_int(0, 3)];
+  }
+  q_[3].irq_count = 0;
+  q_[3].irq_timer = 50;
+
+  auto ring_cap = [&](int q) { return kInline ? 32 : std::min(32, 1 << q_[q].desc_log2); };
+  auto post_some = [&](int q, int most) {
+    Queue& s = q_[q];
+    int used = static_cast<uint16_t>(s.desc_pi - oldest_open(q));
+    int room = ring_cap(q) - used;
+    int count = std::min(room, rand_int(1, most));
+    if (count > 0) post(q, count);
+  };
+
+  // random traffic on every queue
+  err_pct_ = kInline ? 0 : 3;
+  for (int round = 0; round < 300; round++) {
+    post_some(rand_int(0, kQueues - 1), 6);
+    settle(rand_int(0, 30));
+  }
+  run_until_idle(100000, "random traffic");
+
+  // one queue stops reading completions: it stops, the others go on
+  hold_mask_ = 1u << 3;
+  for (int round = 0; round < 40; round++) {
+    post_some(3, 8);
+    post_some(4, 8);
+    settle(20);
+  }
+  for (int i = 0; i < 200000 && (!win_ops_.empty() || !doorbells_.empty()); i++) tick();
+  settle(500);
+  post_some(3, 2);
+  for (int i = 0; i < 200000 && (!win_ops_.empty() || !doorbells_.empty()); i++) tick();
+  settle(200);
+  stats_.expect(q_[4].expect_order.empty(), "queue 4 not held up by queue 3");
+  {
+    int cpl_size = kInline ? 32 : (1 << q_[3].cpl_log2);
+    int unconsumed = static_cast<uint16_t>(q_[3].cpl_written - q_[3].cpl_ci);
+    stats_.expect(unconsumed == cpl_size, "queue 3 completion ring filled exactly (" +
+                                              std::to_string(unconsumed) + " of " +
+                                              std::to_string(cpl_size) + ")");
+    stats_.expect(!q_[3].expect_order.empty(), "queue 3 stopped with descriptors posted");
+  }
+  hold_mask_ = 0;
+  for (int q = 0; q < kQueues; q++) cpl_cis_.push_back({q, q_[q].cpl_written});
+  run_until_idle(100000, "completion ring released");
+
+  // flush with fetched jobs, posted jobs and a doorbell during the flush
+  {
+    harq_idle_pct_ = 100;
+    ready_pct_ = 20;
+    cpl_pct_ = 10;
+    post(5, ring_cap(5));
+    settle(40);
+    flush_pulse_ = 1u << 5;
+    settle(1);
+    post_some(5, 4);
+    harq_idle_pct_ = 0;
+    settle(200);
+    stats_.expect(q_[5].flush_free_seen == 0, "no flush_free while harq busy");
+    harq_idle_pct_ = 100;
+    ready_pct_ = 80;
+    cpl_pct_ = 50;
+    run_until_idle(100000, "flush");
+    settle(20);
+    stats_.expect(q_[5].flush_free_seen == 1, "one flush_free per flush");
+    stats_.expect(!q_[5].flushing && q_[5].flush_done, "flush done");
+    // the queue runs normally after the flush
+    post_some(5, 6);
+    run_until_idle(100000, "after flush");
+    // a second flush clears flush-done until it ends
+    flush_pulse_ = 1u << 5;
+    settle(30);
+    stats_.expect(q_[5].flush_free_seen == 2, "second flush completes when idle");
+  }
+
+  // a disabled queue fetches nothing
+  {
+    q_[6].enabled = false;
+    settle(5);
+    uint16_t ci = get_bits(top_->queue_status_o[6], kStatus.lsb("desc_ci"), 16);
+    post(6, 4);
+    settle(200);
+    uint16_t ci_after = get_bits(top_->queue_status_o[6], kStatus.lsb("desc_ci"), 16);
+    stats_.expect(ci == ci_after, "disabled queue does not fetch");
+    q_[6].enabled = true;
+    run_until_idle(100000, "queue enabled again");
+  }
+
+  // long random run with back-pressure everywhere
+  ready_pct_ = 50;
+  for (int round = 0; round < 600; round++) {
+    post_some(rand_int(0, kQueues - 1), 8);
+    if (chance(3)) {
+      int q = rand_int(0, kQueues - 1);
+      if (!q_[q].flushing) flush_pulse_ = 1u << q;
+    }
+    settle(rand_int(0, 20));
+  }
+  ready_pct_ = 90;
+  run_until_idle(200000, "long random run");
+  settle(50);
+
+  top_->final();
+  std::printf("unit-queue_mgr: %llu checks, %llu mismatches (INLINE %d)\n",
+              (unsigned long long)stats_.checks, (unsigned long long)stats_.mismatches,
+              kInline ? 1 : 0);
+  return (stats_.mismatches == 0 && stats_.checks > 0) ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  Bench bench(ctx.get());
+  return bench.run();
+}

@@ -1,0 +1,25 @@
+VERILATOR ?= verilator
+QUEUE_MGR_BUILD ?= build/unit/queue_mgr
+QUEUE_MGR_OPT ?= -O2
+QUEUE_MGR_RTL := rtl/gdr_pkg.sv rtl/gdr_ram_1r1w.sv rtl/gdr_irq_coalesce.sv rtl/gdr_queue_ring.sv \
+  rtl/gdr_queue_fetch.sv rtl/gdr_queue_mgr.sv
+QUEUE_MGR_TB := dv/unit/queue_mgr/tb.cpp
+QUEUE_MGR_VLT := dv/unit/queue_mgr/waivers.vlt
+
+# one build per variant, named by INLINE
+QUEUE_MGR_BUILDS := 0 1
+QUEUE_MGR_BINS := $(foreach b,$(QUEUE_MGR_BUILDS),$(QUEUE_MGR_BUILD)/$(b)/Vgdr_queue_mgr)
+
+UNIT_TESTS += unit-queue_mgr
+
+.PHONY: unit-queue_mgr
+unit-queue_mgr: $(QUEUE_MGR_BINS)
+	@for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 || exit 1; done
+
+$(QUEUE_MGR_BUILD)/%/Vgdr_queue_mgr: $(QUEUE_MGR_RTL) $(QUEUE_MGR_TB) $(QUEUE_MGR_VLT) rtl/gdr_assert.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique \
+	  -Irtl --top-module gdr_queue_mgr -GINLINE=$* \
+	  -CFLAGS "$(QUEUE_MGR_OPT) -std=c++17 -DTB_INLINE=$*" \
+	  --Mdir $(@D) -o Vgdr_queue_mgr \
+	  $(QUEUE_MGR_VLT) $(QUEUE_MGR_RTL) $(abspath $(QUEUE_MGR_TB))
