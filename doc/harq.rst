@@ -1,0 +1,387 @@
+HARQ storage
+============
+
+The HARQ manager (``gdr_harq_mgr``) keeps the soft bits of every code block
+that may be combined with a later transmission. Storage is divided into pages,
+and each HARQ process of each queue owns a chain of pages that holds its code
+blocks in index order. The manager decides the HARQ action of a job when the
+scheduler dispatches it, streams the stored soft bits to the front end, writes
+the combined soft bits back, and reports each job to the output packer once
+its writes are acknowledged. The pages themselves live behind a storage back
+end, on-chip SRAM in the IN build (``gdr_harq_sram``) and card DRAM on the
+second AXI4 master in the LA build (``gdr_harq_axi``).
+
+Pages
+-----
+
+A page holds 2,688 soft values as 64 words of 42 six-bit values. Value k of a
+word sits in bits 6k+5 to 6k, and bits 255 to 252 are zero. Page slot p of a
+code block holds circular-buffer positions 2,688 p to 2,688 p + 2,687, so a
+code block with limited buffer size Ncb uses ceil(Ncb / 2,688) page slots, at
+most 10. The storage word address of word w of page n is 64 n + w.
+
+Every page carries a written flag. The flag is cleared when the page is
+allocated and set when a write of the page has been acknowledged and its job
+completes. The prefetch reads written pages only, so the front end treats
+every other page as zero.
+
+.. list-table:: Page pool
+   :header-rows: 1
+
+   * - build
+     - pages
+     - storage
+   * - IN
+     - ``PAGE_COUNT`` (1,024 for 2 MiB, 128 for the layout build)
+     - 16 SRAM banks
+   * - LA
+     - ``harq_pages_i``, at most 8,192
+     - card DRAM from ``harq_base_i``
+
+A page that was never used is taken from a counter that runs from 0 up to the
+usable page count, and a freed page goes onto a free list held in RAM. The
+free list therefore needs no fill pass after reset, and a reservation in the
+first cycle after reset is served normally. The usable page count is the
+smaller of ``harq_pages_i`` and ``PAGE_COUNT``. It must be set before the
+first job and must not be lowered while pages are in use.
+``free_pages_o`` is the count of pages on the free list plus the pages that
+the counter has not yet handed out.
+
+Process table
+-------------
+
+The process table has one entry for each queue and HARQ process, 256 in all.
+An entry is empty after reset and after its chain is freed.
+
+.. list-table:: Process entry
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ndi
+     - new-data indicator of the last admitted job
+   * - bg, zc, ncb
+     - geometry of the stored code blocks
+   * - cb_pages
+     - page slots per code block
+   * - S
+     - code blocks in the chain
+   * - pages
+     - pages in the chain (S times cb_pages)
+   * - head, tail
+     - first and last page of the chain
+   * - cursor
+     - a code-block index c and the last page of block c - 1
+   * - last_jid
+     - job identity of the last admitted job
+
+Code block k starts k times cb_pages pages into the chain. A job for the
+cursor block c takes one step from the cursor page. A job for any other block
+walks the chain one page per cycle, from the cursor when its index is above c
+and from the head otherwise. The walk is bounded by the chain length. After a
+job for block k, the cursor holds block k + 1 and the last page of block k,
+so a transport block sent in index order never walks. A walk happens only
+when a code block of the sequence was never dispatched or did not combine.
+
+Reservation
+-----------
+
+The scheduler presents one ``gdr_harq_req_t`` per dispatched job on
+``req_*``. The request is accepted in the cycle in which ``rsp_valid_o``
+pulses, and its latency is not fixed (three cycles at the least, more when a
+chain is walked or other work of the manager is queued). The reservation
+never waits for pages. It waits only while all 16 job contexts are in use.
+
+For a job with ``harq_en`` = 1 the entry of its queue and process is updated
+as follows, in this order:
+
+1. When the entry holds code blocks and ``ndi`` differs from the stored one,
+   the chain is detached and the entry becomes empty (new-data flush).
+2. When the entry holds code blocks, ``ndi`` is equal and BG, Zc or Ncb
+   differs, the response has ``geom_error`` = 1 and ``act`` = NONE, and
+   nothing changes. Such a job is malformed. It must not be dispatched and
+   gets no prefetch, write-back or completion from the manager.
+3. Otherwise the action follows from the code-block index k and S:
+
+.. list-table:: HARQ action
+   :header-rows: 1
+
+   * - condition
+     - act
+     - effect
+   * - k below S
+     - COMBINE
+     - the job reads and rewrites the pages of block k
+   * - k equal to S, and cb_pages pages fit in the queue quota and in the free pool
+     - APPEND
+     - cb_pages pages are allocated, linked behind the tail with their written flags clear, and S grows by one
+   * - k equal to S, and the pages do not fit
+     - NONE
+     - nothing is stored
+   * - k above S
+     - NONE
+     - nothing is stored
+
+A job with ``harq_en`` = 0 always gets NONE and leaves the table untouched.
+Every job that is not refused for its geometry records its job identity as
+``last_jid`` of the entry.
+
+S counts the blocks admitted to the chain, so a retransmission dispatched
+before the write-back of the transmission before it already combines. Its
+prefetch is ordered behind that write-back (see Prefetch).
+
+``stored_cols`` is zero unless ``act`` is COMBINE. For COMBINE it is the
+codeword column of the last position below Ncb of the highest written page
+p of block k, floor((min(2,688 (p + 1), Ncb) - 1 + 2 Zc) / Zc), and zero
+when no page of the block is written. It reflects the flags at the time of
+the reservation. The written mask of the prefetch header also includes every
+earlier write-back of the block, and the front end must take the active
+columns from that mask.
+
+Quotas
+------
+
+A queue may hold at most ``queue_cfg_i[q].harq_quota`` pages. The count of a
+queue grows by cb_pages when an APPEND is granted and falls by one for every
+page that returns to the free list. Pages of a detached chain stay in the
+count until they are actually freed. A queue can therefore never take more
+pages than its quota and never takes pages from another queue.
+
+Prefetch
+--------
+
+For every dispatched job, in dispatch order, the manager sends a header on
+``pf_hdr_*`` and then, on ``pf_data_*``, the 64 words of each page whose bit
+is set in the header, in page-slot order. The data channel carries no job
+identity, so the front end assigns words to headers in order.
+
+.. list-table:: Prefetch header
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - jid
+     - job identity
+   * - written
+     - bit p set when page slot p of the block is written
+
+The mask is zero when the action is not COMBINE, when the job was dropped
+after a failed access of its chain, and when ``flush_active_i`` of its queue
+is high as the header is prepared. Otherwise the written flags are read just
+before the header is sent, after every older job of the same queue, process
+and code-block index that writes (COMBINE or APPEND) has completed. This
+orders a retransmission behind the write-back of the transmission before it.
+The front end must be able to complete the write-back of a job while the
+header of a later job is held back.
+
+Write-back
+----------
+
+The front end sends the write-back of every dispatched job on ``wb_*``, in
+dispatch order, as one group of beats ending with ``last``. A group is either
+one beat with ``empty`` = 1 or one or more whole pages. A page is sent as its
+64 words in order (``word`` 0 to 63), each page slot below cb_pages at most
+once per job, and the pages may come in any slot order.
+
+The whole group is discarded, and nothing is written, when the action is
+NONE, when the job was dropped, when one of its prefetch reads failed, or
+when ``flush_active_i`` of its queue is high at the first beat of the group.
+Otherwise every word goes to its page of the chain, and the manager counts one
+acknowledgement per page.
+
+A job completes when its prefetch data has been delivered, its write-back
+group has ended and every page write has been acknowledged. The manager then
+sets the written flags of the pages it wrote (unless the job was dropped) and
+sends one ``gdr_harq_done_t`` on ``done_*``. Jobs that become complete at the
+same time are reported oldest first.
+
+.. list-table:: Completion record
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - jid
+     - job identity
+   * - error
+     - a read of the prefetch or a write acknowledgement reported an error
+   * - stored
+     - at least one page was written, error is 0 and the job was not dropped
+
+End of a transport block
+------------------------
+
+The output packer sends ``tb_*`` after the last code block of a transport
+block has completed, with the job identity of that block. When ``crc_ok`` is 1
+and ``last_jid`` of the process equals that identity, the chain is detached
+and the entry becomes empty. A later job of the same process admitted in the
+meantime, a failed CRC or an empty entry leave the process as it is.
+
+Queue flush
+-----------
+
+Every cycle in which ``flush_free_i[q]`` is high marks queue q for a flush.
+The flush detaches the chain of each of the queue's processes that holds one,
+one process at a time, and marks the jobs of those processes as dropped.
+Flushes are served before reservations, so a reservation presented from the
+cycle after the pulse sees the empty processes. The queue manager raises
+``flush_free_i[q]`` only when ``harq_idle_o[q]`` is high.
+
+``harq_idle_o[q]`` is high when no job of queue q holds a context (reserved
+and not yet completed) and no reservation of queue q is presented or being
+served.
+
+Errors
+------
+
+A read beat or a write acknowledgement with its error flag set marks the job
+failed. When the failed job completes, with ``error`` = 1 and ``stored`` = 0,
+the jobs in flight on the same chain are marked dropped, and when the chain is
+still the current chain of the process it is detached and the entry becomes
+empty. Damaged soft bits are therefore never combined again. A job that was
+dropped completes with ``stored`` = 0 and its own ``error`` flag.
+
+Freeing pages
+-------------
+
+A detached chain is parked until every job of its process that was in flight
+at the time of the detach has completed, because those jobs may still read or
+write its pages. When a second chain of the same process is detached while the
+first is still parked, it is linked in front of it. A parked chain whose jobs
+are done is walked onto the free list at one page per cycle before the
+manager takes any other work. Pages leave the quota count of their queue as
+they reach the free list.
+
+Pages return to the free list in exactly these cases: a new-data flush, a
+transport-block end with ``crc_ok``, a queue flush, and a failed access. Every
+page handed out by the counter is, at all times, on the free list, in exactly
+one chain or in exactly one parked chain. This and the quota limit are checked
+by assertions in the RTL.
+
+Reset
+-----
+
+Reset empties the process table, the job contexts, the parked chains and the
+free list, sets every quota count to zero and restarts the page counter, so
+every usable page is free when reset ends. RAM contents are kept and are never
+read before they are written again. Reset must be applied together with the
+storage back end and its AXI slave, so no response of an access from before
+reset reaches the manager.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - prefetch of a job and an unacknowledged write-back of an older job of the same block
+     - the prefetch waits until the older job has completed
+   * - prefetch of a job and a write-back of a younger job of the same block
+     - the front end sends the younger write-back after the older job's prefetch data, so the read sees the older contents
+   * - write-back of a job and a parked chain freed under it
+     - cannot happen, the chain stays parked until the job completes
+   * - new-data flush and jobs in flight on the old chain
+     - the old jobs keep their pages, combine and store normally, and the old chain is freed after them
+   * - queue flush and a job in flight of that queue
+     - the job is dropped and its pages are freed after it completes
+   * - two transport-block ends, or an end and a reservation, of one process
+     - served one at a time in arrival order, and the end frees the chain only when no job was admitted after its last block
+   * - flush pulse and a reservation of the same queue
+     - the flush is served first
+   * - read and write of the same SRAM bank in one cycle
+     - the write goes first and the read follows one cycle later
+   * - failed job and other jobs of its chain
+     - the others are dropped and store nothing
+
+Manager limits
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - job contexts (``NUM_CTX``)
+     - 16, reservations wait while all are in use
+   * - parked chains
+     - 17
+   * - page writes awaiting acknowledgement
+     - 16
+   * - page reads in flight
+     - 16
+   * - largest quota
+     - 8,191 pages (the width of ``harq_quota``)
+
+Storage back end
+----------------
+
+Both back ends implement one contract, in word addresses.
+
+.. list-table:: Back-end ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``rd_req_*`` (``gdr_hm_req_t``)
+     - in
+     - read ``words`` consecutive words from ``addr``
+   * - ``rd_data_*`` (``gdr_hm_rdata_t``)
+     - out
+     - read words in request order, ``last`` on the final word of a request, ``error`` per word
+   * - ``wr_*`` (``gdr_hm_wdata_t``)
+     - in
+     - one word per beat, consecutive addresses up to the end of a page, ``last`` on word 63
+   * - ``wr_ack_valid_o``, ``wr_ack_error_o``
+     - out
+     - one pulse per page (per ``last``), in write order
+
+No port accepts a transfer while reset is asserted or in the first cycle
+after it ends.
+
+SRAM back end
+~~~~~~~~~~~~~
+
+``gdr_harq_sram`` holds ``PAGE_COUNT`` pages in 16 banks of one-port RAM,
+each ``PAGE_COUNT`` times 4 words of 256 bits. Bank b holds the words whose
+address has b in bits 3 to 0. Writes are always accepted and take their bank
+in the cycle they arrive. A read proceeds at one word per cycle in parallel
+with the writes and slips one cycle when it meets a write in the same bank.
+Read data passes through a four-word queue, so a stalled consumer loses
+nothing. An address beyond the pool reads as zero with ``error`` set, and a
+write beyond it is dropped and reported in its acknowledgement.
+
+AXI back end
+~~~~~~~~~~~~
+
+``gdr_harq_axi`` maps word address a to byte address ``harq_base_i`` + 32 a,
+and ``harq_base_i`` must be a multiple of 32. Every burst is INCR with size 5
+(32 bytes), ID 0, cache attribute 0011, at most 32 beats, and never crosses a
+4 KiB boundary. A write burst also ends at the end of its page. At most 16 read
+bursts and 16 write bursts are outstanding. W data of a burst is sent only
+after its AW transfer. Because one ID is used, responses return in order. A
+response of SLVERR or DECERR sets ``error`` on every read word of the burst or
+in the acknowledgement of the page that contains the write burst. An EXOKAY
+response is a slave fault.
+
+Unit tests
+----------
+
+``make unit-harq_mgr`` drives the manager at 64, 1,024 and 8,192 pages with
+random reservations, prefetch consumption, write-backs, transport-block ends
+and flushes against a memory model with random latency and injected read and
+write errors. Its checks are computed in the testbench from the rules above.
+They cover the action of every reservation, the written masks and data of
+every prefetch, completion only after acknowledgement, the error and stored
+flags, no page in two chains, and every page free after the final flush. The
+test includes rv0, rv3 and rv2 on one code block whose pages another queue
+used before (written mask 0x30F), a retransmission of three code blocks with
+block 1 skipped, and a reset in mid traffic.
+
+``make unit-harq_backend`` runs the SRAM back end at 128 and 1,024 pages and
+the AXI back end against a C++ AXI slave with latency up to 400 cycles,
+backpressure and SLVERR and DECERR responses, checking every burst for its
+length, the 4 KiB boundary and the outstanding limits. It measures the read
+rate with an always-ready consumer, which must exceed 0.97 words per cycle
+for the SRAM and 0.9 at 400 cycles of latency for the AXI back end.

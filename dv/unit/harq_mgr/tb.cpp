@@ -1,0 +1,1091 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <tuple>
+#include <vector>
+
+#include "Vgdr_harq_mgr.h"
+#include "verilated.h"
+
+#ifndef TB_PAGES
+#error "TB_PAGES must match the verilated PAGE_COUNT"
+#endif
+
+namespace {
+
+constexpr int kPages = TB_PAGES;
+constexpr int kQueues = 16;
+constexpr int kProcs = 16;
+constexpr int kPageWords = 64;
+constexpr int kPageLlrs = 2688;
+constexpr int kMaxCbPages = 10;
+constexpr int kActNone = 0;
+constexpr int kActCombine = 1;
+constexpr int kActAppend = 2;
+
+using Word = std::array<uint32_t, 8>;
+using Page = std::array<Word, kPageWords>;
+using BlockKey = std::tuple<int, int, int>;          // chain, code block, page slot
+using PageKey = std::tuple<int, int, int, int, int>;  // queue, process, chain, block, slot
+
+// bit access to verilated packed structs
+uint64_t mask_of(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
+
+template <typename T>
+uint64_t get_bits(const T& value, int lsb, int width) {
+  return (static_cast<uint64_t>(value) >> lsb) & mask_of(width);
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& value, int lsb, int width) {
+  uint64_t result = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    if ((value[bit / 32] >> (bit % 32)) & 1u) result |= 1ull << i;
+  }
+  return result;
+}
+
+template <std::size_t N>
+void set_bits(VlWide<N>& value, int lsb, int width, uint64_t bits) {
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    uint32_t m = 1u << (bit % 32);
+    if ((bits >> i) & 1ull) {
+      value[bit / 32] |= m;
+    } else {
+      value[bit / 32] &= ~m;
+    }
+  }
+}
+
+template <std::size_t N>
+Word get_word(const VlWide<N>& value, int lsb) {
+  Word w{};
+  for (int i = 0; i < 8; ++i) w[i] = static_cast<uint32_t>(get_bits(value, lsb + 32 * i, 32));
+  return w;
+}
+
+template <std::size_t N>
+void set_word(VlWide<N>& value, int lsb, const Word& w) {
+  for (int i = 0; i < 8; ++i) set_bits(value, lsb + 32 * i, 32, w[i]);
+}
+
+// field positions, counted from bit 0 of each packed struct in gdr_pkg
+struct Req {
+  int queue, slot, proc, cb, ndi, harq_en, bg, zc, ncb, pages;
+  uint64_t pack() const {
+    uint64_t v = 0;
+    v |= uint64_t(pages) << 0;
+    v |= uint64_t(ncb) << 4;
+    v |= uint64_t(zc) << 19;
+    v |= uint64_t(bg) << 28;
+    v |= uint64_t(harq_en) << 29;
+    v |= uint64_t(ndi) << 30;
+    v |= uint64_t(cb) << 31;
+    v |= uint64_t(proc) << 39;
+    v |= uint64_t((queue << 5) | slot) << 43;
+    return v;
+  }
+};
+
+struct Stats {
+  uint64_t checks = 0;
+  uint64_t mismatches = 0;
+  void expect(bool ok, const char* what, uint64_t cycle, long a = 0, long b = 0) {
+    ++checks;
+    if (ok) return;
+    if (mismatches < 20) std::printf("mismatch at cycle %llu: %s (%ld, %ld)\n", (unsigned long long)cycle, what, a, b);
+    ++mismatches;
+  }
+};
+
+struct Job {
+  int id = 0;
+  int queue = 0, proc = 0, slot = 0, cb = 0;
+  int ndi = 0, harq_en = 1, bg = 0, zc = 0, ncb = 0, pages = 0;
+  int tx = -1;
+  // outcome of the reservation
+  bool reserved = false;
+  int act = kActNone;
+  bool geom = false;
+  int chain = -1;
+  // front end
+  std::vector<int> wb_slots;
+  bool suppress = false;
+  bool hdr_seen = false;
+  bool pf_done = false;
+  std::deque<Word> pf_expect;
+  int pages_sent = 0;
+  bool wb_done = false;
+  std::map<int, Page> sent;
+  // back end
+  int pages_written = 0;
+  int acks_pending = 0;
+  int acks_done = 0;
+  bool flags_applied = false;
+  bool error = false;
+  bool stale_at_error = false;
+  bool drop_expected = false;
+  bool done = false;
+  // directed checks
+  int expect_mask = -1;
+  int expect_source = -1;
+};
+
+struct Tx {
+  int queue = 0, proc = 0, count = 0;
+  std::vector<int> jobs;  // -1 for a code block that is never dispatched
+  int last_slot = 0;
+  bool crc_ok = false;
+  bool tb_sent = false;
+};
+
+struct Proc {
+  bool live = false;
+  int ndi = 0, bg = 0, zc = 0, ncb = 0, pages = 0, stored = 0, chain = -1;
+  int last_jid = -1;
+};
+
+struct Driver {
+  bool active = true;
+  bool busy = false;
+  bool new_tb = true;
+  int ndi = 0, count = 0, bg = 0, zc = 0, ncb = 0, pages = 0, tx_count = 0;
+  int hold_job = -1;  // an injected error not yet completed holds the process
+};
+
+struct ReadOp {
+  int job, slot;
+  uint32_t addr;
+  uint64_t due;
+  int word = 0;
+  int error_word = -1;
+};
+
+struct AckOp {
+  int job;
+  uint64_t due;
+  bool error;
+};
+
+struct LagFree {
+  int queue, pages;
+  std::set<int> jobs;
+  uint64_t settled;
+};
+
+struct Knobs {
+  double p_hdr = 0.6, p_data = 0.7, p_wb = 0.8, p_rd_req = 0.7, p_wr = 0.7, p_done = 1.0, p_tb = 0.5;
+  int latency = 40;
+  double p_rd_error = 0.0, p_wr_error = 0.0;
+  double p_pipeline = 0.3, p_skip = 0.05, p_geom = 0.03, p_no_harq = 0.05, p_suppress = 0.08;
+  int queues = 4, procs = 4;
+  bool random_traffic = true;
+};
+
+class Bench {
+ public:
+  Bench(Vgdr_harq_mgr* top, uint64_t seed) : top_(top), rng_(seed) {}
+
+  Stats stats;
+
+  void set_quota(int queue, int pages) { quota_[queue] = pages; }
+
+  void reset(int cycles) {
+    top_->rst_ni = 0;
+    idle_inputs();
+    for (int i = 0; i < cycles; ++i) {
+      top_->clk_i = 0;
+      top_->eval();
+      top_->clk_i = 1;
+      top_->eval();
+      ++cycle_;
+    }
+    top_->clk_i = 0;
+    top_->eval();
+    top_->rst_ni = 1;
+    clear_state();
+  }
+
+  void run(int cycles, const Knobs& knobs) {
+    knobs_ = knobs;
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+  // drain every job and transport block end, then free every process
+  void flush_all() {
+    Knobs k = knobs_;
+    k.random_traffic = false;
+    k.p_rd_error = 0.0;
+    k.p_wr_error = 0.0;
+    knobs_ = k;
+    for (auto& row : drivers_)
+      for (auto& d : row) d.active = false;
+    int guard = 0;
+    while (!quiet() && guard++ < 200000) step();
+    stats.expect(quiet(), "drain before flush", cycle_);
+    flush_mask_ = 0xffff;
+    step();
+    for (int q = 0; q < kQueues; ++q) ref_flush(q);
+    for (int i = 0; i < 3000; ++i) step();
+    stats.expect(top_->free_pages_o == kPages, "all pages free after flush", cycle_, top_->free_pages_o, kPages);
+    for (auto& row : drivers_) {
+      for (auto& d : row) {
+        d.active = true;
+        d.new_tb = true;
+      }
+    }
+  }
+
+  // directed transmission of one process; pages[i] lists the page slots written by code block i
+  int post_tx(int queue, int proc, int ndi, int zc, int ncb, const std::vector<std::vector<int>>& pages,
+              const std::vector<bool>& skip, bool crc_ok) {
+    int tx_id = static_cast<int>(txs_.size());
+    Tx tx;
+    tx.queue = queue;
+    tx.proc = proc;
+    tx.count = static_cast<int>(pages.size());
+    tx.crc_ok = crc_ok;
+    for (std::size_t cb = 0; cb < pages.size(); ++cb) {
+      int slot = next_slot(queue);
+      tx.last_slot = slot;
+      if (!skip.empty() && skip[cb]) {
+        tx.jobs.push_back(-1);
+        continue;
+      }
+      Job job;
+      job.id = static_cast<int>(jobs_.size());
+      job.queue = queue;
+      job.proc = proc;
+      job.slot = slot;
+      job.cb = static_cast<int>(cb);
+      job.ndi = ndi;
+      job.bg = 0;
+      job.zc = zc;
+      job.ncb = ncb;
+      job.pages = (ncb + kPageLlrs - 1) / kPageLlrs;
+      job.tx = tx_id;
+      job.wb_slots = pages[cb];
+      tx.jobs.push_back(job.id);
+      posted_[queue].push_back(job.id);
+      jobs_.push_back(job);
+    }
+    txs_.push_back(tx);
+    return tx_id;
+  }
+
+  Job& job(int id) { return jobs_[id]; }
+  const Tx& tx(int id) const { return txs_[id]; }
+  bool tx_done(int id) const {
+    for (int j : txs_[id].jobs) {
+      if (j >= 0 && !jobs_[j].done && !jobs_[j].geom) return false;
+    }
+    return txs_[id].tb_sent;
+  }
+
+  void wait_tx(int id, int limit) {
+    int guard = 0;
+    while (!tx_done(id) && guard++ < limit) step();
+    stats.expect(tx_done(id), "directed transmission completes", cycle_);
+  }
+
+  void stop_drivers() {
+    for (auto& row : drivers_)
+      for (auto& d : row) d.active = false;
+  }
+
+  void reset_in_traffic() {
+    // a reset drops every job in flight; the model restarts from an empty table
+    reset(5);
+    stats.expect(top_->free_pages_o == kPages, "free pages after reset", cycle_, top_->free_pages_o, kPages);
+  }
+
+  uint64_t cycle() const { return cycle_; }
+  uint64_t jobs_done() const { return jobs_done_; }
+  uint64_t combines() const { return combines_; }
+  uint64_t appends() const { return appends_; }
+  uint64_t refusals() const { return refusals_; }
+  uint64_t errors() const { return errors_; }
+
+ private:
+  Vgdr_harq_mgr* top_;
+  std::mt19937_64 rng_;
+  Knobs knobs_;
+  uint64_t cycle_ = 0;
+  int quota_[kQueues] = {};
+
+  std::vector<Job> jobs_;
+  std::vector<Tx> txs_;
+  Proc procs_[kQueues][kProcs];
+  Driver drivers_[kQueues][kProcs];
+  std::deque<int> posted_[kQueues];
+  int slot_counter_[kQueues] = {};
+  std::map<int, int> live_jid_;  // jid to job id, for jobs in flight
+  int chain_counter_ = 0;
+  std::set<BlockKey> written_;
+  std::map<BlockKey, Page> contents_;
+  std::map<PageKey, uint32_t> page_of_;
+  std::map<uint32_t, PageKey> owner_of_;
+  std::vector<LagFree> lag_;
+  int held_[kQueues] = {};
+
+  int req_job_ = -1;
+  std::deque<int> pf_order_, pf_data_, wb_order_;
+  std::deque<std::pair<int, int>> read_expect_;
+  std::deque<ReadOp> reads_;
+  std::deque<AckOp> acks_;
+  std::deque<int> tb_queue_;
+  std::vector<Word> wb_beats_;
+  std::vector<std::array<int, 4>> wb_meta_;  // page, word, empty, last
+  int wb_job_ = -1;
+  std::size_t wb_index_ = 0;
+  bool wb_presenting_ = false;
+  bool tb_presenting_ = false;
+  uint32_t flush_mask_ = 0;
+  std::map<uint32_t, Word> mem_;
+
+  uint64_t jobs_done_ = 0, combines_ = 0, appends_ = 0, refusals_ = 0, errors_ = 0;
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  void clear_state() {
+    for (auto& j : jobs_) {
+      if (!j.done) j.done = true;
+    }
+    for (auto& t : txs_) t.tb_sent = true;
+    for (auto& row : procs_)
+      for (auto& p : row) p = Proc{};
+    for (auto& row : drivers_)
+      for (auto& d : row) d = Driver{};
+    for (auto& q : posted_) q.clear();
+    live_jid_.clear();
+    written_.clear();
+    contents_.clear();
+    page_of_.clear();
+    owner_of_.clear();
+    lag_.clear();
+    for (int& h : held_) h = 0;
+    req_job_ = -1;
+    pf_order_.clear();
+    pf_data_.clear();
+    wb_order_.clear();
+    read_expect_.clear();
+    reads_.clear();
+    acks_.clear();
+    tb_queue_.clear();
+    wb_job_ = -1;
+    wb_presenting_ = false;
+    tb_presenting_ = false;
+    flush_mask_ = 0;
+  }
+
+  int next_slot(int queue) { return slot_counter_[queue]++ % 32; }
+
+  bool quiet() const {
+    if (req_job_ >= 0 || !tb_queue_.empty() || wb_job_ >= 0) return false;
+    for (const auto& q : posted_)
+      if (!q.empty()) return false;
+    for (const auto& j : jobs_)
+      if (j.reserved && !j.geom && !j.done) return false;
+    for (const auto& t : txs_)
+      if (!t.tb_sent) return false;
+    return top_->harq_idle_o == 0xffff;
+  }
+
+  void idle_inputs() {
+    top_->req_valid_i = 0;
+    top_->pf_hdr_ready_i = 0;
+    top_->pf_data_ready_i = 0;
+    top_->wb_valid_i = 0;
+    top_->done_ready_i = 0;
+    top_->tb_valid_i = 0;
+    top_->hm_rd_req_ready_i = 0;
+    top_->hm_rd_data_valid_i = 0;
+    top_->hm_wr_ready_i = 0;
+    top_->hm_wr_ack_valid_i = 0;
+    top_->hm_wr_ack_error_i = 0;
+    top_->flush_free_i = 0;
+    top_->flush_active_i = 0;
+    top_->harq_pages_i = kPages;
+    for (int q = 0; q < kQueues; ++q) {
+      for (int w = 0; w < 7; ++w) top_->queue_cfg_i[q][w] = 0;
+      set_bits(top_->queue_cfg_i[q], 183, 13, quota_[q]);
+    }
+  }
+
+  // reference frees
+  void release_chain(int queue, int proc, const std::set<int>& users) {
+    Proc& p = procs_[queue][proc];
+    if (!p.live) return;
+    int pages = p.stored * p.pages;
+    held_[queue] -= pages;
+    lag_.push_back(LagFree{queue, pages, users, 0});
+    for (auto it = page_of_.begin(); it != page_of_.end();) {
+      if (std::get<0>(it->first) == queue && std::get<1>(it->first) == proc && std::get<2>(it->first) == p.chain) {
+        owner_of_.erase(it->second);
+        it = page_of_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    p.live = false;
+    p.stored = 0;
+  }
+
+  std::set<int> users_of(int queue, int proc) const {
+    std::set<int> users;
+    for (const auto& [jid, id] : live_jid_) {
+      const Job& j = jobs_[id];
+      if (j.queue == queue && j.proc == proc) users.insert(id);
+    }
+    return users;
+  }
+
+  void ref_flush(int queue) {
+    for (int p = 0; p < kProcs; ++p) release_chain(queue, p, users_of(queue, p));
+  }
+
+  // pages freed by the model that the design may still hold for jobs in flight
+  int lag_pages(int queue) {
+    int pages = 0;
+    for (auto it = lag_.begin(); it != lag_.end();) {
+      bool running = false;
+      for (int id : it->jobs)
+        if (!jobs_[id].done) running = true;
+      if (!running && it->settled == 0) it->settled = cycle_;
+      if (!running && cycle_ > it->settled + 500) {
+        it = lag_.erase(it);
+        continue;
+      }
+      if (it->queue == queue) pages += it->pages;
+      ++it;
+    }
+    return pages;
+  }
+
+  uint32_t block_mask(int chain, int cb) const {
+    uint32_t mask = 0;
+    for (int s = 0; s < kMaxCbPages; ++s)
+      if (written_.count({chain, cb, s})) mask |= 1u << s;
+    return mask;
+  }
+
+  // expected column of the highest stored position, by plain division
+  int stored_cols(uint32_t mask, int ncb, int zc) const {
+    if (mask == 0) return 0;
+    int top = 31 - __builtin_clz(mask);
+    int end = std::min((top + 1) * kPageLlrs, ncb);
+    return (end - 1 + 2 * zc) / zc;
+  }
+
+  void mark_error(int id) {
+    Job& a = jobs_[id];
+    if (a.error) return;
+    a.error = true;
+    ++errors_;
+    drivers_[a.queue][a.proc].hold_job = id;
+    bool stale = !(procs_[a.queue][a.proc].live && procs_[a.queue][a.proc].chain == a.chain);
+    a.stale_at_error = stale;
+    for (const auto& [jid, other] : live_jid_) {
+      Job& b = jobs_[other];
+      if (other <= id || b.queue != a.queue || b.proc != a.proc) continue;
+      bool b_stale = !(procs_[b.queue][b.proc].live && procs_[b.queue][b.proc].chain == b.chain);
+      if (b_stale == stale) b.drop_expected = true;
+    }
+  }
+
+  // stimulus
+  void drive_stimulus() {
+    if (!knobs_.random_traffic) return;
+    for (int q = 0; q < knobs_.queues; ++q) {
+      for (int p = 0; p < knobs_.procs; ++p) {
+        Driver& d = drivers_[q][p];
+        if (!d.active || d.busy || !chance(0.02)) continue;
+        int open = 0;
+        for (const auto& t : txs_)
+          if (!t.tb_sent && t.queue == q) open += t.count;
+        if (open > 20) continue;
+        start_random_tx(q, p);
+      }
+    }
+  }
+
+  void start_random_tx(int q, int p) {
+    Driver& d = drivers_[q][p];
+    if (d.new_tb) {
+      d.new_tb = false;
+      d.ndi ^= 1;
+      d.count = pick(1, 3);
+      d.bg = pick(0, 1);
+      static const int sizes[] = {64, 128, 192, 256, 320, 384};
+      d.zc = sizes[pick(0, 5)];
+      int cols = d.bg == 0 ? 66 : 50;
+      d.ncb = std::min(pick(12 * d.zc, cols * d.zc), 25344);
+      d.pages = (d.ncb + kPageLlrs - 1) / kPageLlrs;
+      d.tx_count = 0;
+    }
+    int tx_id = static_cast<int>(txs_.size());
+    Tx tx;
+    tx.queue = q;
+    tx.proc = p;
+    tx.count = d.count;
+    tx.crc_ok = chance(0.45);
+    for (int cb = 0; cb < d.count; ++cb) {
+      int slot = next_slot(q);
+      tx.last_slot = slot;
+      if (d.tx_count > 0 && chance(knobs_.p_skip)) {
+        tx.jobs.push_back(-1);
+        continue;
+      }
+      Job job;
+      job.id = static_cast<int>(jobs_.size());
+      job.queue = q;
+      job.proc = p;
+      job.slot = slot;
+      job.cb = cb;
+      job.ndi = d.ndi;
+      job.harq_en = chance(knobs_.p_no_harq) ? 0 : 1;
+      job.bg = d.bg;
+      job.zc = d.zc;
+      job.ncb = d.ncb;
+      job.pages = d.pages;
+      if (chance(knobs_.p_geom)) {
+        job.zc = d.zc == 384 ? 320 : d.zc + 64;
+        job.ncb = std::min(job.ncb, (d.bg == 0 ? 66 : 50) * job.zc);
+        job.pages = (job.ncb + kPageLlrs - 1) / kPageLlrs;
+      }
+      job.tx = tx_id;
+      // a transmission covers a window of the circular buffer, possibly wrapping
+      int first = pick(0, job.pages - 1);
+      int length = pick(1, job.pages);
+      for (int i = 0; i < length; ++i) job.wb_slots.push_back((first + i) % job.pages);
+      std::sort(job.wb_slots.begin(), job.wb_slots.end());
+      job.suppress = chance(knobs_.p_suppress);
+      tx.jobs.push_back(job.id);
+      posted_[q].push_back(job.id);
+      jobs_.push_back(job);
+    }
+    txs_.push_back(tx);
+    ++d.tx_count;
+    d.busy = true;
+    if (tx.crc_ok || d.tx_count >= 3) d.new_tb = true;
+    // a retransmission may be posted before the previous result is known
+    if (!d.new_tb && chance(knobs_.p_pipeline)) d.busy = false;
+  }
+
+  void cycle_drive() {
+    idle_inputs();
+
+    // reservation request
+    if (req_job_ < 0) {
+      std::vector<int> ready_queues;
+      for (int q = 0; q < kQueues; ++q) {
+        if (posted_[q].empty()) continue;
+        const Job& j = jobs_[posted_[q].front()];
+        int hold = drivers_[q][j.proc].hold_job;
+        if (hold >= 0 && !jobs_[hold].done) continue;
+        int inflight = 0;
+        for (const auto& [jid, id] : live_jid_)
+          if (jobs_[id].queue == q) ++inflight;
+        if (inflight >= 12) continue;
+        ready_queues.push_back(q);
+      }
+      if (!ready_queues.empty() && chance(0.5)) {
+        int q = ready_queues[pick(0, static_cast<int>(ready_queues.size()) - 1)];
+        req_job_ = posted_[q].front();
+        posted_[q].pop_front();
+      }
+    }
+    if (req_job_ >= 0) {
+      const Job& j = jobs_[req_job_];
+      Req r{j.queue, j.slot, j.proc, j.cb, j.ndi, j.harq_en, j.bg, j.zc, j.ncb, j.pages};
+      top_->req_valid_i = 1;
+      top_->req_i = r.pack();
+    }
+
+    // front end
+    top_->pf_hdr_ready_i = chance(knobs_.p_hdr);
+    top_->pf_data_ready_i = chance(knobs_.p_data);
+    if (wb_job_ < 0 && !wb_order_.empty() && jobs_[wb_order_.front()].pf_done) start_wb(wb_order_.front());
+    if (wb_job_ >= 0 && (wb_presenting_ || chance(knobs_.p_wb))) {
+      wb_presenting_ = true;
+      const Job& j = jobs_[wb_job_];
+      const auto& meta = wb_meta_[wb_index_];
+      top_->wb_valid_i = 1;
+      for (int w = 0; w < 9; ++w) top_->wb_i[w] = 0;
+      set_word(top_->wb_i, 0, wb_beats_[wb_index_]);
+      set_bits(top_->wb_i, 256, 1, meta[3]);
+      set_bits(top_->wb_i, 257, 1, meta[2]);
+      set_bits(top_->wb_i, 258, 6, meta[1]);
+      set_bits(top_->wb_i, 264, 4, meta[0]);
+      set_bits(top_->wb_i, 268, 9, (j.queue << 5) | j.slot);
+    }
+
+    // packer
+    top_->done_ready_i = chance(knobs_.p_done);
+    if (!tb_queue_.empty() && (tb_presenting_ || chance(knobs_.p_tb))) {
+      tb_presenting_ = true;
+      const Tx& t = txs_[tb_queue_.front()];
+      top_->tb_valid_i = 1;
+      top_->tb_i = (uint32_t(t.crc_ok) << 0) | (uint32_t(t.proc) << 1) | (uint32_t((t.queue << 5) | t.last_slot) << 5);
+    }
+    top_->flush_free_i = flush_mask_;
+    flush_mask_ = 0;
+
+    // storage back end
+    top_->hm_rd_req_ready_i = chance(knobs_.p_rd_req);
+    top_->hm_wr_ready_i = chance(knobs_.p_wr);
+    if (!reads_.empty() && reads_.front().due <= cycle_) {
+      const ReadOp& r = reads_.front();
+      Word w = read_mem(r.addr + r.word);
+      for (int i = 0; i < 9; ++i) top_->hm_rd_data_i[i] = 0;
+      set_bits(top_->hm_rd_data_i, 0, 1, r.word == r.error_word);
+      set_bits(top_->hm_rd_data_i, 1, 1, r.word == kPageWords - 1);
+      set_word(top_->hm_rd_data_i, 2, w);
+      top_->hm_rd_data_valid_i = 1;
+    }
+    if (!acks_.empty() && acks_.front().due <= cycle_) {
+      top_->hm_wr_ack_valid_i = 1;
+      top_->hm_wr_ack_error_i = acks_.front().error;
+    }
+  }
+
+  Word read_mem(uint32_t addr) {
+    auto it = mem_.find(addr);
+    if (it != mem_.end()) return it->second;
+    Word w{};
+    for (int i = 0; i < 8; ++i) w[i] = 0xdead0000u ^ (addr * 2654435761u) ^ (i * 97u);
+    return w;
+  }
+
+  void start_wb(int id) {
+    Job& j = jobs_[id];
+    wb_job_ = id;
+    wb_index_ = 0;
+    wb_beats_.clear();
+    wb_meta_.clear();
+    bool empty = j.act == kActNone || j.suppress || j.wb_slots.empty();
+    if (empty) {
+      wb_beats_.push_back(Word{});
+      wb_meta_.push_back({0, 0, 1, 1});
+      return;
+    }
+    for (std::size_t i = 0; i < j.wb_slots.size(); ++i) {
+      int slot = j.wb_slots[i];
+      Page page;
+      for (int w = 0; w < kPageWords; ++w) {
+        page[w][0] = static_cast<uint32_t>(id);
+        page[w][1] = static_cast<uint32_t>((slot << 8) | w);
+        for (int k = 2; k < 8; ++k) page[w][k] = static_cast<uint32_t>(rng_());
+        wb_beats_.push_back(page[w]);
+        bool last = (i + 1 == j.wb_slots.size()) && (w == kPageWords - 1);
+        wb_meta_.push_back({slot, w, 0, last ? 1 : 0});
+      }
+      j.sent[slot] = page;
+      contents_[{j.chain, j.cb, slot}] = page;
+    }
+    j.pages_sent = static_cast<int>(j.wb_slots.size());
+  }
+
+  void cycle_observe() {
+    // reservation and response
+    if (top_->rsp_valid_o) {
+      stats.expect(req_job_ >= 0 && top_->req_ready_o, "response with its request", cycle_);
+      if (req_job_ >= 0) on_response(jobs_[req_job_]);
+    }
+    if (top_->req_valid_i && top_->req_ready_o) {
+      stats.expect(top_->rsp_valid_o, "request accepted with a response", cycle_);
+      req_job_ = -1;
+    }
+
+    // prefetch header and data
+    if (top_->pf_hdr_valid_o && top_->pf_hdr_ready_i) on_header();
+    if (top_->pf_data_valid_o && top_->pf_data_ready_i) on_data();
+
+    // write-back beat
+    if (top_->wb_valid_i && top_->wb_ready_o) {
+      wb_presenting_ = false;
+      ++wb_index_;
+      if (wb_index_ == wb_beats_.size()) {
+        jobs_[wb_job_].wb_done = true;
+        wb_order_.pop_front();
+        wb_job_ = -1;
+      }
+    }
+
+    // back end
+    if (top_->hm_rd_req_valid_o && top_->hm_rd_req_ready_i) on_read_request();
+    if (top_->hm_rd_data_valid_i && top_->hm_rd_data_ready_o) {
+      ReadOp& r = reads_.front();
+      if (r.word == r.error_word) mark_error(r.job);
+      if (++r.word == kPageWords) reads_.pop_front();
+    }
+    if (top_->hm_wr_valid_o && top_->hm_wr_ready_i) on_write();
+    if (top_->hm_wr_ack_valid_i) {
+      AckOp a = acks_.front();
+      acks_.pop_front();
+      Job& j = jobs_[a.job];
+      --j.acks_pending;
+      ++j.acks_done;
+      if (a.error) mark_error(a.job);
+      apply_flags(j);
+    }
+
+    // completion
+    if (top_->done_valid_o && top_->done_ready_i) on_done();
+    if (top_->tb_valid_i && top_->tb_ready_o) on_tb();
+
+    // transport block ends become due when their jobs are done
+    for (std::size_t t = 0; t < txs_.size(); ++t) {
+      Tx& tx = txs_[t];
+      if (tx.tb_sent) continue;
+      bool all_done = true;
+      for (int id : tx.jobs) {
+        if (id < 0) continue;
+        const Job& j = jobs_[id];
+        if (!(j.done || (j.reserved && j.geom))) all_done = false;
+      }
+      if (all_done && std::find(tb_queue_.begin(), tb_queue_.end(), static_cast<int>(t)) == tb_queue_.end()) {
+        tb_queue_.push_back(static_cast<int>(t));
+      }
+    }
+
+    // idle flags against the jobs known to be in flight
+    for (int q = 0; q < kQueues; ++q) {
+      bool busy = false;
+      for (const auto& [jid, id] : live_jid_)
+        if (jobs_[id].queue == q && !jobs_[id].wb_done) busy = true;
+      if (busy) stats.expect(!((top_->harq_idle_o >> q) & 1), "idle with a job in flight", cycle_, q);
+    }
+  }
+
+  void on_response(Job& j) {
+    j.reserved = true;
+    int act = static_cast<int>(get_bits(top_->rsp_o, 8, 2));
+    bool geom = get_bits(top_->rsp_o, 7, 1);
+    int cols = static_cast<int>(get_bits(top_->rsp_o, 0, 7));
+    Proc& p = procs_[j.queue][j.proc];
+    int expect_act = kActNone;
+    bool expect_geom = false;
+    int expect_cols = 0;
+    uint32_t alt_mask = 0;
+    bool append_allowed = false;
+    bool none_allowed = false;
+
+    if (j.harq_en) {
+      if (p.live && p.ndi != j.ndi) release_chain(j.queue, j.proc, users_of(j.queue, j.proc));
+      if (p.live && (p.bg != j.bg || p.zc != j.zc || p.ncb != j.ncb)) {
+        expect_geom = true;
+      } else if (j.cb < p.stored) {
+        expect_act = kActCombine;
+      } else if (j.cb == p.stored) {
+        int held = held_[j.queue];
+        append_allowed = held + j.pages <= quota_[j.queue];
+        none_allowed = !append_allowed || held + lag_pages(j.queue) + j.pages > quota_[j.queue] ||
+                       int(top_->free_pages_o) < j.pages;
+        expect_act = act == kActAppend && append_allowed ? kActAppend : (none_allowed ? kActNone : kActAppend);
+      }
+    }
+    stats.expect(geom == expect_geom, "geometry error", cycle_, geom, expect_geom);
+    stats.expect(act == expect_act, "harq action", cycle_, act, expect_act);
+    if (expect_act == kActCombine) {
+      uint32_t mask = block_mask(p.chain, j.cb);
+      expect_cols = stored_cols(mask, p.ncb, p.zc);
+      // flags reach the table when the job that wrote them completes
+      alt_mask = mask;
+      for (const auto& [jid, id] : live_jid_) {
+        const Job& o = jobs_[id];
+        if (o.queue == j.queue && o.proc == j.proc && o.chain == p.chain && o.cb == j.cb && o.flags_applied) {
+          for (int s : o.wb_slots) alt_mask &= ~(1u << s);
+        }
+      }
+      int alt_cols = stored_cols(alt_mask, p.ncb, p.zc);
+      stats.expect(cols == expect_cols || cols == alt_cols, "stored columns", cycle_, cols, expect_cols);
+    } else {
+      stats.expect(cols == 0, "stored columns without combine", cycle_, cols);
+    }
+    if (act == kActNone && expect_act == kActNone && j.harq_en && !expect_geom && j.cb == p.stored) ++refusals_;
+
+    j.act = act;
+    j.geom = geom;
+    if (geom) return;
+    if (j.harq_en) {
+      if (!p.live && act == kActAppend) {
+        p = Proc{};
+        p.live = true;
+        p.ndi = j.ndi;
+        p.bg = j.bg;
+        p.zc = j.zc;
+        p.ncb = j.ncb;
+        p.pages = j.pages;
+        p.chain = chain_counter_++;
+      }
+      p.ndi = j.ndi;
+      p.last_jid = (j.queue << 5) | j.slot;
+      if (act == kActAppend) {
+        ++p.stored;
+        held_[j.queue] += j.pages;
+        ++appends_;
+        for (int s = 0; s < kMaxCbPages; ++s) written_.erase({p.chain, j.cb, s});
+      }
+      if (act == kActCombine) ++combines_;
+    }
+    j.chain = p.live ? p.chain : -1;
+    // reserved after an error was seen but before that job completed
+    int hold = drivers_[j.queue][j.proc].hold_job;
+    if (hold >= 0 && !jobs_[hold].done && !jobs_[hold].stale_at_error && p.live) j.drop_expected = true;
+    stats.expect(live_jid_.count((j.queue << 5) | j.slot) == 0, "jid unique in flight", cycle_);
+    live_jid_[(j.queue << 5) | j.slot] = j.id;
+    pf_order_.push_back(j.id);
+    wb_order_.push_back(j.id);
+  }
+
+  void on_header() {
+    stats.expect(!pf_order_.empty(), "header for a dispatched job", cycle_);
+    if (pf_order_.empty()) return;
+    Job& j = jobs_[pf_order_.front()];
+    pf_order_.pop_front();
+    int jid = static_cast<int>(get_bits(top_->pf_hdr_o, 10, 9));
+    uint32_t mask = static_cast<uint32_t>(get_bits(top_->pf_hdr_o, 0, 10));
+    stats.expect(jid == ((j.queue << 5) | j.slot), "header in dispatch order", cycle_, jid);
+    uint32_t expect = j.act == kActCombine ? block_mask(j.chain, j.cb) : 0;
+    bool ok = mask == expect || (j.drop_expected && mask == 0);
+    stats.expect(ok, "written mask", cycle_, mask, expect);
+    if (j.expect_mask >= 0) stats.expect(mask == uint32_t(j.expect_mask), "directed written mask", cycle_, mask, j.expect_mask);
+    j.hdr_seen = true;
+    for (int s = 0; s < kMaxCbPages; ++s) {
+      if (!((mask >> s) & 1)) continue;
+      auto it = contents_.find({j.chain, j.cb, s});
+      for (int w = 0; w < kPageWords; ++w) j.pf_expect.push_back(it != contents_.end() ? it->second[w] : Word{});
+      read_expect_.push_back({j.id, s});
+    }
+    if (j.pf_expect.empty()) {
+      j.pf_done = true;
+    } else {
+      pf_data_.push_back(j.id);
+    }
+  }
+
+  void on_data() {
+    stats.expect(!pf_data_.empty(), "prefetch data expected", cycle_);
+    if (pf_data_.empty()) return;
+    Job& j = jobs_[pf_data_.front()];
+    Word got = get_word(top_->pf_data_o, 0);
+    stats.expect(got == j.pf_expect.front(), "prefetch data", cycle_, got[0], j.pf_expect.front()[0]);
+    if (j.expect_source >= 0) stats.expect(int(got[0]) == j.expect_source, "prefetch from its own code block", cycle_, got[0]);
+    j.pf_expect.pop_front();
+    if (j.pf_expect.empty()) {
+      j.pf_done = true;
+      pf_data_.pop_front();
+    }
+  }
+
+  void on_read_request() {
+    uint32_t addr = static_cast<uint32_t>(get_bits(top_->hm_rd_req_o, 7, 19));
+    int words = static_cast<int>(get_bits(top_->hm_rd_req_o, 0, 7));
+    stats.expect(words == kPageWords && addr % kPageWords == 0, "whole page read", cycle_, addr, words);
+    stats.expect(!read_expect_.empty(), "read for a written page", cycle_);
+    if (read_expect_.empty()) return;
+    auto [id, slot] = read_expect_.front();
+    read_expect_.pop_front();
+    const Job& j = jobs_[id];
+    auto it = page_of_.find({j.queue, j.proc, j.chain, j.cb, slot});
+    stats.expect(it != page_of_.end() && it->second == addr / kPageWords, "read from the page of its code block", cycle_,
+                 addr / kPageWords, it != page_of_.end() ? long(it->second) : -1);
+    ReadOp r{id, slot, addr, cycle_ + uint64_t(pick(1, knobs_.latency))};
+    if (chance(knobs_.p_rd_error)) r.error_word = pick(0, kPageWords - 1);
+    reads_.push_back(r);
+  }
+
+  void on_write() {
+    uint32_t addr = static_cast<uint32_t>(get_bits(top_->hm_wr_o, 257, 19));
+    bool last = get_bits(top_->hm_wr_o, 0, 1);
+    Word data = get_word(top_->hm_wr_o, 1);
+    int id = static_cast<int>(data[0]);
+    int slot = static_cast<int>(data[1] >> 8);
+    int word = static_cast<int>(data[1] & 0xff);
+    bool known = id >= 0 && id < static_cast<int>(jobs_.size());
+    stats.expect(known, "write carries a known job", cycle_, id);
+    if (!known) return;
+    Job& j = jobs_[id];
+    uint32_t page = addr / kPageWords;
+    stats.expect(int(addr % kPageWords) == word && last == (word == kPageWords - 1), "write word order", cycle_, addr, word);
+    stats.expect(page < uint32_t(kPages), "write inside the page pool", cycle_, page);
+    auto sent = j.sent.find(slot);
+    stats.expect(sent != j.sent.end() && sent->second[word] == data, "written data was sent", cycle_, id, slot);
+    stats.expect(j.act != kActNone && j.chain >= 0, "write only for a storing job", cycle_, id);
+    PageKey key{j.queue, j.proc, j.chain, j.cb, slot};
+    auto owner = owner_of_.find(page);
+    bool stale_chain = !(procs_[j.queue][j.proc].live && procs_[j.queue][j.proc].chain == j.chain);
+    if (!stale_chain) {
+      stats.expect(owner == owner_of_.end() || owner->second == key, "page in two chains", cycle_, page);
+      auto mapped = page_of_.find(key);
+      stats.expect(mapped == page_of_.end() || mapped->second == page, "code block page moved", cycle_, page);
+      owner_of_[page] = key;
+      page_of_[key] = page;
+    }
+    mem_[addr] = data;
+    if (last) {
+      ++j.pages_written;
+      ++j.acks_pending;
+      acks_.push_back(AckOp{id, std::max<uint64_t>(cycle_ + uint64_t(pick(1, knobs_.latency)),
+                                                   acks_.empty() ? 0 : acks_.back().due),
+                            chance(knobs_.p_wr_error)});
+    }
+  }
+
+  void apply_flags(Job& j) {
+    if (j.flags_applied || j.error || j.drop_expected || !j.wb_done || j.acks_pending != 0) return;
+    if (j.acks_done != j.pages_sent || j.pages_sent == 0) return;
+    j.flags_applied = true;
+    for (int s : j.wb_slots) written_.insert({j.chain, j.cb, s});
+  }
+
+  void on_done() {
+    int jid = static_cast<int>(get_bits(top_->done_o, 2, 9));
+    bool error = get_bits(top_->done_o, 1, 1);
+    bool stored = get_bits(top_->done_o, 0, 1);
+    auto it = live_jid_.find(jid);
+    stats.expect(it != live_jid_.end(), "done for a job in flight", cycle_, jid);
+    if (it == live_jid_.end()) return;
+    Job& j = jobs_[it->second];
+    live_jid_.erase(it);
+    stats.expect(!j.done, "one done per job", cycle_, j.id);
+    stats.expect(j.wb_done && j.pf_done && j.acks_pending == 0, "done after every acknowledgement", cycle_, j.id);
+    bool writes = j.act != kActNone && j.pages_sent > 0;
+    bool exact = !j.error && !j.drop_expected;
+    if (exact) stats.expect(j.pages_written == (writes ? j.pages_sent : 0), "pages written", cycle_, j.pages_written, j.pages_sent);
+    stats.expect(error == j.error, "done error", cycle_, error, j.error);
+    bool expect_stored = writes && !j.error && !j.drop_expected;
+    stats.expect(stored == expect_stored, "done stored", cycle_, stored, expect_stored);
+    j.done = true;
+    ++jobs_done_;
+    if (j.error) {
+      Proc& p = procs_[j.queue][j.proc];
+      if (p.live && p.chain == j.chain) release_chain(j.queue, j.proc, users_of(j.queue, j.proc));
+    }
+  }
+
+  void on_tb() {
+    tb_presenting_ = false;
+    int t = tb_queue_.front();
+    tb_queue_.pop_front();
+    Tx& tx = txs_[t];
+    tx.tb_sent = true;
+    Proc& p = procs_[tx.queue][tx.proc];
+    int jid = (tx.queue << 5) | tx.last_slot;
+    if (tx.crc_ok && p.live && p.last_jid == jid) release_chain(tx.queue, tx.proc, users_of(tx.queue, tx.proc));
+    Driver& d = drivers_[tx.queue][tx.proc];
+    bool newest = true;
+    for (std::size_t k = t + 1; k < txs_.size(); ++k)
+      if (txs_[k].queue == tx.queue && txs_[k].proc == tx.proc) newest = false;
+    if (newest) d.busy = false;
+  }
+
+  void step() {
+    drive_stimulus();
+    cycle_drive();
+    top_->clk_i = 0;
+    top_->eval();
+    cycle_observe();
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  auto top = std::make_unique<Vgdr_harq_mgr>();
+  Bench bench(top.get(), 0x5eed + kPages);
+  // the quota field is 13 bits wide, so 8,191 pages is the largest quota
+  for (int q = 0; q < kQueues; ++q) bench.set_quota(q, std::min(kPages, 8191));
+  bench.set_quota(1, 24);
+  bench.set_quota(2, 12);
+
+  Knobs calm;
+  calm.latency = 30;
+  Knobs errors = calm;
+  errors.p_rd_error = 0.03;
+  errors.p_wr_error = 0.03;
+  Knobs slow = calm;
+  slow.latency = 400;
+  slow.p_done = 0.6;
+  slow.p_hdr = 0.3;
+  slow.p_data = 0.5;
+  slow.p_wr = 0.4;
+
+  bench.reset(5);
+
+  // random traffic with quotas tight on queues 1 and 2
+  bench.run(60000, calm);
+  bench.flush_all();
+
+  // soft bits stored on pages another queue used before: rv0, rv3, rv2 on one code block
+  {
+    bench.stop_drivers();
+    int ncb = 66 * 384;
+    int rv0 = bench.post_tx(5, 0, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    bench.wait_tx(rv0, 20000);
+    int rv3 = bench.post_tx(5, 0, 1, 384, ncb, {{8, 9}}, {}, false);
+    bench.wait_tx(rv3, 20000);
+    int rv2 = bench.post_tx(5, 0, 1, 384, ncb, {{2, 3, 4, 5}}, {}, true);
+    bench.job(bench.tx(rv2).jobs[0]).expect_mask = 0x30f;
+    bench.wait_tx(rv2, 20000);
+    bench.stats.expect(bench.job(bench.tx(rv0).jobs[0]).act == kActAppend, "rv0 appends", bench.cycle());
+    bench.stats.expect(bench.job(bench.tx(rv3).jobs[0]).act == kActCombine, "rv3 combines", bench.cycle());
+    bench.stats.expect(bench.job(bench.tx(rv2).jobs[0]).act == kActCombine, "rv2 combines", bench.cycle());
+  }
+
+  // a skipped code block in a retransmission: block 2 combines with its own pages
+  {
+    int ncb = 2 * kPageLlrs;
+    int first = bench.post_tx(6, 1, 1, 384, ncb, {{0, 1}, {0, 1}, {0, 1}}, {}, false);
+    bench.wait_tx(first, 20000);
+    int source = bench.tx(first).jobs[2];
+    int retx = bench.post_tx(6, 1, 1, 384, ncb, {{0, 1}, {0, 1}, {0, 1}}, {false, true, false}, true);
+    bench.job(bench.tx(retx).jobs[2]).expect_mask = 0x3;
+    bench.job(bench.tx(retx).jobs[2]).expect_source = source;
+    bench.wait_tx(retx, 20000);
+    // a new data indicator after the pass appends again from block 0
+    int fresh = bench.post_tx(6, 1, 0, 384, ncb, {{0}}, {}, true);
+    bench.wait_tx(fresh, 20000);
+    bench.stats.expect(bench.job(bench.tx(fresh).jobs[0]).act == kActAppend, "new data appends", bench.cycle());
+  }
+  bench.flush_all();
+
+  // error responses on reads and writes
+  bench.run(60000, errors);
+  bench.flush_all();
+
+  // long storage latency and backpressure everywhere
+  bench.run(60000, slow);
+
+  // reset in mid traffic, then traffic from the first cycle after it
+  bench.reset_in_traffic();
+  bench.run(30000, calm);
+  bench.flush_all();
+
+  std::printf("harq_mgr %d pages: %llu jobs done, %llu appends, %llu combines, %llu refused, %llu errors\n", kPages,
+              (unsigned long long)bench.jobs_done(), (unsigned long long)bench.appends(),
+              (unsigned long long)bench.combines(), (unsigned long long)bench.refusals(),
+              (unsigned long long)bench.errors());
+  bool enough = bench.jobs_done() > 1000 && bench.combines() > 100 && bench.appends() > 100 && bench.errors() > 5 &&
+                bench.refusals() > 10;
+  bench.stats.expect(enough, "traffic covered every action", bench.cycle());
+  std::printf("unit-harq_mgr: %llu checks, %llu mismatches\n", (unsigned long long)bench.stats.checks,
+              (unsigned long long)bench.stats.mismatches);
+  top->final();
+  return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;
+}

@@ -1,0 +1,26 @@
+VERILATOR ?= verilator
+HARQ_MGR_BUILD ?= build/unit/harq_mgr
+HARQ_MGR_OPT ?= -O2
+HARQ_MGR_RTL := rtl/gdr_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1r1w.sv rtl/gdr_harq_alloc.sv \
+  rtl/gdr_harq_inflight.sv rtl/gdr_harq_proc.sv rtl/gdr_harq_prefetch.sv rtl/gdr_harq_wb.sv \
+  rtl/gdr_harq_mgr.sv
+HARQ_MGR_TB := dv/unit/harq_mgr/tb.cpp
+HARQ_MGR_VLT := dv/unit/harq_mgr/waivers.vlt
+
+# builds by page count: a small pool that recycles pages constantly, and the IN and LA sizes
+HARQ_MGR_BUILDS := 64 1024 8192
+HARQ_MGR_BINS := $(foreach b,$(HARQ_MGR_BUILDS),$(HARQ_MGR_BUILD)/$(b)/Vgdr_harq_mgr)
+
+UNIT_TESTS += unit-harq_mgr
+
+.PHONY: unit-harq_mgr
+unit-harq_mgr: $(HARQ_MGR_BINS)
+	@for bin in $(HARQ_MGR_BINS); do $$bin +verilator+rand+reset+2 || exit 1; done
+
+$(HARQ_MGR_BUILD)/%/Vgdr_harq_mgr: $(HARQ_MGR_RTL) $(HARQ_MGR_TB) $(HARQ_MGR_VLT) rtl/gdr_assert.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique \
+	  -Irtl --top-module gdr_harq_mgr -GPAGE_COUNT=$* \
+	  -CFLAGS "$(HARQ_MGR_OPT) -DTB_PAGES=$*" \
+	  --Mdir $(@D) -o Vgdr_harq_mgr \
+	  $(HARQ_MGR_VLT) $(HARQ_MGR_RTL) $(abspath $(HARQ_MGR_TB))
