@@ -1,0 +1,212 @@
+LLR pool and stream ingress
+===========================
+
+The LLR pool (``gdr_llr_pool``) holds the channel LLRs of jobs that are not yet
+dispatched, so the front end never waits on a bus or on the input stream. It
+is filled by the look-aside fetch engine or by the inline stream ingress
+(``gdr_stream_ingress``), and read by the front end.
+
+Storage
+-------
+
+The pool has ``PAGE_COUNT`` pages (512 by default) of 64 beats. A beat holds
+32 LLRs of 6 bits, LLR i in bits 6i+5 to 6i. Every job identity has one chain
+of pages. A page is taken when a beat of the chain needs one, at the first
+beat and at every 64th beat after it, and it is returned when its last beat
+has been read by the front end or when the chain is released. A chain holds
+at most 64 pages (4,096 beats). After reset every page is free.
+
+The pages each queue holds are counted against its ``pool_share`` register.
+The default share of 32 pages lets every queue hold a rate-1/3 BG1 block of
+Zc 384 and the next one. Software must keep the shares of all queues within
+``PAGE_COUNT``.
+
+Writes
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``wr_valid_i``
+     - one beat; ``wr_ready_o`` is high whenever the pool is out of reset
+   * - ``wr_jid_i``
+     - job identity (queue and ring slot)
+   * - ``wr_gen_i``
+     - generation of the descriptor (inline build)
+   * - ``wr_data_i``
+     - 32 LLRs of 6 bits
+   * - ``wr_count_i``
+     - valid LLRs in the beat, 1 to 32, in the low lanes
+   * - ``wr_last_i``
+     - last beat of the job
+   * - ``wr_error_i``
+     - bus error on this beat (look-aside build)
+
+A beat is taken in every cycle in which ``wr_valid_i`` is high. The chain
+counts the LLRs of the beats it stores, saturating at 131,071.
+
+The outcome of a beat depends on the state of its chain. In the inline build
+the chain records the generation of its first beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - chain state
+     - beat
+     - outcome
+   * - no chain
+     - any
+     - a new chain starts with the beat
+   * - open
+     - same generation
+     - stored
+   * - open
+     - other generation
+     - the open chain's pages return, a new chain starts with the beat
+   * - complete or being read
+     - any
+     - dropped
+   * - released
+     - generation of the released chain
+     - dropped
+   * - released
+     - other generation
+     - a new chain starts with the beat
+   * - released before any beat arrived
+     - any
+     - dropped, and the chain counts as released with the beat's generation
+
+In the look-aside build a chain exists only after its prefetch request has
+been forwarded. Generations are not used, and beats for a job without a
+forwarded request are dropped.
+
+Overrun
+~~~~~~~
+
+A beat that needs a page overruns its chain when the queue already holds its
+whole share (inline), when the chain already holds the pages reserved for it
+(look-aside), when the chain holds 64 pages, or when no page is free. The beat
+is dropped, and every later beat of the chain is dropped until its last beat.
+A queue that overruns its share therefore loses only its own job.
+
+Completion
+~~~~~~~~~~
+
+The last beat of an open chain completes it, whether or not the beat is
+stored. Two cycles after the cycle in which that beat is taken, ``done_*``
+pulses once with the job identity, the number of LLRs stored and an error
+flag that is set after an overrun or a beat with ``wr_error_i``. A released
+chain never reports a completion.
+
+Release
+-------
+
+``free_*`` releases the chain of one job, and takes effect in the cycle it
+arrives. A beat taken in an earlier cycle has already been applied, and a
+completion pulsed in the same cycle as the release belongs to the released
+chain. No completion of the chain follows. The pages return to the free list
+within a few cycles. A chain that is being read must not be released.
+
+``flush_free_i[q]`` releases every chain of queue q that is not being read,
+one ring slot per cycle. A job released before any of its beats arrived is
+forgotten by the flush, so the next stream for its slot is accepted. Releases
+from ``free_*`` are served first.
+
+Reads
+-----
+
+``rd_req_*`` names a job whose chain is complete, and it is accepted when the
+read port is idle. The chain's beats follow on ``rd_*`` in order, one per
+cycle while ``rd_ready_i`` is high, with ``rd_last_o`` on the final beat. The
+first beat is available four cycles after the request is accepted. Each page
+returns to the free list once its last beat has been read. After the read the
+chain counts as released, so in the inline build late beats of its generation
+are dropped.
+
+Look-aside prefetch
+-------------------
+
+A request on ``fetch_req_*`` is forwarded on ``llr_fetch_req_*`` when the job
+has no chain and the queue's pages in use plus its reserved pages plus the
+job's pages, ceil(beats / 64), stay within its share. The forwarded job's
+pages are reserved, each page taken by its beats is drawn from the
+reservation, and what is left of the reservation returns at the last beat. A
+job released before its last beat arrives keeps its chain closed until that
+beat, and a later request for the same job identity waits for it. One request
+is held in the output register.
+
+Drops
+-----
+
+``drop_o`` pulses once for every beat the pool drops. The ingress pulses its
+own ``drop_o`` for every beat it drops. The core adds both to the drop
+counter (``REG_DROP_COUNT``).
+
+Stream ingress
+--------------
+
+The ingress takes one beat per cycle from the input stream. ``tready`` is low
+only while its reset is asserted, and a beat in the first cycle after release
+is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tuser`` bits
+     - field
+   * - 3:0
+     - queue
+   * - 8:4
+     - ring slot
+   * - 16:9
+     - generation
+   * - 23:17
+     - ignored
+
+One cycle after a beat is taken, its queue and slot are presented on
+``slot_lookup_*``. With the default ``LOOKUP_LATENCY`` of 0 the answer is used
+in the same cycle, and with 1 in the next cycle. The beat is dropped when the
+slot is not posted, when the generation differs from the posted one, when
+``tkeep`` is zero, or when the set bits of ``tkeep`` do not start at byte 0
+without gaps. Otherwise every LLR is limited to the range -31 to 31, the lanes
+above the count are cleared, and the beat goes to the pool with the number of
+set ``tkeep`` bits as its count and ``tlast`` as its last flag, one cycle after
+the lookup.
+
+A dropped beat does not end a job, even with ``tlast`` set. The sender must
+end every job on a beat with valid LLRs.
+
+Software rules
+--------------
+
+Software must give a ring slot a different generation each time it reuses the
+slot. A job that is retired before any of its beats has arrived, for example
+a malformed descriptor, makes the pool drop the next stream that arrives for
+its slot. Software must therefore send the LLRs of every posted descriptor,
+malformed ones included, or flush the queue.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a release and a beat of the same job in one cycle
+     - the release applies first, and the beat follows the released state
+   * - a release and the completion of the same chain in one cycle
+     - the completion belongs to the released chain and must be ignored
+   * - a flush and a release in one cycle
+     - the release is served first, and the flush continues after it
+   * - a read and a page request in one cycle
+     - both proceed; a page returned by the read is free from the next cycle
+   * - a read request and a release lookup in one cycle
+     - the release goes first and the read request waits one cycle
+   * - a prefetch request for a job whose released chain still waits for its
+       last beat
+     - the request waits for that beat
+   * - beats of several jobs interleaved
+     - each beat goes to its own chain; the order across jobs is free

@@ -1,0 +1,736 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vgdr_pool_tb.h"
+#include "verilated.h"
+
+#ifndef TB_INLINE
+#error "TB_INLINE must match the verilated INLINE parameter"
+#endif
+
+namespace {
+
+constexpr int kQueues = 16;
+constexpr int kSlots = 32;
+constexpr int kJobs = kQueues * kSlots;
+constexpr int kPageBeats = 64;
+constexpr int kBeatLlrs = 32;
+constexpr int kPages = 512;
+constexpr int kShareBits = 10;
+
+struct Stats {
+  uint64_t checks = 0;
+  uint64_t mismatches = 0;
+
+  void expect(bool ok, uint64_t cycle, const char* what, long a = 0, long b = 0) {
+    ++checks;
+    if (ok) return;
+    if (mismatches < 20) std::printf("mismatch at cycle %llu: %s (%ld, %ld)\n", (unsigned long long)cycle, what, a, b);
+    ++mismatches;
+  }
+};
+
+int saturate(int value) { return std::max(-31, std::min(31, value)); }
+
+int pages_for(int beats) { return (beats + kPageBeats - 1) / kPageBeats; }
+
+struct Beat {
+  int jid = 0;
+  int gen = 0;
+  std::vector<int> llrs;  // 8-bit input values
+  uint32_t keep = 0;
+  bool last = false;
+  bool error = false;
+  bool expect_ingress_drop = false;
+  bool expect_pool_drop = false;
+};
+
+struct Job {
+  int jid = 0;
+  int gen = 0;
+  std::vector<int> llrs;
+  int beats_sent = 0;
+  bool freed = false;
+  bool error = false;
+  int beats() const { return int((llrs.size() + kBeatLlrs - 1) / kBeatLlrs); }
+};
+
+struct Expected {
+  long count = 0;
+  bool error = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed, VerilatedContext* context)
+      : rng_(seed), context_(context), dut_(new Vgdr_pool_tb{context}) {
+    for (int q = 0; q < kQueues; ++q) share_[q] = 32;
+  }
+
+  ~Bench() { dut_->final(); }
+
+  Stats stats;
+
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    idle_inputs();
+    for (int i = 0; i < cycles; ++i) step();
+    dut_->rst_ni = 1;
+    pending_done_.clear();
+    done_.clear();
+    reads_.clear();
+  }
+
+  // one clock: inputs for this cycle are set, outputs of this cycle are observed
+  void step() {
+    apply_share();
+    dut_->clk_i = 0;
+    dut_->eval();
+    rd_req_taken_ = dut_->rd_req_valid_i && dut_->rd_req_ready_o;
+    fetch_taken_ = dut_->fetch_valid_i && dut_->fetch_ready_o;
+    input_ready_ = TB_INLINE ? dut_->tready_o : dut_->wr_ready_o;
+    observe();
+    context_->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+    clear_pulses();
+  }
+
+  uint64_t cycle() const { return cycle_; }
+  std::mt19937& rng() { return rng_; }
+
+  void set_share(int queue, int pages) { share_[queue] = pages; }
+
+  void post(int jid, bool posted, int gen) {
+    dut_->post_we_i = 1;
+    dut_->post_jid_i = jid;
+    dut_->post_posted_i = posted;
+    dut_->post_gen_i = gen;
+    step();
+  }
+
+  Job make_job(int jid, int gen, int llr_count) {
+    Job job;
+    job.jid = jid;
+    job.gen = gen;
+    std::uniform_int_distribution<int> value(-128, 127);
+    for (int i = 0; i < llr_count; ++i) job.llrs.push_back(value(rng_));
+    return job;
+  }
+
+  Beat next_beat(Job& job) {
+    Beat beat;
+    beat.jid = job.jid;
+    beat.gen = job.gen;
+    int first = job.beats_sent * kBeatLlrs;
+    int count = std::min<int>(kBeatLlrs, int(job.llrs.size()) - first);
+    beat.llrs.assign(job.llrs.begin() + first, job.llrs.begin() + first + count);
+    beat.keep = count == 32 ? 0xffffffffu : ((1u << count) - 1u);
+    ++job.beats_sent;
+    beat.last = job.beats_sent == job.beats();
+    beat.error = job.error;
+    return beat;
+  }
+
+  // present one beat; the stream and the write port never stall outside reset
+  void send(const Beat& beat) {
+    if (TB_INLINE) {
+      dut_->tvalid_i = 1;
+      for (int w = 0; w < 8; ++w) dut_->tdata_i[w] = 0;
+      for (size_t i = 0; i < beat.llrs.size(); ++i) {
+        dut_->tdata_i[i / 4] |= uint32_t(beat.llrs[i] & 0xff) << (8 * (i % 4));
+      }
+      dut_->tkeep_i = beat.keep;
+      int queue = beat.jid >> 5;
+      int slot = beat.jid & 31;
+      dut_->tuser_i = queue | (slot << 4) | ((beat.gen & 0xff) << 9);
+      dut_->tlast_i = beat.last;
+    } else {
+      dut_->wr_valid_i = 1;
+      dut_->wr_jid_i = beat.jid;
+      for (int w = 0; w < 6; ++w) dut_->wr_data_i[w] = 0;
+      for (size_t i = 0; i < beat.llrs.size(); ++i) set_lane(i, saturate(beat.llrs[i]));
+      dut_->wr_count_i = int(beat.llrs.size());
+      dut_->wr_last_i = beat.last;
+      dut_->wr_error_i = beat.error;
+    }
+    if (beat.expect_ingress_drop) ++expect_ingress_drops_;
+    if (beat.expect_pool_drop) ++expect_pool_drops_;
+    step();
+    stats.expect(input_ready_, cycle_, "input not ready outside reset");
+  }
+
+  void expect_done(const Job& job, bool error, long count) {
+    pending_done_[job.jid] = Expected{count, error};
+    expected_data_[job.jid] = job.llrs;
+  }
+
+  void expect_done(const Job& job) { expect_done(job, false, long(job.llrs.size())); }
+
+  void free_job(int jid) {
+    dut_->free_valid_i = 1;
+    dut_->free_jid_i = jid;
+    step();
+    done_.erase(jid);
+  }
+
+  void flush(int queue) {
+    dut_->flush_free_i = 1u << queue;
+    step();
+    for (int slot = 0; slot < kSlots; ++slot) done_.erase(queue * kSlots + slot);
+  }
+
+  bool has_done(int jid) const { return done_.count(jid) != 0; }
+
+  // read a finished chain with random backpressure and compare it with the sent values
+  void read_job(int jid, int expect_beats = -1) {
+    stats.expect(done_.count(jid) != 0, cycle_, "read of a job whose done was not seen", jid);
+    const std::vector<int>& data = expected_data_[jid];
+    int beats = expect_beats >= 0 ? expect_beats : int((data.size() + kBeatLlrs - 1) / kBeatLlrs);
+    dut_->rd_req_valid_i = 1;
+    dut_->rd_req_jid_i = jid;
+    int guard = 0;
+    do {
+      step();
+    } while (!rd_req_taken_ && guard++ < 1000);
+    stats.expect(rd_req_taken_, cycle_, "read request never accepted", jid);
+    dut_->rd_req_valid_i = 0;
+    reads_.clear();
+    std::uniform_int_distribution<int> percent(0, 99);
+    guard = 0;
+    while (int(reads_.size()) < beats && guard++ < 20000) {
+      dut_->rd_ready_i = percent(rng_) < 70;
+      step();
+    }
+    dut_->rd_ready_i = 0;
+    stats.expect(int(reads_.size()) == beats, cycle_, "beats read", long(reads_.size()), beats);
+    for (int b = 0; b < int(reads_.size()) && b < beats; ++b) {
+      for (int lane = 0; lane < kBeatLlrs; ++lane) {
+        size_t index = size_t(b) * kBeatLlrs + lane;
+        int want = index < data.size() ? saturate(data[index]) : 0;
+        int got = reads_[b].lanes[lane];
+        stats.expect(got == want, cycle_, "llr value", got, want);
+      }
+      stats.expect(reads_[b].last == (b == beats - 1), cycle_, "rd_last position", b, beats);
+    }
+    done_.erase(jid);
+  }
+
+  void drain(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+  void check_quiet(const char* where) {
+    drain(40);
+    stats.expect(pending_done_.empty(), cycle_, where, long(pending_done_.size()));
+    stats.expect(ingress_drops_ == expect_ingress_drops_, cycle_, "ingress drops", long(ingress_drops_),
+                 long(expect_ingress_drops_));
+    stats.expect(pool_drops_ == expect_pool_drops_, cycle_, "pool drops", long(pool_drops_), long(expect_pool_drops_));
+    for (auto& entry : pending_done_) std::printf("  missing done for jid %d\n", entry.first);
+    pending_done_.clear();
+  }
+
+  int free_pages() const { return dut_->free_pages_o; }
+
+  // look-aside prefetch port
+  bool fetch(int jid, int beats, int max_cycles) {
+    dut_->fetch_valid_i = 1;
+    dut_->fetch_jid_i = jid;
+    dut_->fetch_beats_i = beats;
+    for (int i = 0; i < max_cycles; ++i) {
+      step();
+      if (fetch_taken_) {
+        dut_->fetch_valid_i = 0;
+        return true;
+      }
+    }
+    dut_->fetch_valid_i = 0;
+    return false;
+  }
+
+  std::deque<std::pair<int, int>> forwarded;
+
+ private:
+  struct ReadBeat {
+    std::vector<int> lanes;
+    bool last = false;
+  };
+
+  void set_lane(size_t lane, int value) {
+    uint64_t bits = uint64_t(value & 0x3f);
+    size_t bit = lane * 6;
+    dut_->wr_data_i[bit / 32] |= uint32_t(bits << (bit % 32));
+    if (bit % 32 > 26) dut_->wr_data_i[bit / 32 + 1] |= uint32_t(bits >> (32 - bit % 32));
+  }
+
+  int get_lane(size_t lane) const {
+    size_t bit = lane * 6;
+    uint64_t word = dut_->rd_data_o[bit / 32];
+    if (bit / 32 + 1 < 6) word |= uint64_t(dut_->rd_data_o[bit / 32 + 1]) << 32;
+    int value = int((word >> (bit % 32)) & 0x3f);
+    return value >= 32 ? value - 64 : value;
+  }
+
+  void apply_share() {
+    for (int w = 0; w < 5; ++w) dut_->share_i[w] = 0;
+    for (int q = 0; q < kQueues; ++q) {
+      uint64_t value = uint64_t(share_[q]);
+      int bit = q * kShareBits;
+      dut_->share_i[bit / 32] |= uint32_t(value << (bit % 32));
+      if (bit % 32 > 32 - kShareBits) dut_->share_i[bit / 32 + 1] |= uint32_t(value >> (32 - bit % 32));
+    }
+  }
+
+  void idle_inputs() {
+    clear_pulses();
+    dut_->rd_req_valid_i = 0;
+    dut_->rd_ready_i = 0;
+    dut_->fetch_valid_i = 0;
+    dut_->llr_fetch_ready_i = 1;
+  }
+
+  void clear_pulses() {
+    dut_->post_we_i = 0;
+    dut_->tvalid_i = 0;
+    dut_->tkeep_i = 0;
+    dut_->tlast_i = 0;
+    dut_->wr_valid_i = 0;
+    dut_->wr_last_i = 0;
+    dut_->wr_error_i = 0;
+    dut_->free_valid_i = 0;
+    dut_->flush_free_i = 0;
+  }
+
+  void observe() {
+    if (!dut_->rst_ni) return;
+    if (dut_->done_valid_o) {
+      int jid = dut_->done_jid_o;
+      auto found = pending_done_.find(jid);
+      stats.expect(found != pending_done_.end(), cycle_, "unexpected done", jid);
+      if (found != pending_done_.end()) {
+        stats.expect(long(dut_->done_count_o) == found->second.count, cycle_, "done count", long(dut_->done_count_o),
+                     found->second.count);
+        stats.expect(bool(dut_->done_error_o) == found->second.error, cycle_, "done error", dut_->done_error_o,
+                     found->second.error);
+        pending_done_.erase(found);
+        done_[jid] = true;
+      }
+    }
+    if (dut_->ingress_drop_o) ++ingress_drops_;
+    if (dut_->pool_drop_o) ++pool_drops_;
+    if (dut_->rd_valid_o && dut_->rd_ready_i) {
+      ReadBeat beat;
+      for (int lane = 0; lane < kBeatLlrs; ++lane) beat.lanes.push_back(get_lane(lane));
+      beat.last = dut_->rd_last_o;
+      reads_.push_back(beat);
+    }
+    if (dut_->llr_fetch_valid_o && dut_->llr_fetch_ready_i) {
+      forwarded.push_back({int(dut_->llr_fetch_jid_o), int(dut_->llr_fetch_beats_o)});
+    }
+  }
+
+  std::mt19937 rng_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vgdr_pool_tb> dut_;
+  uint64_t cycle_ = 0;
+  int share_[kQueues];
+  std::map<int, Expected> pending_done_;
+  std::map<int, bool> done_;
+  std::map<int, std::vector<int>> expected_data_;
+  std::vector<ReadBeat> reads_;
+  bool rd_req_taken_ = false;
+  bool fetch_taken_ = false;
+  bool input_ready_ = false;
+  uint64_t ingress_drops_ = 0;
+  uint64_t pool_drops_ = 0;
+  uint64_t expect_ingress_drops_ = 0;
+  uint64_t expect_pool_drops_ = 0;
+};
+
+int jid_of(int queue, int slot) { return queue * kSlots + slot; }
+
+void send_job(Bench& bench, Job& job) {
+  while (job.beats_sent < job.beats()) bench.send(bench.next_beat(job));
+}
+
+// one job in, read back
+void test_basic(Bench& bench) {
+  int jid = jid_of(3, 7);
+  bench.post(jid, true, 5);
+  Job job = bench.make_job(jid, 5, 1000);
+  bench.expect_done(job);
+  send_job(bench, job);
+  bench.drain(10);
+  bench.read_job(jid);
+  bench.post(jid, false, 5);
+  bench.check_quiet("basic");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after basic", bench.free_pages(), kPages);
+}
+
+// a queue that overruns its share loses its own job only, and the pages come back
+void test_overrun(Bench& bench) {
+  int small = jid_of(2, 0);
+  int other = jid_of(9, 4);
+  bench.set_share(2, 4);
+  bench.post(small, true, 1);
+  bench.post(other, true, 2);
+  Job big = bench.make_job(small, 1, 6 * kPageBeats * kBeatLlrs);
+  Job fine = bench.make_job(other, 2, 5 * kPageBeats * kBeatLlrs - 17);
+  bench.expect_done(big, true, 4L * kPageBeats * kBeatLlrs);
+  bench.expect_done(fine);
+  while (big.beats_sent < big.beats() || fine.beats_sent < fine.beats()) {
+    if (big.beats_sent < big.beats()) {
+      Beat beat = bench.next_beat(big);
+      beat.expect_pool_drop = big.beats_sent > 4 * kPageBeats;
+      bench.send(beat);
+    }
+    if (fine.beats_sent < fine.beats()) bench.send(bench.next_beat(fine));
+  }
+  bench.drain(10);
+  bench.read_job(other);
+  bench.free_job(small);
+  bench.post(small, false, 1);
+  bench.post(other, false, 2);
+
+  // the queue's pages are back: a job of exactly the share fits
+  int again = jid_of(2, 1);
+  bench.post(again, true, 3);
+  Job fits = bench.make_job(again, 3, 4 * kPageBeats * kBeatLlrs);
+  bench.expect_done(fits);
+  send_job(bench, fits);
+  bench.drain(10);
+  bench.read_job(again);
+  bench.post(again, false, 3);
+  bench.set_share(2, 32);
+  bench.check_quiet("overrun");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after overrun", bench.free_pages(), kPages);
+}
+
+// late beats of a released job are dropped; a new generation starts a new chain
+void test_generations(Bench& bench) {
+  int jid = jid_of(5, 9);
+  bench.post(jid, true, 10);
+  Job first = bench.make_job(jid, 10, 20 * kBeatLlrs);
+  for (int i = 0; i < 8; ++i) bench.send(bench.next_beat(first));
+  bench.drain(5);
+  bench.free_job(jid);
+  while (first.beats_sent < first.beats()) {
+    Beat beat = bench.next_beat(first);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+  bench.post(jid, true, 11);
+  Job second = bench.make_job(jid, 11, 3 * kBeatLlrs + 5);
+  bench.expect_done(second);
+  send_job(bench, second);
+  bench.drain(10);
+  bench.read_job(jid);
+  bench.post(jid, false, 11);
+
+  // released before any beat: the whole late stream is dropped
+  int zombie = jid_of(6, 2);
+  bench.post(zombie, true, 40);
+  bench.free_job(zombie);
+  Job late = bench.make_job(zombie, 40, 5 * kBeatLlrs);
+  while (late.beats_sent < late.beats()) {
+    Beat beat = bench.next_beat(late);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+  bench.post(zombie, true, 41);
+  Job next = bench.make_job(zombie, 41, 2 * kBeatLlrs);
+  bench.expect_done(next);
+  send_job(bench, next);
+  bench.drain(10);
+  bench.read_job(zombie);
+  bench.post(zombie, false, 41);
+
+  // a stream abandoned without release is replaced by the next generation
+  int abandoned = jid_of(7, 30);
+  bench.post(abandoned, true, 200);
+  Job cut = bench.make_job(abandoned, 200, 150 * kBeatLlrs);
+  for (int i = 0; i < 100; ++i) bench.send(bench.next_beat(cut));
+  bench.post(abandoned, true, 201);
+  Job replacement = bench.make_job(abandoned, 201, 70 * kBeatLlrs);
+  bench.expect_done(replacement);
+  send_job(bench, replacement);
+  bench.drain(10);
+  bench.read_job(abandoned);
+  bench.post(abandoned, false, 201);
+  bench.check_quiet("generations");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after generations", bench.free_pages(),
+                     kPages);
+}
+
+// beats the ingress must drop: unposted slot, wrong generation, empty or broken tkeep
+void test_bad_beats(Bench& bench) {
+  int jid = jid_of(11, 3);
+  Job job = bench.make_job(jid, 7, 64);
+  Beat unposted = bench.next_beat(job);
+  unposted.expect_ingress_drop = true;
+  bench.send(unposted);
+  bench.post(jid, true, 8);
+  job.beats_sent = 0;
+  Beat wrong_gen = bench.next_beat(job);
+  wrong_gen.expect_ingress_drop = true;
+  bench.send(wrong_gen);
+  job.gen = 8;
+  job.beats_sent = 0;
+  Beat empty = bench.next_beat(job);
+  empty.keep = 0;
+  empty.expect_ingress_drop = true;
+  bench.send(empty);
+  job.beats_sent = 0;
+  Beat holes = bench.next_beat(job);
+  holes.keep = 0xfffffffdu;
+  holes.expect_ingress_drop = true;
+  bench.send(holes);
+  job.beats_sent = 0;
+  bench.expect_done(job);
+  send_job(bench, job);
+  bench.drain(10);
+  bench.read_job(jid);
+  bench.post(jid, false, 8);
+  bench.check_quiet("bad beats");
+}
+
+// a flush releases every chain of the queue that is not being read
+void test_flush(Bench& bench) {
+  const int queue = 12;
+  std::vector<Job> jobs;
+  for (int slot = 0; slot < 6; ++slot) {
+    int jid = jid_of(queue, slot);
+    bench.post(jid, true, 60 + slot);
+    jobs.push_back(bench.make_job(jid, 60 + slot, (slot + 1) * 40 * kBeatLlrs / 6));
+  }
+  for (int slot = 0; slot < 6; ++slot) {
+    Job& job = jobs[slot];
+    if (slot < 3) {
+      bench.expect_done(job);
+      send_job(bench, job);
+    } else {
+      for (int i = 0; i < job.beats() / 2; ++i) bench.send(bench.next_beat(job));
+    }
+  }
+  bench.drain(20);
+  bench.flush(queue);
+  bench.drain(120);
+  for (int slot = 3; slot < 6; ++slot) {
+    Job& job = jobs[slot];
+    while (job.beats_sent < job.beats()) {
+      Beat beat = bench.next_beat(job);
+      beat.expect_pool_drop = true;
+      bench.send(beat);
+    }
+  }
+  for (int slot = 0; slot < 6; ++slot) bench.post(jid_of(queue, slot), false, 0);
+  bench.check_quiet("flush");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after flush", bench.free_pages(), kPages);
+}
+
+// interleaved traffic on every queue, with reads and releases in between
+void test_random(Bench& bench, int rounds) {
+  struct Live {
+    Job job;
+    bool released = false;
+    bool late = false;
+  };
+  std::map<int, Live> live;
+  int next_slot[kQueues] = {};
+  std::vector<int> gen_of(kJobs, 128);
+  std::uniform_int_distribution<int> percent(0, 99);
+  std::uniform_int_distribution<int> pick_queue(0, kQueues - 1);
+  std::uniform_int_distribution<int> size(1, 6 * kPageBeats * kBeatLlrs);
+
+  for (int round = 0; round < rounds; ++round) {
+    int queue = pick_queue(bench.rng());
+    int open_in_queue = 0;
+    for (auto& entry : live) open_in_queue += (entry.first / kSlots) == queue;
+    if (open_in_queue < 4 && percent(bench.rng()) < 30) {
+      int jid = jid_of(queue, next_slot[queue]);
+      next_slot[queue] = (next_slot[queue] + 1) % kSlots;
+      if (live.count(jid) == 0) {
+        gen_of[jid] = (gen_of[jid] + 1) & 0xff;
+        bench.post(jid, true, gen_of[jid]);
+        Live item;
+        item.job = bench.make_job(jid, gen_of[jid], size(bench.rng()));
+        item.late = percent(bench.rng()) < 10;
+        live[jid] = item;
+      }
+    }
+    if (live.empty()) continue;
+
+    auto it = live.begin();
+    std::advance(it, std::uniform_int_distribution<int>(0, int(live.size()) - 1)(bench.rng()));
+    Live& item = it->second;
+    Job& job = item.job;
+    int jid = it->first;
+
+    if (job.beats_sent < job.beats()) {
+      // a job marked late is released part way, and the rest of its stream must be dropped
+      if (item.late && !item.released && job.beats_sent * 2 >= job.beats()) {
+        bench.drain(6);
+        bench.free_job(jid);
+        item.released = true;
+      }
+      int burst = std::uniform_int_distribution<int>(1, 16)(bench.rng());
+      for (int i = 0; i < burst && job.beats_sent < job.beats(); ++i) {
+        Beat beat = bench.next_beat(job);
+        if (beat.last && !item.released) bench.expect_done(job);
+        beat.expect_pool_drop = item.released;
+        bench.send(beat);
+      }
+      continue;
+    }
+    if (item.released) {
+      bench.post(jid, false, job.gen);
+      live.erase(it);
+      continue;
+    }
+    if (!bench.has_done(jid)) {
+      bench.drain(8);
+      continue;
+    }
+    if (percent(bench.rng()) < 80) {
+      bench.read_job(jid);
+    } else {
+      bench.free_job(jid);
+    }
+    bench.post(jid, false, job.gen);
+    live.erase(it);
+  }
+
+  // finish what is open
+  for (auto& entry : live) {
+    Live& item = entry.second;
+    while (item.job.beats_sent < item.job.beats()) {
+      Beat beat = bench.next_beat(item.job);
+      if (beat.last && !item.released) bench.expect_done(item.job);
+      beat.expect_pool_drop = item.released;
+      bench.send(beat);
+    }
+  }
+  bench.drain(20);
+  for (auto& entry : live) {
+    if (!entry.second.released) bench.read_job(entry.first);
+    bench.post(entry.first, false, entry.second.job.gen);
+  }
+  bench.check_quiet("random");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after random", bench.free_pages(), kPages);
+}
+
+// reset in mid-stream, then a beat in the first cycle after release
+void test_reset(Bench& bench) {
+  int jid = jid_of(1, 1);
+  bench.post(jid, true, 3);
+  Job cut = bench.make_job(jid, 3, 300 * kBeatLlrs);
+  for (int i = 0; i < 150; ++i) bench.send(bench.next_beat(cut));
+  bench.reset(3);
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after reset", bench.free_pages(), kPages);
+  Job fresh = bench.make_job(jid, 3, 2 * kBeatLlrs);
+  bench.expect_done(fresh);
+  send_job(bench, fresh);
+  bench.drain(10);
+  bench.read_job(jid);
+  bench.check_quiet("reset");
+}
+
+// look-aside: forward against the share, reservation, bus error, release in flight
+void test_look_aside(Bench& bench) {
+  const int queue = 4;
+  bench.set_share(queue, 8);
+  int a = jid_of(queue, 0);
+  int b = jid_of(queue, 1);
+  int c = jid_of(queue, 2);
+  Job job_a = bench.make_job(a, 0, 3 * kPageBeats * kBeatLlrs);
+  Job job_b = bench.make_job(b, 0, 3 * kPageBeats * kBeatLlrs - 40);
+  Job job_c = bench.make_job(c, 0, 3 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(a, job_a.beats(), 20), bench.cycle(), "fetch a forwarded");
+  bench.stats.expect(bench.fetch(b, job_b.beats(), 20), bench.cycle(), "fetch b forwarded");
+  bench.stats.expect(!bench.fetch(c, job_c.beats(), 50), bench.cycle(), "fetch c held by the share");
+  bench.drain(5);
+  bench.stats.expect(bench.forwarded.size() == 2, bench.cycle(), "forwarded count", long(bench.forwarded.size()), 2);
+  bench.expect_done(job_a);
+  send_job(bench, job_a);
+  job_b.error = true;
+  bench.expect_done(job_b, true, long(job_b.llrs.size()));
+  send_job(bench, job_b);
+  bench.drain(10);
+  bench.read_job(a);
+  bench.free_job(b);
+  bench.drain(20);
+  bench.stats.expect(bench.fetch(c, job_c.beats(), 50), bench.cycle(), "fetch c after pages return");
+
+  // released while its beats are still arriving, and released before its first beat
+  for (int i = 0; i < 40; ++i) bench.send(bench.next_beat(job_c));
+  bench.drain(5);
+  bench.free_job(c);
+  while (job_c.beats_sent < job_c.beats()) {
+    Beat beat = bench.next_beat(job_c);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+  int d = jid_of(queue, 3);
+  Job job_d = bench.make_job(d, 0, 2 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(d, job_d.beats(), 20), bench.cycle(), "fetch d");
+  bench.free_job(d);
+  while (job_d.beats_sent < job_d.beats()) {
+    Beat beat = bench.next_beat(job_d);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+  bench.drain(10);
+
+  // every reservation is back: a job of the whole share is forwarded and completes
+  int e = jid_of(queue, 4);
+  Job job_e = bench.make_job(e, 0, 8 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(e, job_e.beats(), 20), bench.cycle(), "fetch of the whole share");
+  bench.expect_done(job_e);
+  send_job(bench, job_e);
+  bench.drain(10);
+  bench.read_job(e);
+  bench.set_share(queue, 32);
+  bench.check_quiet("look-aside");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after look-aside", bench.free_pages(),
+                     kPages);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  // assertion failures are counted at the end instead of stopping the run
+  context->fatalOnError(false);
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (std::sscanf(argv[i], "+seed=%u", &seed) == 1) continue;
+  }
+  Bench bench(seed, context.get());
+  bench.reset(5);
+  for (int jid = 0; jid < kJobs; ++jid) bench.post(jid, false, 0);
+  if (TB_INLINE) {
+    test_basic(bench);
+    test_overrun(bench);
+    test_generations(bench);
+    test_bad_beats(bench);
+    test_flush(bench);
+    test_random(bench, 6000);
+    test_reset(bench);
+  } else {
+    test_look_aside(bench);
+  }
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
+  std::printf("unit-llr_pool%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+              (unsigned long long)bench.stats.checks, (unsigned long long)bench.stats.mismatches);
+  return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;
+}

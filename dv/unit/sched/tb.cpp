@@ -1,0 +1,784 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vgdr_sched_tb.h"
+#include "verilated.h"
+
+#ifndef TB_INLINE
+#error "TB_INLINE must match the verilated INLINE parameter"
+#endif
+
+namespace {
+
+constexpr int kQueues = 16;
+constexpr int kSlots = 32;
+constexpr int kEngines = 2;
+constexpr int kBanks = 3;
+constexpr int kOutSlots = 32;
+
+enum Status {
+  kOk = 0,
+  kErrE = 4,
+  kErrHarqGeom = 9,
+  kErrLlrCount = 10,
+  kErrPool = 11,
+  kErrLlrBus = 13,
+  kFlushed = 16,
+};
+
+enum class Llr { kGood, kWrongCount, kError, kNever };
+
+struct Stats {
+  uint64_t checks = 0;
+  uint64_t mismatches = 0;
+
+  void expect(bool ok, uint64_t cycle, const char* what, long a = 0, long b = 0) {
+    ++checks;
+    if (ok) return;
+    if (mismatches < 20) std::printf("mismatch at cycle %llu: %s (%ld, %ld)\n", (unsigned long long)cycle, what, a, b);
+    ++mismatches;
+  }
+};
+
+struct JobSpec {
+  int queue = 0;
+  int seq = 0;
+  uint32_t tag = 0;
+  int status = kOk;
+  int e = 1000;
+  int estimate = 1000;
+  int fe_estimate = 100;
+  int actual = 800;
+  Llr llr = Llr::kGood;
+  bool geom = false;
+  int llr_delay = 0;
+  int jid() const { return queue * kSlots + (seq % kSlots); }
+  int beats() const { return (e + 31) / 32; }
+};
+
+enum class Bank { kFree, kResv, kLoaded, kDecode, kReadout };
+
+struct Record {
+  int jid;
+  uint32_t tag;
+  int status;
+  int engine;
+  int bank;
+  int slot;
+};
+
+// abstract deficit round robin, written from the scheduling chapter
+struct DwrrReference {
+  long engine[kQueues] = {};
+  long fe[kQueues] = {};
+  int last = kQueues - 1;
+
+  // returns the queue served next among those with a job, charging it
+  int next(const std::vector<bool>& eligible, const int weight[kQueues], long quantum, long fe_quantum,
+           const std::vector<JobSpec*>& head) {
+    for (int guard = 0; guard < 100000; ++guard) {
+      for (int step = 1; step <= kQueues; ++step) {
+        int q = (last + step) % kQueues;
+        if (eligible[q] && engine[q] >= 0 && fe[q] >= 0) {
+          last = q;
+          engine[q] -= head[q]->actual;
+          fe[q] -= head[q]->fe_estimate;
+          return q;
+        }
+      }
+      for (int q = 0; q < kQueues; ++q) {
+        if (!eligible[q]) continue;
+        long w = std::max(1, weight[q]);
+        engine[q] = std::min(0L, engine[q]) + w * quantum;
+        fe[q] = std::min(0L, fe[q]) + w * fe_quantum;
+      }
+    }
+    return -1;
+  }
+};
+
+class Bench {
+ public:
+  Bench(uint32_t seed, VerilatedContext* context) : rng_(seed), context_(context), dut_(new Vgdr_sched_tb{context}) {
+    for (int q = 0; q < kQueues; ++q) {
+      weight[q] = 1;
+      enable[q] = true;
+      slot_limit[q] = 8;
+      share[q] = 32;
+    }
+  }
+
+  ~Bench() { dut_->final(); }
+
+  Stats stats;
+  int weight[kQueues];
+  bool enable[kQueues];
+  int slot_limit[kQueues];
+  int share[kQueues];
+  long quantum = 1024;
+  long fe_quantum = 1024;
+  uint32_t flush_mask = 0;
+  int ready_percent = 80;
+
+  std::vector<JobSpec> jobs[kQueues];
+  size_t next_submit[kQueues] = {};
+  std::vector<Record> registered[kQueues];
+  std::vector<int> dispatch_order;
+  std::vector<int> start_order[kEngines];
+  std::map<int, uint64_t> started_at;
+  std::map<int, uint64_t> loaded_at_;
+  uint64_t engine_cycles[kQueues] = {};
+  uint64_t fe_cycles[kQueues] = {};
+
+  std::mt19937& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+
+  int percent() { return std::uniform_int_distribution<int>(0, 99)(rng_); }
+
+  void reset() {
+    dut_->rst_ni = 0;
+    for (int i = 0; i < 5; ++i) step();
+    dut_->rst_ni = 1;
+  }
+
+  void add_job(JobSpec spec) {
+    spec.seq = int(jobs[spec.queue].size());
+    spec.tag = uint32_t(spec.queue << 24 | spec.seq);
+    jobs[spec.queue].push_back(spec);
+  }
+
+  JobSpec& job_of(uint32_t tag) { return jobs[tag >> 24][tag & 0xffffff]; }
+
+  size_t completed(int q) const { return registered[q].size(); }
+
+  bool all_registered() const {
+    for (int q = 0; q < kQueues; ++q)
+      if (registered[q].size() != jobs[q].size()) return false;
+    return true;
+  }
+
+  void run_until_done(uint64_t max_cycles) {
+    uint64_t stop = cycle_ + max_cycles;
+    while (!all_registered() && cycle_ < stop) step();
+    stats.expect(all_registered(), cycle_, "every job registered");
+    // the engines and output slots drain so the next test starts from idle
+    for (int i = 0; i < 20000 && !idle(); ++i) step();
+    stats.expect(idle(), cycle_, "engines and slots drained");
+  }
+
+  bool idle() const {
+    if (!front_end_.empty() || loading_ || slot_free_queue_.size() || !early_dispatch_.empty() ||
+        !pending_dispatch_.empty())
+      return false;
+    for (int e = 0; e < kEngines; ++e) {
+      if (decode_left_[e] > 0 || !readouts_[e].empty()) return false;
+      for (int b = 0; b < kBanks; ++b)
+        if (bank_[e][b] != Bank::kFree) return false;
+    }
+    return true;
+  }
+
+  void step() {
+    drive();
+    dut_->clk_i = 0;
+    dut_->eval();
+    observe();
+    context_->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+  }
+
+  void check_rules_for(const Record& record, int queue) {
+    int e = record.engine;
+    int b = record.bank;
+    stats.expect(bank_[e][b] == Bank::kFree, cycle_, "dispatch to a bank that is not free", e, b);
+    for (int other = 0; other < kBanks; ++other) {
+      bool spare = (bank_[e][other] == Bank::kResv || bank_[e][other] == Bank::kLoaded) && bank_owner_[e][other] == queue;
+      stats.expect(!spare, cycle_, "second spare bank of one queue on one engine", queue, e);
+    }
+    stats.expect(slot_owner_[record.slot] < 0, cycle_, "dispatch to a held slot", record.slot);
+    stats.expect(held_[queue] < slot_limit[queue], cycle_, "slot limit", held_[queue], slot_limit[queue]);
+    int free_slots = 0;
+    for (int s = 0; s < kOutSlots; ++s) free_slots += slot_owner_[s] < 0;
+    int needy = 0;
+    for (int q = 0; q < kQueues; ++q) needy += (q != queue) && enable[q] && held_[q] == 0;
+    stats.expect(free_slots > needy, cycle_, "one slot kept for every other enabled queue", free_slots, needy);
+  }
+
+  int expected_status(const JobSpec& spec) const {
+    if (spec.status != kOk) return spec.status;
+    if (spec.llr == Llr::kError) return TB_INLINE ? kErrPool : kErrLlrBus;
+    if (spec.llr == Llr::kWrongCount) return kErrLlrCount;
+    if (spec.geom) return kErrHarqGeom;
+    return kOk;
+  }
+
+  bool flush_expected = false;
+
+  uint64_t loaded_at(int jid) const {
+    auto found = loaded_at_.find(jid);
+    return found == loaded_at_.end() ? 0 : found->second;
+  }
+
+ private:
+  struct Timed {
+    uint64_t at;
+    int jid;
+    int count;
+    bool error;
+  };
+
+  void put_wide(uint32_t* words, int bit, int width, uint64_t value) {
+    for (int i = 0; i < width; ++i) {
+      int position = bit + i;
+      uint32_t mask = 1u << (position % 32);
+      if ((value >> i) & 1) {
+        words[position / 32] |= mask;
+      } else {
+        words[position / 32] &= ~mask;
+      }
+    }
+  }
+
+  void drive() {
+    // configuration
+    uint32_t weights[4] = {};
+    uint32_t limits[3] = {};
+    uint32_t shares[5] = {};
+    uint32_t enables = 0;
+    for (int q = 0; q < kQueues; ++q) {
+      put_wide(weights, q * 8, 8, uint64_t(weight[q]));
+      put_wide(limits, q * 6, 6, uint64_t(slot_limit[q]));
+      put_wide(shares, q * 10, 10, uint64_t(share[q]));
+      enables |= uint32_t(enable[q]) << q;
+    }
+    for (int w = 0; w < 4; ++w) dut_->weight_i[w] = weights[w];
+    for (int w = 0; w < 3; ++w) dut_->slot_limit_i[w] = limits[w];
+    for (int w = 0; w < 5; ++w) dut_->share_i[w] = shares[w];
+    dut_->enable_i = enables;
+    dut_->quantum_i = uint32_t(quantum);
+    dut_->fe_quantum_i = uint32_t(fe_quantum);
+    dut_->flush_active_i = flush_mask;
+
+    // parser: next job of a random queue, never more than one ring of jobs in flight
+    if (!job_valid_) {
+      int q = std::uniform_int_distribution<int>(0, kQueues - 1)(rng_);
+      size_t n = next_submit[q];
+      if (n < jobs[q].size() && n < registered[q].size() + kSlots && percent() < 60 && slot_clear(q, n)) {
+        job_valid_ = true;
+        job_queue_ = q;
+        present_at_ = cycle_ + uint64_t(std::uniform_int_distribution<int>(0, 30)(rng_));
+        JobSpec& spec = jobs[q][n];
+        if (TB_INLINE && spec.llr != Llr::kNever) {
+          long at = long(cycle_) + std::max(0, spec.llr_delay + 30);
+          pool_done_.push_back(Timed{uint64_t(std::max<long>(long(cycle_), at)), spec.jid(),
+                                     spec.llr == Llr::kWrongCount ? spec.e - 1 : spec.e, spec.llr == Llr::kError});
+        }
+      }
+    }
+    dut_->job_valid_i = job_valid_ && present_at_ <= cycle_;
+    if (job_valid_) {
+      JobSpec& spec = jobs[job_queue_][next_submit[job_queue_]];
+      dut_->job_jid_i = spec.jid();
+      dut_->job_status_i = spec.status;
+      dut_->job_e_i = spec.e;
+      dut_->job_beats_i = spec.beats();
+      dut_->job_estimate_i = spec.estimate;
+      dut_->job_fe_estimate_i = spec.fe_estimate;
+      dut_->job_tag_i = spec.tag;
+    }
+
+    // llr completions from the pool model
+    dut_->llr_done_valid_i = 0;
+    for (size_t i = 0; i < pool_done_.size(); ++i) {
+      if (pool_done_[i].at <= cycle_) {
+        dut_->llr_done_valid_i = 1;
+        dut_->llr_done_jid_i = pool_done_[i].jid;
+        dut_->llr_done_count_i = pool_done_[i].count;
+        dut_->llr_done_error_i = pool_done_[i].error;
+        pool_done_.erase(pool_done_.begin() + long(i));
+        break;
+      }
+    }
+    dut_->fetch_ready_i = percent() < ready_percent;
+
+    // harq manager
+    dut_->harq_req_ready_i = percent() < ready_percent;
+    dut_->harq_rsp_valid_i = 0;
+    if (harq_pending_ && harq_at_ <= cycle_) {
+      dut_->harq_rsp_valid_i = 1;
+      dut_->harq_rsp_act_i = harq_act_;
+      dut_->harq_rsp_geom_error_i = harq_geom_;
+      dut_->harq_rsp_cols_i = 30;
+      harq_pending_ = false;
+    }
+
+    // front end, output packer, engines
+    dut_->dispatch_ready_i = percent() < ready_percent;
+    dut_->register_ready_i = percent() < ready_percent;
+    dut_->loaded_valid_i = 0;
+    if (loading_ && load_left_ == 0) {
+      int jid = front_end_.front();
+      Record& record = dispatched_[jid];
+      dut_->loaded_valid_i = 1;
+      dut_->loaded_engine_i = record.engine;
+      dut_->loaded_bank_i = record.bank;
+      dut_->loaded_jid_i = jid;
+      stats.expect(bank_[record.engine][record.bank] == Bank::kResv, cycle_, "loaded bank was reserved");
+      bank_[record.engine][record.bank] = Bank::kLoaded;
+      release_la_pages(jid);
+      loaded_at_[jid] = cycle_;
+      front_end_.pop_front();
+      loading_ = false;
+    } else if (loading_) {
+      --load_left_;
+    }
+    if (!loading_ && !front_end_.empty() && dispatched_.count(front_end_.front())) {
+      loading_ = true;
+      load_left_ = std::max(2, job_for(front_end_.front()).fe_estimate / 16);
+    }
+
+    uint32_t start_ready = 0;
+    uint32_t done_valid = 0;
+    uint32_t done_bank = 0;
+    uint32_t free_valid = 0;
+    uint32_t free_bank = 0;
+    uint32_t done_cycles[2] = {};
+    for (int e = 0; e < kEngines; ++e) {
+      if (decode_left_[e] > 0) {
+        if (--decode_left_[e] == 0) {
+          done_valid |= 1u << e;
+          done_bank |= uint32_t(decode_bank_[e]) << (2 * e);
+          done_cycles[e] = uint32_t(decode_cycles_[e]);
+          bank_[e][decode_bank_[e]] = Bank::kReadout;
+          readouts_[e].push_back({cycle_ + 3 + uint64_t(percent() % 20), decode_bank_[e], decode_jid_[e]});
+        }
+      }
+      if (decode_left_[e] == 0 && !(done_valid >> e & 1)) start_ready |= 1u << e;
+      if (!readouts_[e].empty() && readouts_[e].front().at <= cycle_) {
+        free_valid |= 1u << e;
+        free_bank |= uint32_t(readouts_[e].front().jid_bank) << (2 * e);
+        bank_[e][readouts_[e].front().jid_bank] = Bank::kFree;
+        slot_free_queue_.push_back({cycle_ + uint64_t(percent() % 30), dispatched_[readouts_[e].front().jid].slot});
+        readouts_[e].pop_front();
+      }
+    }
+    dut_->start_ready_i = start_ready;
+    dut_->done_valid_i = done_valid;
+    dut_->done_bank_i = done_bank;
+    dut_->done_cycles_i = (uint64_t(done_cycles[1]) << 20) | done_cycles[0];
+    dut_->bank_free_valid_i = free_valid;
+    dut_->bank_free_i = free_bank;
+    dut_->slot_free_valid_i = 0;
+    if (!slot_free_queue_.empty() && slot_free_queue_.front().at <= cycle_) {
+      int slot = slot_free_queue_.front().jid_bank;
+      dut_->slot_free_valid_i = 1;
+      dut_->slot_free_i = slot;
+      stats.expect(slot_owner_[slot] >= 0, cycle_, "slot freed twice in the packer model", slot);
+      if (slot_owner_[slot] >= 0) --held_[slot_owner_[slot]];
+      slot_owner_[slot] = -1;
+      slot_free_queue_.pop_front();
+    }
+  }
+
+  void release_la_pages(int jid) {
+    auto found = la_job_pages_.find(jid);
+    if (found == la_job_pages_.end()) return;
+    la_pages_[jid / kSlots] -= found->second;
+    la_job_pages_.erase(found);
+  }
+
+  const JobSpec& job_for(int jid) { return job_of(dispatched_[jid].tag); }
+
+  bool slot_clear(int q, size_t n) {
+    // the slot of job n is free once job n - 32 left its slot and its engine
+    if (n < size_t(kSlots)) return true;
+    int jid = q * kSlots + int(n % kSlots);
+    return dispatched_.count(jid) == 0;
+  }
+
+  void observe() {
+    if (!dut_->rst_ni) return;
+    if (dut_->job_valid_i && dut_->job_ready_o) {
+      stats.expect(jobs[job_queue_][next_submit[job_queue_]].seq == int(next_submit[job_queue_]), cycle_, "parser order");
+      ++next_submit[job_queue_];
+      job_valid_ = false;
+    }
+
+    if (dut_->pool_free_valid_o) {
+      int jid = dut_->pool_free_jid_o;
+      freed_.insert(jid);
+      release_la_pages(jid);
+      // the pool drops the completion of a released chain
+      for (size_t i = 0; i < pool_done_.size(); ++i) {
+        if (pool_done_[i].jid == jid && pool_done_[i].at > cycle_) pool_done_.erase(pool_done_.begin() + long(i--));
+      }
+    }
+
+    if (dut_->fetch_valid_o && dut_->fetch_ready_i) {
+      int jid = dut_->fetch_jid_o;
+      int q = jid / kSlots;
+      size_t n = fetched_[q]++;
+      while (n < jobs[q].size() && jobs[q][n].status != kOk) n = fetched_[q]++;
+      stats.expect(n < jobs[q].size(), cycle_, "fetch beyond the submitted jobs", q);
+      if (n < jobs[q].size()) {
+        JobSpec& spec = jobs[q][n];
+        stats.expect(jid == spec.jid(), cycle_, "fetch in queue order", jid, spec.jid());
+        stats.expect(int(dut_->fetch_beats_o) == spec.beats(), cycle_, "fetch beats", dut_->fetch_beats_o, spec.beats());
+        stats.expect(int(dut_->fetch_llrs_o) == spec.e, cycle_, "fetch llrs", dut_->fetch_llrs_o, spec.e);
+        stats.expect(dut_->fetch_addr_o == spec.tag, cycle_, "fetch address");
+        la_pages_[q] += (spec.beats() + 63) / 64;
+        stats.expect(la_pages_[q] <= share[q], cycle_, "fetch within the share", la_pages_[q], share[q]);
+        la_job_pages_[jid] = (spec.beats() + 63) / 64;
+        if (spec.llr != Llr::kNever) {
+          pool_done_.push_back(Timed{cycle_ + 2 + uint64_t(percent() % 40), jid,
+                                     spec.llr == Llr::kWrongCount ? spec.e - 1 : spec.e, spec.llr == Llr::kError});
+        }
+      }
+    }
+
+    if (dut_->harq_req_valid_o && dut_->harq_req_ready_i) {
+      stats.expect(!harq_pending_, cycle_, "second harq request before the response");
+      int jid = dut_->harq_req_jid_o;
+      harq_pending_ = true;
+      harq_at_ = cycle_ + 1 + uint64_t(percent() % 4);
+      harq_act_ = percent() % 3;
+      int q = jid / kSlots;
+      size_t n = registered[q].size();
+      harq_geom_ = n < jobs[q].size() && jobs[q][n].geom;
+      stats.expect(n < jobs[q].size() && jobs[q][n].jid() == jid, cycle_, "harq request for the queue head", jid);
+    }
+
+    if (dut_->register_valid_o && dut_->register_ready_i) {
+      Record record{int(dut_->register_jid_o), dut_->register_tag_o, int(dut_->register_status_o),
+                    int(dut_->register_engine_o), int(dut_->register_bank_o), int(dut_->register_slot_o)};
+      int q = int(record.tag >> 24);
+      int n = int(record.tag & 0xffffff);
+      stats.expect(q == record.jid / kSlots, cycle_, "record on its own queue", q, record.jid / kSlots);
+      stats.expect(n == int(registered[q].size()), cycle_, "strict submission order", n, long(registered[q].size()));
+      if (n < int(jobs[q].size())) {
+        JobSpec& spec = jobs[q][n];
+        int want = flush_expected && (flush_mask >> q & 1) ? kFlushed : expected_status(spec);
+        stats.expect(record.status == want, cycle_, "completion status", record.status, want);
+        bool was_freed = freed_.erase(record.jid) != 0;
+        stats.expect(was_freed == (record.status != kOk), cycle_, "pool release exactly for retired jobs",
+                     was_freed, record.status);
+        if (record.status == kOk) {
+          check_rules_for(record, q);
+          bank_[record.engine][record.bank] = Bank::kResv;
+          bank_owner_[record.engine][record.bank] = q;
+          slot_owner_[record.slot] = q;
+          ++held_[q];
+          dispatched_[record.jid] = record;
+          if (!early_dispatch_.empty()) {
+            stats.expect(early_dispatch_.front() == record.jid, cycle_, "registration order equals dispatch order",
+                         record.jid, early_dispatch_.front());
+            early_dispatch_.pop_front();
+          } else {
+            pending_dispatch_.push_back(record.jid);
+          }
+          engine_cycles[q] += uint64_t(spec.actual);
+          fe_cycles[q] += uint64_t(spec.fe_estimate);
+        }
+      }
+      registered[q].push_back(record);
+    }
+
+    if (dut_->dispatch_valid_o && dut_->dispatch_ready_i) {
+      int jid = dut_->dispatch_jid_o;
+      // the two records of a dispatch may complete their handshakes in either order
+      if (!pending_dispatch_.empty()) {
+        stats.expect(pending_dispatch_.front() == jid, cycle_, "dispatch order equals registration order", jid,
+                     pending_dispatch_.front());
+        pending_dispatch_.pop_front();
+      } else {
+        early_dispatch_.push_back(jid);
+      }
+      dispatch_order.push_back(jid);
+      front_end_.push_back(jid);
+    }
+
+    for (int e = 0; e < kEngines; ++e) {
+      if ((dut_->start_valid_o >> e & 1) && (dut_->start_ready_i >> e & 1)) {
+        int bank = (dut_->start_bank_o >> (2 * e)) & 3;
+        int jid = (dut_->start_jid_o >> (9 * e)) & 0x1ff;
+        stats.expect(bank_[e][bank] == Bank::kLoaded, cycle_, "start of a bank that is not loaded", e, bank);
+        stats.expect(dispatched_.count(jid) && dispatched_[jid].bank == bank && dispatched_[jid].engine == e, cycle_,
+                     "start names the job loaded in the bank", jid);
+        bank_[e][bank] = Bank::kDecode;
+        decode_bank_[e] = bank;
+        decode_jid_[e] = jid;
+        decode_cycles_[e] = job_for(jid).actual;
+        decode_left_[e] = std::max(1, decode_cycles_[e] / 8);
+        start_order[e].push_back(jid);
+        started_at[jid] = cycle_;
+      }
+    }
+    if (dut_->slot_free_valid_i) {
+      for (auto it = dispatched_.begin(); it != dispatched_.end(); ++it) {
+        if (it->second.slot == int(dut_->slot_free_i)) {
+          dispatched_.erase(it);
+          break;
+        }
+      }
+    }
+  }
+
+  struct Event {
+    uint64_t at;
+    int jid_bank;
+    int jid;
+  };
+
+  std::mt19937 rng_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vgdr_sched_tb> dut_;
+  uint64_t cycle_ = 0;
+  bool job_valid_ = false;
+  uint64_t present_at_ = 0;
+  int job_queue_ = 0;
+  std::vector<Timed> pool_done_;
+  std::set<int> freed_;
+  bool harq_pending_ = false;
+  uint64_t harq_at_ = 0;
+  int harq_act_ = 0;
+  bool harq_geom_ = false;
+  std::map<int, Record> dispatched_;
+  std::deque<int> pending_dispatch_;
+  std::deque<int> early_dispatch_;
+  std::deque<int> front_end_;
+  bool loading_ = false;
+  int load_left_ = 0;
+  Bank bank_[kEngines][kBanks] = {};
+  int bank_owner_[kEngines][kBanks] = {};
+  int slot_owner_[kOutSlots] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
+                                -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+  int held_[kQueues] = {};
+  int decode_left_[kEngines] = {};
+  int decode_bank_[kEngines] = {};
+  int decode_jid_[kEngines] = {};
+  int decode_cycles_[kEngines] = {};
+  std::deque<Event> readouts_[kEngines];
+  std::deque<Event> slot_free_queue_;
+  size_t fetched_[kQueues] = {};
+  int la_pages_[kQueues] = {};
+  std::map<int, int> la_job_pages_;
+};
+
+JobSpec plain(std::mt19937& rng, int queue) {
+  JobSpec spec;
+  spec.queue = queue;
+  spec.estimate = std::uniform_int_distribution<int>(800, 3000)(rng);
+  spec.actual = int(spec.estimate * std::uniform_real_distribution<double>(0.4, 1.0)(rng));
+  spec.fe_estimate = std::uniform_int_distribution<int>(40, 120)(rng);
+  spec.e = std::uniform_int_distribution<int>(32, 6000)(rng);
+  spec.llr_delay = std::uniform_int_distribution<int>(-20, 60)(rng);
+  return spec;
+}
+
+// engine-cycle shares follow the weights as the reference round robin predicts
+void test_weights(uint32_t seed, Stats& total, bool fe_bound) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  const int weights[8] = {4, 1, 1, 1, 2, 1, 3, 1};
+  for (int q = 0; q < kQueues; ++q) {
+    bench.weight[q] = q < 8 ? weights[q] : 1;
+    bench.enable[q] = q < 8;
+    bench.slot_limit[q] = 32;
+  }
+  bench.ready_percent = 100;
+  if (fe_bound) {
+    bench.quantum = 60000;
+    bench.fe_quantum = 256;
+  }
+  for (int q = 0; q < 8; ++q) {
+    for (int i = 0; i < 160 * weights[q]; ++i) {
+      JobSpec spec = plain(bench.rng(), q);
+      spec.llr_delay = 0;
+      if (fe_bound) spec.fe_estimate = std::uniform_int_distribution<int>(100, 1500)(bench.rng());
+      bench.add_job(spec);
+    }
+  }
+  bench.reset();
+  const size_t window = 900;
+  while (bench.dispatch_order.size() < window && bench.cycle() < 3000000) bench.step();
+  bench.stats.expect(bench.dispatch_order.size() >= window, bench.cycle(), "weights run dispatched the window");
+
+  // the reference serves the same job lists with every queue always waiting
+  DwrrReference reference;
+  size_t used[kQueues] = {};
+  double reference_share[kQueues] = {};
+  double rtl_share[kQueues] = {};
+  double reference_total = 0;
+  double rtl_total = 0;
+  for (size_t i = 0; i < window; ++i) {
+    std::vector<bool> eligible(kQueues, false);
+    std::vector<JobSpec*> head(kQueues, nullptr);
+    for (int q = 0; q < 8; ++q) {
+      if (used[q] < bench.jobs[q].size()) {
+        eligible[q] = true;
+        head[q] = &bench.jobs[q][used[q]];
+      }
+    }
+    int q = reference.next(eligible, bench.weight, bench.quantum, bench.fe_quantum, head);
+    if (q < 0) break;
+    double cost = fe_bound ? head[q]->fe_estimate : head[q]->actual;
+    reference_share[q] += cost;
+    reference_total += cost;
+    ++used[q];
+  }
+  size_t taken[kQueues] = {};
+  for (size_t i = 0; i < window && i < bench.dispatch_order.size(); ++i) {
+    int q = bench.dispatch_order[i] / kSlots;
+    JobSpec& spec = bench.jobs[q][taken[q]++];
+    double cost = fe_bound ? spec.fe_estimate : spec.actual;
+    rtl_share[q] += cost;
+    rtl_total += cost;
+  }
+  for (int q = 0; q < 8; ++q) {
+    double want = reference_share[q] / reference_total;
+    double got = rtl_share[q] / rtl_total;
+    std::printf("  %s share of queue %d (weight %d): reference %.3f, rtl %.3f\n", fe_bound ? "front-end" : "engine", q,
+                weights[q], want, got);
+    bench.stats.expect(std::fabs(got - want) <= 0.03, bench.cycle(), "share against the reference",
+                       long(got * 1000), long(want * 1000));
+  }
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the weights run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// mixed traffic: malformed jobs, llr errors, geometry errors, slot limits, random handshakes
+void test_mixed(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  std::uniform_int_distribution<int> limit(1, 6);
+  for (int q = 0; q < kQueues; ++q) {
+    bench.weight[q] = 1 + q % 3;
+    bench.slot_limit[q] = limit(bench.rng());
+    bench.enable[q] = q != 15;
+  }
+  for (int q = 0; q < kQueues; ++q) {
+    for (int i = 0; i < 70; ++i) {
+      JobSpec spec = plain(bench.rng(), q);
+      int kind = bench.percent();
+      if (kind < 8) {
+        spec.status = kErrE;
+        spec.llr = bench.percent() < 50 ? Llr::kNever : Llr::kGood;
+      } else if (kind < 13) {
+        spec.llr = Llr::kWrongCount;
+      } else if (kind < 17) {
+        spec.llr = Llr::kError;
+      } else if (kind < 21) {
+        spec.geom = true;
+      }
+      bench.add_job(spec);
+    }
+  }
+  bench.reset();
+  bench.run_until_done(4000000);
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the mixed run");
+  std::printf("  mixed run: %llu cycles\n", (unsigned long long)bench.cycle());
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// a flushed queue retires its waiting jobs in order while other queues run on
+void test_flush(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  for (int i = 0; i < 12; ++i) {
+    JobSpec spec = plain(bench.rng(), 3);
+    spec.llr = Llr::kNever;
+    bench.add_job(spec);
+  }
+  for (int i = 0; i < 20; ++i) bench.add_job(plain(bench.rng(), 6));
+  bench.reset();
+  for (int i = 0; i < 3000; ++i) bench.step();
+  bench.stats.expect(bench.completed(3) == 0, bench.cycle(), "jobs without llrs wait", long(bench.completed(3)));
+  bench.flush_mask = 1u << 3;
+  bench.flush_expected = true;
+  bench.run_until_done(400000);
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the flush run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// the loaded job of the queue with the larger deficit starts first at a swap
+void test_start_choice(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  for (int i = 0; i < 12; ++i) {
+    JobSpec spec = plain(bench.rng(), 0);
+    spec.estimate = 20000;
+    spec.actual = 3000;
+    spec.llr_delay = 0;
+    bench.add_job(spec);
+  }
+  bench.ready_percent = 100;
+  bench.reset();
+  for (int i = 0; i < 1200; ++i) bench.step();
+  JobSpec late = plain(bench.rng(), 1);
+  late.estimate = 100;
+  late.actual = 100;
+  late.llr_delay = 0;
+  bench.add_job(late);
+  int late_jid = late.queue * kSlots;
+  bench.run_until_done(400000);
+
+  // after the late job is loaded, the next start on its engine is the late job
+  bool found = false;
+  for (int e = 0; e < kEngines; ++e) {
+    auto& order = bench.start_order[e];
+    auto it = std::find(order.begin(), order.end(), late_jid);
+    if (it == order.end()) continue;
+    found = true;
+    uint64_t loaded = bench.loaded_at(late_jid);
+    for (auto before = order.begin(); before != it; ++before) {
+      uint64_t started = bench.started_at[*before];
+      // a start chosen before the load may still be accepted in the next two cycles
+      bench.stats.expect(started <= loaded + 2, bench.cycle(), "queue-0 job started ahead of the late job",
+                         long(started), long(loaded));
+    }
+  }
+  bench.stats.expect(found, bench.cycle(), "late job started");
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the start run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IONBF, 0);
+  uint32_t seed = 1;
+  for (int i = 1; i < argc; ++i) std::sscanf(argv[i], "+seed=%u", &seed);
+  Stats total;
+  test_weights(seed, total, false);
+  test_weights(seed + 1, total, true);
+  test_mixed(seed + 2, total);
+  test_flush(seed + 3, total);
+  test_start_choice(seed + 4, total);
+  std::printf("unit-sched%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+              (unsigned long long)total.checks, (unsigned long long)total.mismatches);
+  return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
+}

@@ -1,0 +1,25 @@
+VERILATOR ?= verilator
+SCHED_BUILD ?= build/unit/sched
+SCHED_OPT ?= -O2
+SCHED_SEED ?= 1
+SCHED_RTL := rtl/gdr_pkg.sv rtl/gdr_sched_pkg.sv rtl/gdr_ram_1r1w.sv rtl/gdr_sched_dwrr.sv rtl/gdr_sched_admit.sv \
+  rtl/gdr_sched_fetch.sv rtl/gdr_sched.sv dv/unit/sched/gdr_sched_tb.sv
+SCHED_TB := dv/unit/sched/tb.cpp
+SCHED_VLT := dv/unit/sched/waivers.vlt
+
+# one build per variant: in (inline) and la (look-aside, with the llr prefetch)
+SCHED_BINS := $(SCHED_BUILD)/in/Vgdr_sched_tb $(SCHED_BUILD)/la/Vgdr_sched_tb
+
+UNIT_TESTS += unit-sched
+
+.PHONY: unit-sched
+unit-sched: $(SCHED_BINS)
+	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) || exit 1; done
+
+$(SCHED_BUILD)/%/Vgdr_sched_tb: $(SCHED_RTL) $(SCHED_TB) $(SCHED_VLT) rtl/gdr_assert.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique -Irtl \
+	  --top-module gdr_sched_tb -GINLINE=$(if $(filter in,$*),1,0) \
+	  -CFLAGS "$(SCHED_OPT) -DTB_INLINE=$(if $(filter in,$*),1,0)" \
+	  --Mdir $(@D) -o Vgdr_sched_tb \
+	  $(SCHED_VLT) $(SCHED_RTL) $(abspath $(SCHED_TB))

@@ -1,0 +1,472 @@
+`include "gdr_assert.svh"
+
+module gdr_sched_admit
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+(
+    input logic           clk_i,
+    // sampled by disable iff in the hold assertions
+    /* verilator lint_off SYNCASYNCNET */
+    input logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input gdr_queue_cfg_t queue_cfg_i[NUM_QUEUES],
+
+    // admission per queue, one cycle behind the state
+    output logic [NUM_QUEUES-1:0] admit_ok_o,
+    output logic [  ENGINE_W-1:0] admit_engine_o[NUM_QUEUES],
+    output logic [    BANK_W-1:0] admit_bank_o  [NUM_QUEUES],
+    output logic [OUT_SLOT_W-1:0] admit_slot_o,
+
+    // reservation at dispatch, and its return after a HARQ geometry error
+    input logic                   reserve_valid_i,
+    input logic [    QUEUE_W-1:0] reserve_queue_i,
+    input logic [   ENGINE_W-1:0] reserve_engine_i,
+    input logic [     BANK_W-1:0] reserve_bank_i,
+    input logic [ OUT_SLOT_W-1:0] reserve_slot_i,
+    input logic [    CYCLE_W-1:0] reserve_estimate_i,
+    input logic [JOB_PAGES_W-1:0] reserve_pages_i,
+    input logic                   unreserve_valid_i,
+
+    // front end and engines
+    input  logic                           loaded_valid_i,
+    input  logic          [  ENGINE_W-1:0] loaded_engine_i,
+    input  logic          [    BANK_W-1:0] loaded_bank_i,
+    input  gdr_eng_job_t                   loaded_job_i,
+    output logic                           start_valid_o    [NUM_ENGINES],
+    input  logic                           start_ready_i    [NUM_ENGINES],
+    output logic          [    BANK_W-1:0] start_bank_o     [NUM_ENGINES],
+    output gdr_eng_job_t                   start_job_o      [NUM_ENGINES],
+    input  logic                           done_valid_i     [NUM_ENGINES],
+    input  gdr_eng_done_t                  done_i           [NUM_ENGINES],
+    input  logic                           bank_free_valid_i[NUM_ENGINES],
+    input  logic          [    BANK_W-1:0] bank_free_i      [NUM_ENGINES],
+    input  logic                           slot_free_valid_i,
+    input  logic          [OUT_SLOT_W-1:0] slot_free_i,
+
+    // engine deficits for the start choice
+    input logic signed [DEFICIT_W-1:0] deficit_i[NUM_QUEUES],
+
+    // charge correction, one per cycle
+    output logic                           correct_valid_o,
+    output logic        [     QUEUE_W-1:0] correct_queue_o,
+    output logic signed [CORRECTION_W-1:0] correct_cycles_o,
+
+    // look-aside pool pages held until the job is loaded
+    output logic                   pages_release_valid_o,
+    output logic [    QUEUE_W-1:0] pages_release_queue_o,
+    output logic [JOB_PAGES_W-1:0] pages_release_pages_o
+);
+
+  localparam int unsigned BANKS = BANKS_PER_ENGINE;
+  localparam int unsigned HELD_W = OUT_SLOT_W + 1;
+  localparam int unsigned WORK_W = CYCLE_W + 2;
+
+  gdr_bank_state_e                    bank_st_q         [NUM_ENGINES] [BANKS];
+  logic            [     QUEUE_W-1:0] bank_owner_q      [NUM_ENGINES] [BANKS];
+  logic            [     CYCLE_W-1:0] bank_estimate_q   [NUM_ENGINES] [BANKS];
+  logic            [ JOB_PAGES_W-1:0] bank_pages_q      [NUM_ENGINES] [BANKS];
+  gdr_eng_job_t                       bank_job_q        [NUM_ENGINES] [BANKS];
+  logic            [       BANKS-1:0] older_q           [NUM_ENGINES] [BANKS];
+  logic            [      WORK_W-1:0] work_q            [NUM_ENGINES];
+
+  logic            [   OUT_SLOTS-1:0] slot_free_q;
+  logic            [     QUEUE_W-1:0] slot_owner_q      [  OUT_SLOTS];
+  logic            [      HELD_W-1:0] held_q            [ NUM_QUEUES];
+
+  logic                               start_valid_q     [NUM_ENGINES];
+  logic            [      BANK_W-1:0] start_bank_q      [NUM_ENGINES];
+  gdr_eng_job_t                       start_job_q       [NUM_ENGINES];
+  logic                               pend_valid_q      [NUM_ENGINES];
+  logic            [     QUEUE_W-1:0] pend_queue_q      [NUM_ENGINES];
+  logic signed     [CORRECTION_W-1:0] pend_cycles_q     [NUM_ENGINES];
+  logic                               reserved_valid_q;
+  logic            [     QUEUE_W-1:0] reserved_queue_q;
+  logic            [    ENGINE_W-1:0] reserved_engine_q;
+  logic            [      BANK_W-1:0] reserved_bank_q;
+  logic            [  OUT_SLOT_W-1:0] reserved_slot_q;
+
+  logic            [       BANKS-1:0] bank_free_mask    [NUM_ENGINES];
+  logic            [      BANK_W-1:0] first_free_bank   [NUM_ENGINES];
+  logic                               start_pick        [NUM_ENGINES];
+  logic            [      BANK_W-1:0] start_best        [NUM_ENGINES];
+  logic                               start_take        [NUM_ENGINES];
+  logic            [    OUT_SLOT_W:0] free_slots;
+  logic            [  OUT_SLOT_W-1:0] first_free_slot;
+  logic            [       QUEUE_W:0] needy_count;
+  logic            [  NUM_QUEUES-1:0] needy;
+  logic                               correct_take      [NUM_ENGINES];
+
+  // free banks per engine
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      first_free_bank[engine] = '0;
+      for (int bank = BANKS - 1; bank >= 0; bank--) begin
+        bank_free_mask[engine][bank] = (bank_st_q[engine][bank] == BK_FREE);
+        if (bank_free_mask[engine][bank]) begin
+          first_free_bank[engine] = BANK_W'(bank);
+        end
+      end
+    end
+  end
+
+  // free output slots and queues still owed one
+  always_comb begin
+    free_slots = '0;
+    first_free_slot = '0;
+    for (int slot = OUT_SLOTS - 1; slot >= 0; slot--) begin
+      free_slots = free_slots + (OUT_SLOT_W + 1)'(slot_free_q[slot]);
+      if (slot_free_q[slot]) begin
+        first_free_slot = OUT_SLOT_W'(slot);
+      end
+    end
+    needy_count = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      needy[q] = queue_cfg_i[q].enable && (held_q[q] == '0);
+      needy_count = needy_count + (QUEUE_W + 1)'(needy[q]);
+    end
+  end
+
+  // admission per queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_ok_o   <= '0;
+      admit_slot_o <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        admit_engine_o[q] <= '0;
+        admit_bank_o[q]   <= '0;
+      end
+    end else begin
+      admit_slot_o <= first_free_slot;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [NUM_ENGINES-1:0] can;
+        logic slot_ok;
+        logic [ENGINE_W-1:0] engine_pick;
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          logic spare;
+          spare = 1'b0;
+          for (int bank = 0; bank < BANKS; bank++) begin
+            if (((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED))
+                && (bank_owner_q[engine][bank] == QUEUE_W'(q))) begin
+              spare = 1'b1;
+            end
+          end
+          can[engine] = (bank_free_mask[engine] != '0) && !spare;
+        end
+
+        // the reserve keeps one slot for every other enabled queue that holds none
+        slot_ok = (held_q[q] < HELD_W'(queue_cfg_i[q].slot_limit))
+                  && ((QUEUE_W + 2)'(free_slots) > ((QUEUE_W + 2)'(needy_count) - (QUEUE_W + 2)'(needy[q])));
+
+        if (can[0] && can[1]) begin
+          engine_pick = (work_q[1] < work_q[0]) ? ENGINE_W'(1) : ENGINE_W'(0);
+        end else begin
+          engine_pick = can[1] ? ENGINE_W'(1) : ENGINE_W'(0);
+        end
+        admit_ok_o[q] <= slot_ok && (can != '0);
+        admit_engine_o[q] <= engine_pick;
+        admit_bank_o[q] <= first_free_bank[engine_pick];
+      end
+    end
+  end
+
+  // start choice by deficit, then by load order
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      start_pick[engine] = 1'b0;
+      start_best[engine] = '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        logic wins;
+        logic signed [DEFICIT_W-1:0] mine;
+        wins = (bank_st_q[engine][bank] == BK_LOADED);
+        mine = deficit_i[bank_owner_q[engine][bank]];
+        for (int other = 0; other < BANKS; other++) begin
+          logic signed [DEFICIT_W-1:0] theirs;
+          theirs = deficit_i[bank_owner_q[engine][other]];
+          if ((other != bank) && (bank_st_q[engine][other] == BK_LOADED)
+              && ((theirs > mine) || ((theirs == mine) && older_q[engine][other][bank]))) begin
+            wins = 1'b0;
+          end
+        end
+        if (wins) begin
+          start_pick[engine] = 1'b1;
+          start_best[engine] = BANK_W'(bank);
+        end
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_start_take
+    assign start_take[engine] = start_valid_q[engine] && start_ready_i[engine];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        start_valid_q[engine] <= 1'b0;
+        start_bank_q[engine]  <= '0;
+        start_job_q[engine]   <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (start_take[engine]) begin
+          start_valid_q[engine] <= 1'b0;
+        end else if (!start_valid_q[engine] && start_ready_i[engine] && start_pick[engine]) begin
+          start_valid_q[engine] <= 1'b1;
+          start_bank_q[engine]  <= start_best[engine];
+          start_job_q[engine]   <= bank_job_q[engine][start_best[engine]];
+        end
+      end
+    end
+  end
+
+  assign start_valid_o = start_valid_q;
+  assign start_bank_o  = start_bank_q;
+  assign start_job_o   = start_job_q;
+
+  // the reservation of the last dispatch, returned on a geometry error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_valid_q  <= 1'b0;
+      reserved_queue_q  <= '0;
+      reserved_engine_q <= '0;
+      reserved_bank_q   <= '0;
+      reserved_slot_q   <= '0;
+    end else if (reserve_valid_i) begin
+      reserved_valid_q  <= 1'b1;
+      reserved_queue_q  <= reserve_queue_i;
+      reserved_engine_q <= reserve_engine_i;
+      reserved_bank_q   <= reserve_bank_i;
+      reserved_slot_q   <= reserve_slot_i;
+    end else if (unreserve_valid_i) begin
+      reserved_valid_q <= 1'b0;
+    end
+  end
+
+  // bank states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          bank_st_q[engine][bank] <= BK_FREE;
+          bank_owner_q[engine][bank] <= '0;
+          bank_estimate_q[engine][bank] <= '0;
+          bank_pages_q[engine][bank] <= '0;
+          bank_job_q[engine][bank] <= '0;
+          older_q[engine][bank] <= '0;
+        end
+      end
+    end else begin
+      if (reserve_valid_i) begin
+        bank_st_q[reserve_engine_i][reserve_bank_i] <= BK_RESV;
+        bank_owner_q[reserve_engine_i][reserve_bank_i] <= reserve_queue_i;
+        bank_estimate_q[reserve_engine_i][reserve_bank_i] <= reserve_estimate_i;
+        bank_pages_q[reserve_engine_i][reserve_bank_i] <= reserve_pages_i;
+      end
+      if (unreserve_valid_i) begin
+        bank_st_q[reserved_engine_q][reserved_bank_q] <= BK_FREE;
+      end
+      if (loaded_valid_i) begin
+        bank_st_q[loaded_engine_i][loaded_bank_i]  <= BK_LOADED;
+        bank_job_q[loaded_engine_i][loaded_bank_i] <= loaded_job_i;
+        for (int other = 0; other < BANKS; other++) begin
+          older_q[loaded_engine_i][loaded_bank_i][other] <= 1'b0;
+          if (BANK_W'(other) != loaded_bank_i) begin
+            older_q[loaded_engine_i][other][loaded_bank_i] <= 1'b1;
+          end
+        end
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (start_take[engine]) begin
+          bank_st_q[engine][start_bank_q[engine]] <= BK_DECODE;
+        end
+        if (done_valid_i[engine]) begin
+          bank_st_q[engine][done_i[engine].bank] <= BK_READOUT;
+        end
+        if (bank_free_valid_i[engine]) begin
+          bank_st_q[engine][bank_free_i[engine]] <= BK_FREE;
+        end
+      end
+    end
+  end
+
+  // work queued per engine, for the engine choice
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        work_q[engine] <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        logic [WORK_W-1:0] work;
+        work = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)
+              || (bank_st_q[engine][bank] == BK_DECODE)) begin
+            work = work + WORK_W'(bank_estimate_q[engine][bank]);
+          end
+        end
+        work_q[engine] <= work;
+      end
+    end
+  end
+
+  // output slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '1;
+      for (int slot = 0; slot < OUT_SLOTS; slot++) begin
+        slot_owner_q[slot] <= '0;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        held_q[q] <= '0;
+      end
+    end else begin
+      if (reserve_valid_i) begin
+        slot_free_q[reserve_slot_i]  <= 1'b0;
+        slot_owner_q[reserve_slot_i] <= reserve_queue_i;
+      end
+      if (unreserve_valid_i) begin
+        slot_free_q[reserved_slot_q] <= 1'b1;
+      end
+      if (slot_free_valid_i) begin
+        slot_free_q[slot_free_i] <= 1'b1;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [HELD_W-1:0] held;
+        held = held_q[q];
+        if (reserve_valid_i && (reserve_queue_i == QUEUE_W'(q))) begin
+          held = held + 1'b1;
+        end
+        if (unreserve_valid_i && (reserved_queue_q == QUEUE_W'(q))) begin
+          held = held - 1'b1;
+        end
+        if (slot_free_valid_i && (slot_owner_q[slot_free_i] == QUEUE_W'(q))) begin
+          held = held - 1'b1;
+        end
+        held_q[q] <= held;
+      end
+    end
+  end
+
+  // Corrections leave one per cycle, engine 0 first. Done pulses of one engine are far
+  // apart, so none is lost.
+  always_comb begin
+    correct_valid_o  = 1'b0;
+    correct_queue_o  = '0;
+    correct_cycles_o = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      correct_take[engine] = 1'b0;
+    end
+    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
+      if (pend_valid_q[engine]) begin
+        correct_valid_o  = 1'b1;
+        correct_queue_o  = pend_queue_q[engine];
+        correct_cycles_o = pend_cycles_q[engine];
+        for (int other = 0; other < NUM_ENGINES; other++) begin
+          correct_take[other] = (other == engine);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        pend_valid_q[engine]  <= 1'b0;
+        pend_queue_q[engine]  <= '0;
+        pend_cycles_q[engine] <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (done_valid_i[engine]) begin
+          pend_valid_q[engine] <= 1'b1;
+          pend_queue_q[engine] <= bank_owner_q[engine][done_i[engine].bank];
+          pend_cycles_q[engine] <= CORRECTION_W'(bank_estimate_q[engine][done_i[engine].bank])
+                                   - CORRECTION_W'(done_i[engine].cycles);
+        end else if (correct_take[engine]) begin
+          pend_valid_q[engine] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // look-aside pool pages of a job are released once the job is loaded
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pages_release_valid_o <= 1'b0;
+      pages_release_queue_o <= '0;
+      pages_release_pages_o <= '0;
+    end else begin
+      pages_release_valid_o <= loaded_valid_i;
+      if (loaded_valid_i) begin
+        pages_release_queue_o <= bank_owner_q[loaded_engine_i][loaded_bank_i];
+        pages_release_pages_o <= bank_pages_q[loaded_engine_i][loaded_bank_i];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [31:0] slots_accounted;
+  logic        spare_ok;
+
+  always_comb begin
+    slots_accounted = 32'(free_slots);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      slots_accounted = slots_accounted + 32'(held_q[q]);
+    end
+    spare_ok = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        int spares;
+        spares = 0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED))
+              && (bank_owner_q[engine][bank] == QUEUE_W'(q))) begin
+            spares++;
+          end
+        end
+        if (spares > 1) begin
+          spare_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  `GDR_ASSERT(slots_conserved, slots_accounted == OUT_SLOTS)
+  `GDR_ASSERT(one_spare_per_engine, spare_ok)
+`endif
+
+  `GDR_ASSERT(reserve_free_bank,
+              reserve_valid_i |-> (bank_st_q[reserve_engine_i][reserve_bank_i] == BK_FREE))
+  `GDR_ASSERT(reserve_free_slot, reserve_valid_i |-> slot_free_q[reserve_slot_i])
+  `GDR_ASSERT(unreserve_after_reserve, unreserve_valid_i |-> (reserved_valid_q && !reserve_valid_i))
+  `GDR_ASSERT(loaded_reserved_bank,
+              loaded_valid_i |-> (bank_st_q[loaded_engine_i][loaded_bank_i] == BK_RESV))
+  `GDR_ASSERT(
+      loaded_owner,
+      loaded_valid_i |-> (loaded_job_i.jid.queue == bank_owner_q[loaded_engine_i][loaded_bank_i]))
+  `GDR_ASSERT(done_decoding_bank_0, done_valid_i[0] |-> (bank_st_q[0][done_i[0].bank] == BK_DECODE))
+  `GDR_ASSERT(done_decoding_bank_1, done_valid_i[1] |-> (bank_st_q[1][done_i[1].bank] == BK_DECODE))
+  `GDR_ASSERT(free_readout_bank_0,
+              bank_free_valid_i[0] |-> (bank_st_q[0][bank_free_i[0]] == BK_READOUT))
+  `GDR_ASSERT(free_readout_bank_1,
+              bank_free_valid_i[1] |-> (bank_st_q[1][bank_free_i[1]] == BK_READOUT))
+  `GDR_ASSERT(slot_free_held, slot_free_valid_i |-> !slot_free_q[slot_free_i])
+  `GDR_ASSERT(correction_not_lost_0, done_valid_i[0] |-> (!pend_valid_q[0] || correct_take[0]))
+  `GDR_ASSERT(correction_not_lost_1, done_valid_i[1] |-> (!pend_valid_q[1] || correct_take[1]))
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_start_check
+    logic                      valid;
+    logic                      ready;
+    logic         [BANK_W-1:0] bank;
+    gdr_eng_job_t              job;
+
+    assign valid = start_valid_q[engine];
+    assign ready = start_ready_i[engine];
+    assign bank  = start_bank_q[engine];
+    assign job   = start_job_q[engine];
+
+    `GDR_ASSERT_HOLD(start_hold, valid, ready, {bank, job})
+  end
+
+endmodule

@@ -1,0 +1,245 @@
+`include "gdr_assert.svh"
+
+module gdr_sched_fetch
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+(
+    input logic                            clk_i,
+    // sampled by disable iff in the hold assertions
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input gdr_queue_cfg_t                  queue_cfg_i   [NUM_QUEUES],
+    input logic           [NUM_QUEUES-1:0] flush_active_i,
+
+    // parsed job, accepted by the scheduler
+    input logic                      job_valid_i,
+    input gdr_jid_t                  job_jid_i,
+    input logic                      job_ok_i,
+    input logic     [    ADDR_W-1:0] job_addr_i,
+    input logic     [JOB_BEAT_W-1:0] job_beats_i,
+    input logic     [       E_W-1:0] job_llrs_i,
+
+    // queue head taken by a dispatch or a retire
+    input  logic                      take_valid_i,
+    input  gdr_jid_t                  take_jid_i,
+    output logic     [NUM_QUEUES-1:0] considered_o,
+    output logic                      take_fetched_o,
+
+    // pool pages given back by a retire or a loaded bank
+    input logic                   retire_release_valid_i,
+    input logic [    QUEUE_W-1:0] retire_release_queue_i,
+    input logic [JOB_PAGES_W-1:0] retire_release_pages_i,
+    input logic                   load_release_valid_i,
+    input logic [    QUEUE_W-1:0] load_release_queue_i,
+    input logic [JOB_PAGES_W-1:0] load_release_pages_i,
+
+    output logic         fetch_req_valid_o,
+    input  logic         fetch_req_ready_i,
+    output gdr_bus_req_t fetch_req_o
+);
+
+  localparam int unsigned JOBS = NUM_QUEUES * RING_SLOTS;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0]     addr;
+    logic [JOB_BEAT_W-1:0] beats;
+    logic [E_W-1:0]        llrs;
+    logic                  ok;
+  } fetch_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(fetch_entry_t);
+
+  fetch_entry_t                    wr_entry;
+  fetch_entry_t                    rd_entry;
+  fetch_entry_t                    cache_q             [NUM_QUEUES];
+  logic         [      SLOT_W-1:0] cache_slot_q        [NUM_QUEUES];
+  logic         [  NUM_QUEUES-1:0] cache_valid_q;
+  logic         [  NUM_QUEUES-1:0] cache_busy_q;
+  logic         [      SLOT_W-1:0] next_slot_q         [NUM_QUEUES];
+  logic         [QUEUE_JOBS_W-1:0] left_q              [NUM_QUEUES];
+  logic         [QUEUE_JOBS_W-1:0] considered_q        [NUM_QUEUES];
+  logic         [  LA_PAGES_W-1:0] pages_q             [NUM_QUEUES];
+  logic         [        JOBS-1:0] fetched_q;
+
+  logic                            refill;
+  logic         [     QUEUE_W-1:0] refill_queue;
+  logic                            refill_back_q;
+  logic         [     QUEUE_W-1:0] refill_back_queue_q;
+  logic         [  NUM_QUEUES-1:0] skip;
+  logic         [  NUM_QUEUES-1:0] fits;
+  logic         [  NUM_QUEUES-1:0] act;
+  logic                            act_valid;
+  logic         [     QUEUE_W-1:0] act_queue;
+  logic         [     QUEUE_W-1:0] act_last_q;
+  logic                            out_free;
+  logic                            issue;
+  logic                            skip_take;
+  logic                            out_take;
+  logic         [     QUEUE_W-1:0] out_queue;
+
+  function automatic logic [JOB_PAGES_W-1:0] beats_to_pages(input logic [JOB_BEAT_W-1:0] beats);
+    return JOB_PAGES_W'((32'(beats) + POOL_PAGE_BEATS - 1) >> 6);
+  endfunction
+
+  assign wr_entry.addr = job_addr_i;
+  assign wr_entry.beats = job_beats_i;
+  assign wr_entry.llrs = job_llrs_i;
+  assign wr_entry.ok = job_ok_i;
+
+  gdr_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(JOBS)
+  ) u_fetch_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (refill),
+      .rd_addr_i({refill_queue, next_slot_q[refill_queue]}),
+      .rd_data_o(rd_entry),
+      .wr_en_i  (job_valid_i),
+      .wr_addr_i(job_jid_i),
+      .wr_data_i(wr_entry)
+  );
+
+  // refill one queue cache per cycle, lowest queue first
+  always_comb begin
+    refill = 1'b0;
+    refill_queue = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (!cache_valid_q[q] && !cache_busy_q[q] && (left_q[q] != '0)) begin
+        refill = 1'b1;
+        refill_queue = QUEUE_W'(q);
+      end
+    end
+  end
+
+  // skip or issue one cached job per cycle, round robin
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      skip[q] = !cache_q[q].ok || flush_active_i[q];
+      fits[q] = (32'(pages_q[q]) + 32'(beats_to_pages(cache_q[q].beats))) <=
+          32'(queue_cfg_i[q].pool_share);
+    end
+    out_free = !fetch_req_valid_o || fetch_req_ready_i;
+    act = cache_valid_q & (skip | (fits & {NUM_QUEUES{out_free}}));
+    act_valid = 1'b0;
+    act_queue = '0;
+    for (int step = NUM_QUEUES; step >= 1; step--) begin
+      logic [QUEUE_W-1:0] queue;
+      queue = act_last_q + QUEUE_W'(step);
+      if (act[queue]) begin
+        act_valid = 1'b1;
+        act_queue = queue;
+      end
+    end
+  end
+
+  assign issue = act_valid && !skip[act_queue];
+  assign skip_take = act_valid && skip[act_queue];
+  assign out_take = fetch_req_valid_o && fetch_req_ready_i;
+  assign out_queue = fetch_req_o.tag[JID_W-1-:QUEUE_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_valid_q <= '0;
+      cache_busy_q <= '0;
+      refill_back_q <= 1'b0;
+      refill_back_queue_q <= '0;
+      act_last_q <= QUEUE_W'(NUM_QUEUES - 1);
+      fetch_req_valid_o <= 1'b0;
+      fetch_req_o <= '0;
+      fetched_q <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cache_q[q] <= '0;
+        cache_slot_q[q] <= '0;
+        next_slot_q[q] <= '0;
+        left_q[q] <= '0;
+        considered_q[q] <= '0;
+        pages_q[q] <= '0;
+      end
+    end else begin
+      refill_back_q <= refill;
+      refill_back_queue_q <= refill_queue;
+      if (refill) begin
+        cache_busy_q[refill_queue] <= 1'b1;
+        cache_slot_q[refill_queue] <= next_slot_q[refill_queue];
+        next_slot_q[refill_queue]  <= next_slot_q[refill_queue] + 1'b1;
+      end
+      if (refill_back_q) begin
+        cache_busy_q[refill_back_queue_q] <= 1'b0;
+        cache_valid_q[refill_back_queue_q] <= 1'b1;
+        cache_q[refill_back_queue_q] <= rd_entry;
+      end
+
+      if (act_valid) begin
+        act_last_q <= act_queue;
+        cache_valid_q[act_queue] <= 1'b0;
+      end
+      if (issue) begin
+        fetch_req_valid_o <= 1'b1;
+        fetch_req_o.addr <= cache_q[act_queue].addr;
+        fetch_req_o.beats <= BUS_BEATS_W'(cache_q[act_queue].beats);
+        fetch_req_o.llrs <= cache_q[act_queue].llrs;
+        fetch_req_o.tag <= {act_queue, cache_slot_q[act_queue]};
+        fetched_q[{act_queue, cache_slot_q[act_queue]}] <= 1'b1;
+      end else if (out_take) begin
+        fetch_req_valid_o <= 1'b0;
+      end
+      if (take_valid_i) begin
+        fetched_q[take_jid_i] <= 1'b0;
+      end
+
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [QUEUE_JOBS_W-1:0] left;
+        logic [QUEUE_JOBS_W-1:0] considered;
+        logic [  LA_PAGES_W-1:0] pages;
+        left = left_q[q];
+        if (job_valid_i && (job_jid_i.queue == QUEUE_W'(q))) begin
+          left = left + 1'b1;
+        end
+        if (refill && (refill_queue == QUEUE_W'(q))) begin
+          left = left - 1'b1;
+        end
+        left_q[q] <= left;
+
+        // a job counts as considered once skipped or once its fetch has left
+        considered = considered_q[q];
+        if (skip_take && (act_queue == QUEUE_W'(q))) begin
+          considered = considered + 1'b1;
+        end
+        if (out_take && (out_queue == QUEUE_W'(q))) begin
+          considered = considered + 1'b1;
+        end
+        if (take_valid_i && (take_jid_i.queue == QUEUE_W'(q))) begin
+          considered = considered - 1'b1;
+        end
+        considered_q[q] <= considered;
+
+        pages = pages_q[q];
+        if (issue && (act_queue == QUEUE_W'(q))) begin
+          pages = pages + LA_PAGES_W'(beats_to_pages(cache_q[q].beats));
+        end
+        if (retire_release_valid_i && (retire_release_queue_i == QUEUE_W'(q))) begin
+          pages = pages - LA_PAGES_W'(retire_release_pages_i);
+        end
+        if (load_release_valid_i && (load_release_queue_i == QUEUE_W'(q))) begin
+          pages = pages - LA_PAGES_W'(load_release_pages_i);
+        end
+        pages_q[q] <= pages;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      considered_o[q] = (considered_q[q] != '0);
+    end
+  end
+
+  assign take_fetched_o = fetched_q[take_jid_i];
+
+  `GDR_ASSERT(take_only_considered, take_valid_i |-> considered_o[take_jid_i.queue])
+  `GDR_ASSERT(issue_only_free, issue |-> out_free)
+  `GDR_ASSERT_HOLD(fetch_hold, fetch_req_valid_o, fetch_req_ready_i, fetch_req_o)
+
+endmodule
