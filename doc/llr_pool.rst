@@ -111,7 +111,7 @@ within a few cycles. A chain that is being read must not be released.
 
 ``flush_free_i[q]`` releases every chain of queue q that is not being read,
 one ring slot per cycle. A job released before any of its beats arrived is
-forgotten by the flush, so the next stream for its slot is accepted. Releases
+forgotten by the flush. Releases
 from ``free_*`` are served first.
 
 Reads
@@ -183,9 +183,9 @@ Software rules
 
 Software must give a ring slot a different generation each time it reuses the
 slot. A job that is retired before any of its beats has arrived, for example
-a malformed descriptor, makes the pool drop the next stream that arrives for
-its slot. Software must therefore send the LLRs of every posted descriptor,
-malformed ones included, or flush the queue.
+a malformed descriptor, is released with its generation, so later beats of
+that generation are dropped and a stream of any other generation for the slot
+starts a new chain.
 
 Requests that meet
 ------------------

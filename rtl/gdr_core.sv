@@ -132,6 +132,7 @@ module gdr_core
   logic                           llr_done_error;
   logic                           pool_free_valid;
   gdr_jid_t                       pool_free_jid;
+  logic [GEN_W-1:0]               pool_free_gen;
   logic                           fetch_req_valid;
   logic                           fetch_req_ready;
   gdr_bus_req_t                   fetch_req;
@@ -350,6 +351,7 @@ module gdr_core
     .llr_done_error_i   (llr_done_error),
     .pool_free_valid_o  (pool_free_valid),
     .pool_free_jid_o    (pool_free_jid),
+    .pool_free_gen_o    (pool_free_gen),
     .fetch_req_valid_o  (fetch_req_valid),
     .fetch_req_ready_i  (fetch_req_ready),
     .fetch_req_o        (fetch_req),
@@ -409,6 +411,7 @@ module gdr_core
     .done_error_o         (llr_done_error),
     .free_valid_i         (pool_free_valid),
     .free_jid_i           (pool_free_jid),
+    .free_gen_i           (pool_free_gen),
     .rd_req_valid_i       (pool_rd_req_valid),
     .rd_req_ready_o       (pool_rd_req_ready),
     .rd_req_jid_i         (pool_rd_req_jid),

@@ -42,6 +42,7 @@ module gdr_llr_pool
     // chain release from the scheduler
     input logic     free_valid_i,
     input gdr_jid_t free_jid_i,
+    input logic [GEN_W-1:0] free_gen_i,
 
     // front-end read
     input  logic                  rd_req_valid_i,
@@ -99,6 +100,8 @@ module gdr_llr_pool
   logic                                 start;
   logic                                 append;
   logic                                 zombie_hit;
+  logic                                 zombie_gen_same;
+  logic             [        GEN_W-1:0] zombie_gen_q      [JOBS];
   logic                                 discard_hit;
   logic                                 abandon;
   gdr_chain_t                           base;
@@ -331,6 +334,19 @@ module gdr_llr_pool
   assign st_eff = (c0_valid && (c0_jid == b1_jid_q)) ? c0_new : st_now;
   assign b1_queue = b1_jid_q.queue;
   assign gen_same = (b1_gen_q == cur.gen);
+  assign zombie_gen_same = (b1_gen_q == ((c0_valid && !c0_flush && (c0_jid == b1_jid_q))
+                                         ? free_gen_i : zombie_gen_q[b1_jid_q]));
+
+  // generation of each job released before any of its beats arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        zombie_gen_q[j] <= '0;
+      end
+    end else if (free_valid_i) begin
+      zombie_gen_q[free_jid_i] <= free_gen_i;
+    end
+  end
 
   always_comb begin
     start = 1'b0;
@@ -343,12 +359,16 @@ module gdr_llr_pool
         unique case (st_eff)
           CH_FREE:   start = 1'b1;
           CH_STALE:  start = !gen_same;
+          // a job released before its first beat: only its own generation is stale
+          CH_ZOMBIE: begin
+            zombie_hit = zombie_gen_same;
+            start = !zombie_gen_same;
+          end
           CH_OPEN: begin
             append  = gen_same;
             start   = !gen_same;
             abandon = !gen_same && (cur.pages != '0);
           end
-          CH_ZOMBIE: zombie_hit = 1'b1;
           default:   ;
         endcase
       end else begin

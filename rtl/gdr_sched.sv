@@ -28,6 +28,7 @@ module gdr_sched
     input  logic                   llr_done_error_i,
     output logic                   pool_free_valid_o,
     output gdr_jid_t               pool_free_jid_o,
+    output logic [GEN_W-1:0]       pool_free_gen_o,
     output logic                   fetch_req_valid_o,
     input  logic                   fetch_req_ready_i,
     output gdr_bus_req_t           fetch_req_o,
@@ -249,6 +250,7 @@ module gdr_sched
         head_q[rf_queue_q].status <= job_rd_data.status;
         head_q[rf_queue_q].e <= job_rd_data.e;
         head_q[rf_queue_q].beats <= job_rd_data.beats;
+        head_q[rf_queue_q].generation <= job_rd_data.generation;
         head_estimate_q[rf_queue_q] <= job_rd_data.estimate;
         head_q[rf_queue_q].llr_done <= llr_done_q[rf_jid_q] || rf_byp_valid_q;
         head_q[rf_queue_q].llr_error <= rf_byp_valid_q ? rf_byp_q.error : llr_rd_data.error;
@@ -464,6 +466,7 @@ module gdr_sched
       record_q <= '0;
       pool_free_valid_o <= 1'b0;
       pool_free_jid_o <= '0;
+      pool_free_gen_o <= '0;
       release_valid <= 1'b0;
       release_pages <= '0;
     end else begin
@@ -491,6 +494,7 @@ module gdr_sched
               retire_last_q <= retire_queue;
               pool_free_valid_o <= 1'b1;
               pool_free_jid_o <= take_jid;
+              pool_free_gen_o <= head_q[take_queue].generation;
               release_valid <= take_fetched;
               release_pages <= beats_to_pages(head_q[take_queue].beats);
             end
@@ -536,6 +540,7 @@ module gdr_sched
               record_q.stored_cols <= '0;
               pool_free_valid_o <= 1'b1;
               pool_free_jid_o <= cur_jid_q;
+              pool_free_gen_o <= cur_job_q.generation;
               release_valid <= !INLINE;
               release_pages <= beats_to_pages(cur_job_q.beats);
             end else begin

@@ -33,6 +33,7 @@ package gdr_sched_pkg;
     logic                  llr_done;
     logic                  llr_error;
     logic [E_W-1:0]        llr_count;
+    logic [GEN_W-1:0]      generation;
   } gdr_head_t;
 
   // llr completion as recorded per job

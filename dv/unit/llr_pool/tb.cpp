@@ -115,6 +115,7 @@ class Bench {
     dut_->post_jid_i = jid;
     dut_->post_posted_i = posted;
     dut_->post_gen_i = gen;
+    posted_gen_[jid] = gen;
     step();
   }
 
@@ -179,6 +180,7 @@ class Bench {
   void free_job(int jid) {
     dut_->free_valid_i = 1;
     dut_->free_jid_i = jid;
+    dut_->free_gen_i = posted_gen_[jid];
     step();
     done_.erase(jid);
   }
@@ -339,6 +341,8 @@ class Bench {
   }
 
   std::mt19937 rng_;
+
+  std::map<int, int> posted_gen_;
   VerilatedContext* context_;
   std::unique_ptr<Vgdr_pool_tb> dut_;
   uint64_t cycle_ = 0;
@@ -453,6 +457,18 @@ void test_generations(Bench& bench) {
   bench.drain(10);
   bench.read_job(zombie);
   bench.post(zombie, false, 41);
+
+  // released before any beat and never streamed: the next generation is taken at once
+  int quiet = jid_of(6, 3);
+  bench.post(quiet, true, 50);
+  bench.free_job(quiet);
+  bench.post(quiet, true, 51);
+  Job fresh = bench.make_job(quiet, 51, 2 * kBeatLlrs);
+  bench.expect_done(fresh);
+  send_job(bench, fresh);
+  bench.drain(10);
+  bench.read_job(quiet);
+  bench.post(quiet, false, 51);
 
   // a stream abandoned without release is replaced by the next generation
   int abandoned = jid_of(7, 30);
