@@ -1,0 +1,9 @@
+`verilator_config
+
+// the packages serve every unit, so a single-unit build leaves most of them unused
+lint_off -rule UNUSEDPARAM -file "*gdr_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*gdr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*gdr_bg_pkg.sv"
+
+// struct fields named queue are renamed in the generated C++, which is harmless here
+lint_off -rule SYMRSVDWORD -file "*gdr_pkg.sv"

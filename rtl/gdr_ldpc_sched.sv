@@ -1,0 +1,393 @@
+`include "gdr_assert.svh"
+
+module gdr_ldpc_sched
+  import gdr_pkg::*;
+  import gdr_ldpc_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic                             et_en_i,
+    input  logic            [   LAYER_W-1:0] layers_i,
+    // layer edges from the fetcher
+    input  logic                             edge_valid_i,
+    input  gdr_ldpc_edge_t                   edge_i,
+    output logic                             slot_free_o,
+    output logic                             halt_o,
+    // posterior read and write-back issue
+    output logic                             rd_valid_o,
+    output gdr_ldpc_read_t                   rd_o,
+    output logic            [     COL_W-1:0] rd_col_o,
+    output logic            [   SHIFT_W-1:0] rd_shift_o,
+    output logic                             wr_valid_o,
+    output gdr_ldpc_write_t                  wr_o,
+    // layer results from the lanes
+    input  logic                             parity_valid_i,
+    input  logic            [ENG_SLOT_W-1:0] parity_slot_i,
+    input  logic                             parity_fail_i,
+    input  logic                             change_valid_i,
+    input  logic            [ENG_SLOT_W-1:0] change_slot_i,
+    input  logic                             change_i,
+    // end of decoding
+    output logic                             finish_o,
+    output logic            [    ITER_W-1:0] finish_iter_o,
+    output logic                             converged_o
+);
+
+  localparam int unsigned DEGREE_MAX = MAX_ROW_DEGREE;
+  localparam int unsigned CLEAN_W = LAYER_W + 1;
+
+  // isolate the lowest set bit, then encode it with or-trees
+  function automatic logic [COL_W-1:0] lowest_col(input logic [MAX_COLS-1:0] flags);
+    logic [MAX_COLS-1:0] isolated;
+    logic [MAX_COLS-1:0] weight;
+    logic [COL_W-1:0] found;
+    isolated = flags & (~flags + 1'b1);
+    for (int unsigned index = 0; index < COL_W; index++) begin
+      for (int unsigned col = 0; col < MAX_COLS; col++) begin
+        weight[col] = ((col >> index) & 1) != 0;
+      end
+      found[index] = |(isolated & weight);
+    end
+    return found;
+  endfunction
+
+  function automatic logic [POS_W-1:0] lowest_pos(input logic [DEGREE_MAX-1:0] flags);
+    logic [DEGREE_MAX-1:0] isolated;
+    logic [DEGREE_MAX-1:0] weight;
+    logic [POS_W-1:0] found;
+    isolated = flags & (~flags + 1'b1);
+    for (int unsigned index = 0; index < POS_W; index++) begin
+      for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
+        weight[pos] = ((pos >> index) & 1) != 0;
+      end
+      found[index] = |(isolated & weight);
+    end
+    return found;
+  endfunction
+
+  // layer slots
+  logic [ENG_SLOTS-1:0] alloc_q;
+  logic [LAYER_W-1:0] row_q[ENG_SLOTS];
+  logic [DEG_W-1:0] degree_q[ENG_SLOTS];
+  logic [ITER_W-1:0] iter_q[ENG_SLOTS];
+  logic [ENG_SLOTS-1:0] last_layer_q;
+  logic [DEGREE_MAX-1:0] edge_ok_q[ENG_SLOTS];
+  logic [COL_W-1:0] edge_col_q[ENG_SLOTS][DEGREE_MAX];
+  logic [SHIFT_W-1:0] edge_shift_q[ENG_SLOTS][DEGREE_MAX];
+  logic [DEGREE_MAX-1:0] read_q[ENG_SLOTS];
+  logic [DEG_W-1:0] reads_q[ENG_SLOTS];
+  logic [ENG_SLOTS-1:0] write_ok_q;
+  logic [DEG_W-1:0] writes_done_q[ENG_SLOTS];
+  logic [ENG_SLOTS-1:0] changed_q;
+  logic [ENG_SLOTS-1:0] parity_known_q;
+  logic [ENG_SLOTS-1:0] parity_fail_q;
+
+  logic [ENG_SLOT_W-1:0] head_q;
+  logic [ENG_SLOT_W-1:0] read_slot_q;
+
+  // column scoreboard
+  logic [MAX_COLS-1:0] pending_q;
+  logic [ENG_SLOT_W-1:0] pending_slot_q[MAX_COLS];
+  logic [POS_W-1:0] pending_pos_q[MAX_COLS];
+  logic [MAX_COLS-1:0] wanted_q;
+
+  // early termination
+  logic [CLEAN_W-1:0] clean_q;
+  logic stop_q;
+  logic finished_q;
+
+  // read-done to write-enable delay, matching the lane pipeline
+  logic last_read_d1_q;
+  logic last_read_d2_q;
+  logic [ENG_SLOT_W-1:0] last_read_slot_d1_q;
+  logic [ENG_SLOT_W-1:0] last_read_slot_d2_q;
+
+  // read select
+  logic [DEGREE_MAX-1:0] read_candidates;
+  logic read_fire;
+  logic [POS_W-1:0] read_pos;
+  logic [COL_W-1:0] read_col;
+  logic read_last;
+  logic [ENG_SLOT_W-1:0] cur;
+
+  assign cur = read_slot_q;
+
+  always_comb begin
+    read_candidates = '0;
+    for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
+      read_candidates[pos] = alloc_q[cur] && edge_ok_q[cur][pos] && !read_q[cur][pos] &&
+          !pending_q[edge_col_q[cur][pos]];
+    end
+  end
+
+  assign read_pos  = lowest_pos(read_candidates);
+
+  assign read_fire = (read_candidates != '0) && !stop_q && !finished_q;
+  assign read_col  = edge_col_q[cur][read_pos];
+  assign read_last = (32'(reads_q[cur]) + 1 == 32'(degree_q[cur]));
+
+  // write select: columns the reading layer waits for, then the oldest layer, then any
+  logic [ENG_SLOTS-1:0] et_ok;
+  logic [MAX_COLS-1:0] eligible;
+  logic [MAX_COLS-1:0] urgent;
+  logic [MAX_COLS-1:0] oldest;
+  logic write_fire;
+  logic [COL_W-1:0] write_col;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+      logic [ENG_SLOT_W-1:0] older;
+      older = ENG_SLOT_W'(slot) - head_q;
+      // a layer may overtake older unresolved layers only while none of them can stop the job
+      et_ok[slot] = !et_en_i || (older == '0) || (32'(clean_q) + 32'(older) < 32'(layers_i));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned col = 0; col < MAX_COLS; col++) begin
+      eligible[col] = pending_q[col] && write_ok_q[pending_slot_q[col]] &&
+          et_ok[pending_slot_q[col]] && !stop_q;
+      oldest[col] = eligible[col] && (pending_slot_q[col] == head_q);
+    end
+    urgent = eligible & wanted_q;
+  end
+
+  always_comb begin
+    if (urgent != '0) begin
+      write_col = lowest_col(urgent);
+    end else if (oldest != '0) begin
+      write_col = lowest_col(oldest);
+    end else begin
+      write_col = lowest_col(eligible);
+    end
+  end
+
+  assign write_fire = (eligible != '0);
+
+  // layer resolution in order
+  logic resolve;
+  logic resolve_clean;
+  logic [CLEAN_W-1:0] clean_next;
+  logic stop_next;
+
+  assign resolve = alloc_q[head_q] && parity_known_q[head_q] &&
+      (writes_done_q[head_q] == degree_q[head_q]) && !stop_q && !finished_q;
+  assign resolve_clean = !parity_fail_q[head_q] && !changed_q[head_q];
+  assign clean_next = !resolve_clean ? '0 :
+      ((32'(clean_q) >= 32'(layers_i)) ? clean_q : clean_q + 1'b1);
+  assign stop_next = et_en_i && (32'(clean_next) >= 32'(layers_i));
+
+  // slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= '0;
+      last_layer_q <= '0;
+      write_ok_q <= '0;
+      changed_q <= '0;
+      parity_known_q <= '0;
+      parity_fail_q <= '0;
+      for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+        row_q[slot] <= '0;
+        degree_q[slot] <= '0;
+        iter_q[slot] <= '0;
+        edge_ok_q[slot] <= '0;
+        read_q[slot] <= '0;
+        reads_q[slot] <= '0;
+        writes_done_q[slot] <= '0;
+      end
+    end else if (start_i) begin
+      alloc_q <= '0;
+      write_ok_q <= '0;
+      changed_q <= '0;
+      parity_known_q <= '0;
+      for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+        edge_ok_q[slot] <= '0;
+        read_q[slot] <= '0;
+        reads_q[slot] <= '0;
+        writes_done_q[slot] <= '0;
+      end
+    end else begin
+      if (resolve) begin
+        alloc_q[head_q] <= 1'b0;
+        write_ok_q[head_q] <= 1'b0;
+        changed_q[head_q] <= 1'b0;
+        parity_known_q[head_q] <= 1'b0;
+        edge_ok_q[head_q] <= '0;
+        read_q[head_q] <= '0;
+        reads_q[head_q] <= '0;
+        writes_done_q[head_q] <= '0;
+      end
+
+      if (edge_valid_i && !halt_o) begin
+        edge_ok_q[edge_i.slot][edge_i.pos] <= 1'b1;
+        if (edge_i.first) begin
+          alloc_q[edge_i.slot] <= 1'b1;
+          row_q[edge_i.slot] <= edge_i.row;
+          degree_q[edge_i.slot] <= edge_i.degree;
+          iter_q[edge_i.slot] <= edge_i.iter;
+          last_layer_q[edge_i.slot] <= edge_i.last_layer;
+        end
+      end
+
+      if (read_fire) begin
+        read_q[cur][read_pos] <= 1'b1;
+        reads_q[cur] <= reads_q[cur] + 1'b1;
+      end
+
+      if (last_read_d2_q) begin
+        write_ok_q[last_read_slot_d2_q] <= 1'b1;
+      end
+
+      if (change_valid_i) begin
+        writes_done_q[change_slot_i] <= writes_done_q[change_slot_i] + 1'b1;
+        if (change_i) begin
+          changed_q[change_slot_i] <= 1'b1;
+        end
+      end
+
+      if (parity_valid_i) begin
+        parity_known_q[parity_slot_i] <= 1'b1;
+        parity_fail_q[parity_slot_i]  <= parity_fail_i;
+      end
+    end
+  end
+
+  // edge table, written once per layer
+  always_ff @(posedge clk_i) begin
+    if (edge_valid_i) begin
+      edge_col_q[edge_i.slot][edge_i.pos]   <= edge_i.col;
+      edge_shift_q[edge_i.slot][edge_i.pos] <= edge_i.shift;
+    end
+  end
+
+  // scoreboard
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      wanted_q  <= '0;
+      for (int unsigned col = 0; col < MAX_COLS; col++) begin
+        pending_slot_q[col] <= '0;
+        pending_pos_q[col]  <= '0;
+      end
+    end else if (start_i) begin
+      pending_q <= '0;
+      wanted_q  <= '0;
+    end else begin
+      if (write_fire) begin
+        pending_q[write_col] <= 1'b0;
+      end
+      if (read_fire) begin
+        pending_q[read_col] <= 1'b1;
+        pending_slot_q[read_col] <= cur;
+        pending_pos_q[read_col] <= read_pos;
+      end
+      wanted_q <= '0;
+      for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
+        if (alloc_q[cur] && edge_ok_q[cur][pos] && !read_q[cur][pos]) begin
+          wanted_q[edge_col_q[cur][pos]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // pointers and termination
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      read_slot_q <= '0;
+      clean_q <= '0;
+      stop_q <= 1'b0;
+      finished_q <= 1'b0;
+      last_read_d1_q <= 1'b0;
+      last_read_d2_q <= 1'b0;
+      last_read_slot_d1_q <= '0;
+      last_read_slot_d2_q <= '0;
+      slot_free_o <= 1'b0;
+      finish_o <= 1'b0;
+      finish_iter_o <= '0;
+      converged_o <= 1'b0;
+    end else if (start_i) begin
+      head_q <= '0;
+      read_slot_q <= '0;
+      clean_q <= '0;
+      stop_q <= 1'b0;
+      finished_q <= 1'b0;
+      last_read_d1_q <= 1'b0;
+      last_read_d2_q <= 1'b0;
+      slot_free_o <= 1'b0;
+      finish_o <= 1'b0;
+    end else begin
+      last_read_d1_q <= read_fire && read_last;
+      last_read_slot_d1_q <= cur;
+      last_read_d2_q <= last_read_d1_q;
+      last_read_slot_d2_q <= last_read_slot_d1_q;
+      if (read_fire && read_last) begin
+        read_slot_q <= cur + 1'b1;
+      end
+      slot_free_o <= resolve;
+      finish_o <= 1'b0;
+      if (resolve) begin
+        head_q  <= head_q + 1'b1;
+        clean_q <= clean_next;
+        if (stop_next || last_layer_q[head_q]) begin
+          stop_q <= stop_next;
+          finished_q <= 1'b1;
+          finish_o <= 1'b1;
+          finish_iter_o <= iter_q[head_q];
+          converged_o <= (32'(clean_next) >= 32'(layers_i));
+        end
+      end
+    end
+  end
+
+  // issue registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_o <= 1'b0;
+      wr_valid_o <= 1'b0;
+    end else begin
+      rd_valid_o <= read_fire && !start_i;
+      wr_valid_o <= write_fire && !start_i;
+    end
+  end
+
+  logic [ENG_SLOT_W-1:0] write_slot_q;
+  logic [POS_W-1:0] write_pos_q;
+  logic [COL_W-1:0] write_col_q;
+
+  always_ff @(posedge clk_i) begin
+    rd_o.slot <= cur;
+    rd_o.pos <= read_pos;
+    rd_o.row <= row_q[cur];
+    rd_o.first <= (reads_q[cur] == '0);
+    rd_o.last <= read_last;
+    rd_o.first_iter <= (iter_q[cur] == ITER_W'(1));
+    rd_col_o <= read_col;
+    rd_shift_o <= edge_shift_q[cur][read_pos];
+    write_slot_q <= pending_slot_q[write_col];
+    write_pos_q <= pending_pos_q[write_col];
+    write_col_q <= write_col;
+  end
+
+  assign wr_o.slot = write_slot_q;
+  assign wr_o.pos = write_pos_q;
+  assign wr_o.col = write_col_q;
+  assign wr_o.shift = edge_shift_q[write_slot_q][write_pos_q];
+  assign halt_o = stop_q || finished_q;
+
+  // scoreboard invariants
+  `GDR_ASSERT(a_read_not_pending, read_fire |-> !pending_q[read_col])
+  `GDR_ASSERT(
+      a_write_after_reads,
+      write_fire |-> (reads_q[pending_slot_q[write_col]] == degree_q[pending_slot_q[write_col]]))
+  `GDR_ASSERT(a_pending_slot_alloc, write_fire |-> alloc_q[pending_slot_q[write_col]])
+  `GDR_ASSERT(a_no_write_after_stop, stop_q |-> !write_fire)
+  `GDR_ASSERT(a_writes_bounded,
+              change_valid_i |-> (writes_done_q[change_slot_i] < degree_q[change_slot_i]))
+  `GDR_ASSERT(a_change_slot_alloc, change_valid_i |-> alloc_q[change_slot_i])
+  `GDR_ASSERT(a_parity_slot_alloc, parity_valid_i |-> alloc_q[parity_slot_i])
+  `GDR_ASSERT(a_edge_slot_free, (edge_valid_i && edge_i.first && !halt_o) |-> !alloc_q[edge_i.slot])
+  `GDR_ASSERT(a_iter_in_range, finish_o |-> (finish_iter_o != '0))
+
+endmodule
