@@ -311,7 +311,7 @@ Manager limits
    * - page reads in flight
      - 16
    * - largest quota
-     - 8,191 pages (the width of ``harq_quota``)
+     - 8,192 pages (the width of ``harq_quota``)
 
 Storage back end
 ----------------

@@ -430,6 +430,26 @@ must accept either order.
    * - an input beat for a slot whose job has completed
      - dropped and counted, unless the slot was posted again with the same
        generation
+   * - a doorbell in the cycle in which a flush completes
+     - dropped with the flushed descriptors, because the queue is still
+       flushing in that cycle
+   * - an APB write to a descriptor slot that is posted and not yet fetched
+       (inline build)
+     - the fetch may read the old or the new words; software must not write
+       a posted slot
+   * - an APB read of a descriptor slot and a fetch from the on-chip ring
+     - the read is served first and the fetch waits one cycle
+   * - a completion consumer-index write and a completion write of the same
+       queue in one cycle
+     - both take effect; the interrupt follows the new indices one cycle
+       later
+   * - a new-data indicator that flushes a process while earlier jobs of the
+       process are in flight
+     - the earlier jobs combine and store on the old chain, which is freed
+       after them; the new job starts a new chain
+   * - a queue flush and a dispatched job of that queue
+     - the job decodes to the end, stores nothing new and completes with
+       ``FLUSHED``; its pages are freed after it completes
    * - a register read and a hardware update of the same counter
      - the read returns the value before or after the update; the order is
        free
