@@ -18,8 +18,9 @@ MEASUREMENTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/harness/harness.mk)
+include $(wildcard syn/synth.mk)
 
-.PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule ci clean
+.PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule cycles ci clean
 
 all: lint elab test
 
@@ -31,7 +32,8 @@ lint-%:
 	$(SLANG) -f $(FILELIST_$*) --top $(TOP_$*) --error-limit=50
 
 # elab: yosys elaborates the whole build; any latch, loop, undriven or multiply driven net fails
-elab: elab-la elab-in
+elab:
+	$(MAKE) --no-print-directory -j2 elab-la elab-in
 
 elab-%:
 	@mkdir -p build/elab
@@ -54,9 +56,12 @@ vectors:
 schedule:
 	$(PYTHON) scripts/gen_schedule.py
 
+# cycles per iteration of the engine against 1.15 times the circulants
+cycles: $(ENGINE_CYCLES_TARGETS)
+
 # the continuous-integration entry point
 ci:
-	$(PYTHON) scripts/run_suite.py lint-la lint-in elab-la elab-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in)
+	$(PYTHON) scripts/run_suite.py --jobs 2 lint-la lint-in elab-la elab-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in)
 
 clean:
 	rm -rf build vec

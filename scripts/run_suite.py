@@ -6,6 +6,7 @@ failure and does not fail the run; one that passes is reported so the entry
 can be removed.
 """
 import argparse
+import concurrent.futures
 import subprocess
 import sys
 import time
@@ -31,12 +32,14 @@ def main():
     parser.add_argument('--known', default='dv/known_failures.txt')
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--make-args', default='')
+    parser.add_argument('--jobs', type=int, default=1)
     parser.add_argument('targets', nargs='+')
     args = parser.parse_args()
 
     known = load_known(args.known)
     passed, failed, known_failed, known_passed = [], [], [], []
-    for target in args.targets:
+
+    def run_one(target):
         start = time.time()
         command = ['make', '--no-print-directory', target] + args.make_args.split()
         try:
@@ -44,27 +47,31 @@ def main():
                                     text=True, timeout=args.timeout)
             output, code = result.stdout, result.returncode
         except subprocess.TimeoutExpired as error:
-            output = (error.stdout or b'').decode(errors='replace') if isinstance(error.stdout, bytes) else (error.stdout or '')
+            output = error.stdout.decode(errors='replace') if isinstance(error.stdout, bytes) \
+                else (error.stdout or '')
             output += f'\ntime-out after {args.timeout} s\n'
             code = -1
-        seconds = time.time() - start
-        ok = code == 0
-        tail = '\n'.join(output.strip().splitlines()[-15:])
-        if ok and target in known:
-            known_passed.append(target)
-            verdict = 'PASS (listed as a known failure)'
-        elif ok:
-            passed.append(target)
-            verdict = 'PASS'
-        elif target in known:
-            known_failed.append(target)
-            verdict = 'KNOWN FAILURE: ' + known[target]
-        else:
-            failed.append(target)
-            verdict = 'FAIL'
-        print(f'{verdict:>6}  {target}  ({seconds:.0f} s)', flush=True)
-        if not ok:
-            print('    ' + tail.replace('\n', '\n    '), flush=True)
+        return target, code, output, time.time() - start
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for target, code, output, seconds in pool.map(run_one, args.targets):
+            ok = code == 0
+            tail = '\n'.join(output.strip().splitlines()[-15:])
+            if ok and target in known:
+                known_passed.append(target)
+                verdict = 'PASS (listed as a known failure)'
+            elif ok:
+                passed.append(target)
+                verdict = 'PASS'
+            elif target in known:
+                known_failed.append(target)
+                verdict = 'KNOWN FAILURE: ' + known[target]
+            else:
+                failed.append(target)
+                verdict = 'FAIL'
+            print(f'{verdict:>6}  {target}  ({seconds:.0f} s)', flush=True)
+            if not ok:
+                print('    ' + tail.replace('\n', '\n    '), flush=True)
 
     for target in known_failed:
         print(f'known failure, not counted: {target}')
