@@ -27,21 +27,28 @@ all: lint elab test
 # lint: verilator -Wall and slang on each shipped build
 lint: lint-la lint-in
 
-lint-%:
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(FILELIST_$*) --top-module $(TOP_$*)
-	$(SLANG) -f $(FILELIST_$*) --top $(TOP_$*) --error-limit=50
+define lint_rule
+lint-$(1):
+	$$(VERILATOR) --lint-only -Wall $$(LINT_WAIVERS) -f $$(FILELIST_$(1)) --top-module $$(TOP_$(1))
+	$$(SLANG) -f $$(FILELIST_$(1)) --top $$(TOP_$(1)) --error-limit=50
+endef
 
 # elab: yosys elaborates the whole build; any latch, loop, undriven or multiply driven net fails
 elab:
 	$(MAKE) --no-print-directory -j2 elab-la elab-in
 
-elab-%:
+define elab_rule
+elab-$(1):
 	@mkdir -p build/elab
-	$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f $(FILELIST_$*) --top $(TOP_$*); \
-	  hierarchy -top $(TOP_$*); proc; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	$$(YOSYS) -q -l build/elab/$(1).log -p "read_slang -f $$(FILELIST_$(1)) --top $$(TOP_$(1)); \
+	  hierarchy -top $$(TOP_$(1)); proc; \
+	  select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr t:\$$$$sr; \
 	  flatten; check -assert"
-	@echo "elab-$*: clean"
+	@echo "elab-$(1): clean"
+endef
+
+$(foreach variant,la in,$(eval $(call lint_rule,$(variant))))
+$(foreach variant,la in,$(eval $(call elab_rule,$(variant))))
 
 # test: unit tests and the top-level suite of one build
 test:

@@ -12,6 +12,7 @@ Gondar-LDPC
    parser
    scheduling
    llr_pool
+   host_dma
    frontend
    harq
    engine

@@ -450,6 +450,15 @@ must accept either order.
    * - a queue flush and a dispatched job of that queue
      - the job decodes to the end, stores nothing new and completes with
        ``FLUSHED``; its pages are freed after it completes
+   * - two output beats to the same host address (a beat shared by the
+       chunks of two code blocks, look-aside build)
+     - written in order; the later beat's bytes replace the earlier ones
+       where both strobes are set
+   * - a completion write and the output writes of its code block
+     - the completion is requested only after every write response of the
+       code block's output has returned
+   * - descriptor and LLR reads on the host master
+     - issued burst by burst in turn; the order between them is free
    * - a register read and a hardware update of the same counter
      - the read returns the value before or after the update; the order is
        free

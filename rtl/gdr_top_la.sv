@@ -150,8 +150,11 @@ module gdr_top_la
   logic pool_wr_last;
   logic pool_wr_error;
 
+  // the posted-slot lookup serves the input stream of the inline build only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic slot_lookup_posted;
   logic [GEN_W-1:0] slot_lookup_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic out_valid;
   logic out_ready;

@@ -6,5 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*/gdr_bg_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/gdr_pkg.sv" -match "*'raw'*"
 // 'queue' is the specification's field name; it clashes only with a C++ word in generated code
 lint_off -rule SYMRSVDWORD -file "*/gdr_pkg.sv"
-// the input stream's tready is the released reset itself, so it is high exactly when the block is out of reset
-lint_off -rule SYNCASYNCNET -file "*/gdr_top_in.sv"
+// the assertion macros sample the reset in their disable-iff term, which verilator counts as a
+// synchronous use; the input stream's tready is the released reset itself by design
+lint_off -rule SYNCASYNCNET
