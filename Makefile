@@ -20,7 +20,7 @@ include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include $(wildcard syn/synth.mk)
 
-.PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule cycles ci clean
+.PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule cycles mutants ci clean
 
 all: lint elab test
 
@@ -65,6 +65,10 @@ schedule:
 
 # cycles per iteration of the engine against 1.15 times the circulants
 cycles: $(ENGINE_CYCLES_TARGETS)
+
+# deliberate one-line faults, each applied to a copy and run against its unit's test
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 # the continuous-integration entry point
 ci:

@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""Deliberate one-line RTL faults used to measure the tests.
+
+draw: picks lines with shuf across the units, half in control logic, and
+      appends rows to the table (existing rows are never redrawn).
+run:  applies each row to a copy of the repository under build/mutants and
+      runs the row's test there. A failing test or assertion kills the
+      mutant; a build error or a wall-clock time-out does not.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+TABLE = 'dv/mutants/table.tsv'
+FIELDS = ['id', 'file', 'line', 'class', 'operator', 'old', 'new', 'test']
+SEED = 'gondar-ldpc-mutants'
+
+# unit test that owns each RTL file, by file-name prefix (longest match wins)
+OWNERS = {
+    'gdr_circ_shifter': 'unit-circ_shifter',
+    'gdr_ldpc_': 'unit-ldpc_core',
+    'gdr_regs': 'unit-queue_mgr',
+    'gdr_queue_': 'unit-queue_mgr',
+    'gdr_irq_': 'unit-queue_mgr',
+    'gdr_job_parser': 'unit-job_parser',
+    'gdr_sched': 'unit-sched',
+    'gdr_llr_pool': 'unit-llr_pool',
+    'gdr_pool_': 'unit-llr_pool',
+    'gdr_stream_ingress': 'unit-llr_pool',
+    'gdr_rate_recovery': 'unit-rate_recovery',
+    'gdr_rr_': 'unit-rate_recovery',
+    'gdr_harq_sram': 'unit-harq_backend',
+    'gdr_harq_axi': 'unit-harq_backend',
+    'gdr_harq_': 'unit-harq_mgr',
+    'gdr_crc': 'unit-crc',
+    'gdr_out_': 'unit-out_packer',
+    'gdr_stream_egress': 'unit-out_packer',
+    'gdr_axi_': 'unit-axi_dma',
+    'gdr_llr_fetch': 'unit-axi_dma',
+}
+
+# the fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ('eq-to-ne', r' == ', ' != '),
+    ('ne-to-eq', r' != ', ' == '),
+    ('lt-to-le', r' < ', ' <= '),
+    ('gt-to-ge', r' > ', ' >= '),
+    ('ge-to-gt', r' >= ', ' > '),
+    ('and-to-or', r' && ', ' || '),
+    ('or-to-and', r' \|\| ', ' && '),
+    ('drop-not', r'!(?=[\w(])', ''),
+    ('add-to-sub', r' \+ ', ' - '),
+    ('sub-to-add', r' - ', ' + '),
+    ('one-to-zero', r"1'b1", "1'b0"),
+    ('zero-to-one', r"1'b0", "1'b1"),
+    ('bitand-to-or', r' & ', ' | '),
+    ('bitor-to-and', r' \| ', ' & '),
+]
+
+CONTROL = re.compile(r'valid|ready|state|_q\b|\bif\b|case|count|ptr|credit|deficit|full|empty|'
+                     r'busy|pending|grant|last|done|flush|start|stall|hold')
+SKIP = re.compile(r'^\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|'
+                  r'endmodule|function|endfunction|task|end\b|begin\b|\)|\.)')
+
+
+def owner(path):
+    name = os.path.basename(path)
+    best = ''
+    for prefix in OWNERS:
+        if name.startswith(prefix) and len(prefix) > len(best):
+            best = prefix
+    return OWNERS.get(best)
+
+
+def candidates():
+    rows = []
+    for name in sorted(os.listdir('rtl')):
+        path = os.path.join('rtl', name)
+        if not name.endswith('.sv') or name.endswith('_pkg.sv') or owner(path) is None:
+            continue
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split('//')[0].rstrip('\n')
+                if not code.strip() or SKIP.match(code) or 'GDR_' in code or 'for (' in code:
+                    continue
+                applicable = [op for op in OPERATORS if re.search(op[1], code)]
+                if applicable:
+                    kind = 'control' if CONTROL.search(code) else 'data'
+                    rows.append((path, number, kind, code))
+    return rows
+
+
+def shuffled(lines, count):
+    with tempfile.NamedTemporaryFile('w', delete=False) as source:
+        source.write(SEED * 4096)
+    try:
+        result = subprocess.run(['shuf', '-n', str(count), f'--random-source={source.name}'],
+                                input='\n'.join(lines) + '\n', text=True, capture_output=True,
+                                check=True)
+    finally:
+        os.unlink(source.name)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader((l for l in handle if not l.startswith('#')),
+                                              delimiter='\t')]
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, 'w', newline='') as handle:
+        handle.write('# deliberate test bugs: each row is applied only to a copy of the RTL by '
+                     'scripts/mutants.py, never to the product\n')
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter='\t', lineterminator='\n')
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(count):
+    table = read_table()
+    taken = {(row['file'], row['line']) for row in table}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    picked = []
+    for kind in ('control', 'data'):
+        keys = [f'{path}:{number}' for path, number, k, _ in pool if k == kind]
+        picked += shuffled(keys, count // 2 if kind == 'control' else count - count // 2)
+    by_key = {f'{c[0]}:{c[1]}': c for c in pool}
+    next_id = max([int(row['id']) for row in table] + [0]) + 1
+    for key in picked:
+        path, number, kind, code = by_key[key]
+        applicable = [op for op in OPERATORS if re.search(op[1], code)]
+        name, pattern, replacement = applicable[next_id % len(applicable)]
+        mutated = re.sub(pattern, replacement, code, count=1)
+        table.append({'id': str(next_id), 'file': path, 'line': str(number), 'class': kind,
+                      'operator': name, 'old': code.strip(), 'new': mutated.strip(),
+                      'test': owner(path)})
+        next_id += 1
+    write_table(table)
+    print(f'{len(picked)} rows added, {len(table)} in the table')
+
+
+def run(ids, units, timeout, jobs):
+    table = read_table()
+    selected = [row for row in table
+                if (not ids or row['id'] in ids) and (not units or row['test'] in units)]
+    if not selected:
+        print('no mutant selected')
+        print('0 killed, 0 survived, 0 not run')
+        return 1
+    killed, survived, not_run = [], [], []
+    root = os.getcwd()
+
+    def run_row(row):
+        work = os.path.join(root, 'build', 'mutants', row['id'])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(root, work, ignore=shutil.ignore_patterns('build', '.git', 'vec'))
+        path = os.path.join(work, row['file'])
+        with open(path) as handle:
+            lines = handle.readlines()
+        # the line is found by its text, nearest to the recorded number, so edits
+        # elsewhere in the file do not lose it
+        recorded = int(row['line'])
+        matches = [n for n, text in enumerate(lines, 1)
+                   if text.split('//')[0].strip() == row['old']]
+        if not matches:
+            return 'not run', 'line is gone'
+        number = min(matches, key=lambda n: abs(n - recorded))
+        lines[number - 1] = lines[number - 1].replace(row['old'], row['new'], 1)
+        with open(path, 'w') as handle:
+            handle.writelines(lines)
+        try:
+            result = subprocess.run(['make', '--no-print-directory', row['test']], cwd=work,
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return 'not run', 'wall-clock time-out'
+        output, code = result.stdout, result.returncode
+        shutil.rmtree(work, ignore_errors=True)
+        ran = re.search(r'\d+ checks|\d+ mismatches|\d+ cases|[Aa]ssertion .*failed|'
+                        r'Assertion failed|watchdog', output)
+        if code == 0:
+            return 'survived', ''
+        if not ran:
+            return 'not run', 'does not build'
+        return 'killed', ''
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for row, (verdict, reason) in zip(selected, pool.map(run_row, selected)):
+            print(f"{verdict:>8}  {row['id']:>3}  {row['test']}  {row['file']}:{row['line']}"
+                  + (f'  ({reason})' if reason else ''), flush=True)
+            if verdict == 'killed':
+                killed.append(row)
+            elif verdict == 'survived':
+                survived.append(row)
+            else:
+                not_run.append((row, reason))
+
+    for row in survived:
+        print(f"SURVIVED {row['id']} {row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}")
+    for row, reason in not_run:
+        print(f"NOT RUN  {row['id']} {row['file']}:{row['line']} ({reason})")
+    print(f'{len(killed)} killed, {len(survived)} survived, {len(not_run)} not run')
+    return 0 if not survived and not not_run else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest='command', required=True)
+    draw_parser = sub.add_parser('draw')
+    draw_parser.add_argument('--count', type=int, default=30)
+    run_parser = sub.add_parser('run')
+    run_parser.add_argument('--ids', default='')
+    run_parser.add_argument('--units', default='')
+    run_parser.add_argument('--timeout', type=int, default=1200)
+    run_parser.add_argument('--jobs', type=int, default=2)
+    args = parser.parse_args()
+    if args.command == 'draw':
+        draw(args.count)
+        return 0
+    ids = set(filter(None, args.ids.split(',')))
+    units = set(filter(None, args.units.split(',')))
+    return run(ids, units, args.timeout, args.jobs)
+
+
+if __name__ == '__main__':
+    sys.exit(main())
