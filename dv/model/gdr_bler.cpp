@@ -1,0 +1,297 @@
+#include "gdr_bler.h"
+
+#include <algorithm>
+#include <atomic>
+#include <cmath>
+#include <random>
+#include <sstream>
+#include <stdexcept>
+#include <thread>
+
+#include "gdr_basegraph.h"
+#include "gdr_encoder.h"
+#include "gdr_float_ldpc.h"
+#include "gdr_ldpc.h"
+#include "gdr_ratematch.h"
+
+namespace gdr {
+
+namespace {
+
+uint64_t mix(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+// amplitude of one dimension for its bits b0, b2, ... (38.211 5.1)
+double pam_level(const uint8_t* bits, int count) {
+  double level = 0.0;
+  for (int i = count - 1; i >= 0; i--) {
+    const double sign = 1.0 - 2.0 * bits[i];
+    level = (i == count - 1) ? sign : sign * ((1 << (count - 1 - i)) - level);
+  }
+  return level;
+}
+
+double qam_norm(int qm) {
+  switch (qm) {
+    case 2:
+      return std::sqrt(2.0);
+    case 4:
+      return std::sqrt(10.0);
+    case 6:
+      return std::sqrt(42.0);
+    case 8:
+      return std::sqrt(170.0);
+    default:
+      return 1.0;
+  }
+}
+
+struct Pam {
+  std::vector<double> level;               // per label
+  std::vector<std::vector<uint8_t>> bits;  // per label
+};
+
+Pam make_pam(int count, double norm) {
+  Pam pam;
+  for (int label = 0; label < (1 << count); label++) {
+    std::vector<uint8_t> bits(count);
+    for (int i = 0; i < count; i++) {
+      bits[i] = static_cast<uint8_t>((label >> i) & 1);
+    }
+    pam.level.push_back(pam_level(bits.data(), count) / norm);
+    pam.bits.push_back(bits);
+  }
+  return pam;
+}
+
+void demap_dimension(const Pam& pam, double y, double n0, double* llr) {
+  const int count = static_cast<int>(pam.bits[0].size());
+  for (int i = 0; i < count; i++) {
+    double best0 = INFINITY;
+    double best1 = INFINITY;
+    for (size_t label = 0; label < pam.level.size(); label++) {
+      const double d = (y - pam.level[label]) * (y - pam.level[label]);
+      if (pam.bits[label][i]) {
+        best1 = std::min(best1, d);
+      } else {
+        best0 = std::min(best0, d);
+      }
+    }
+    llr[i] = (best1 - best0) / n0;
+  }
+}
+
+std::vector<uint8_t> rate_match_bits(const CbGeometry& geom, int rv, int qm,
+                                     int e,
+                                     const std::vector<uint8_t>& codeword) {
+  const std::vector<int> walk =
+      selection_walk(geom, k0(geom.bg, rv, geom.ncb, geom.zc), e);
+  const int symbols = e / qm;
+  std::vector<uint8_t> out(e);
+  for (int m = 0; m < symbols; m++) {
+    for (int i = 0; i < qm; i++) {
+      out[i + m * qm] = codeword[walk[i * symbols + m] + 2 * geom.zc];
+    }
+  }
+  return out;
+}
+
+struct BlockOutcome {
+  bool fixed_error;
+  bool float_error;
+};
+
+BlockOutcome run_block(const BlerConfig& config, double snr_db,
+                       uint64_t seed) {
+  CbGeometry geom;
+  geom.bg = config.bg;
+  geom.zc = config.zc;
+  geom.ils = lifting_set_index(config.zc);
+  geom.ncb = geom.n();
+  geom.filler = config.filler;
+  const int e = bler_e(config);
+
+  std::mt19937_64 rng(seed);
+  std::vector<uint8_t> info(geom.k(), 0);
+  for (int i = 0; i < geom.kprime(); i++) {
+    info[i] = static_cast<uint8_t>(rng() & 1);
+  }
+  const std::vector<uint8_t> codeword = ldpc_encode(geom.bg, geom.zc, info);
+
+  std::vector<int> rvs = {0};
+  if (config.harq) {
+    rvs.push_back(2);
+  }
+  CbSoft stored;
+  stored.reset(geom.pages());
+  Combined combined;
+  std::vector<double> float_llr(geom.n(), 0.0);
+  for (size_t t = 0; t < rvs.size(); t++) {
+    const std::vector<uint8_t> bits =
+        rate_match_bits(geom, rvs[t], config.qm, e, codeword);
+    const std::vector<double> llr =
+        awgn_llrs(bits, config.qm, snr_db, mix(seed + 1 + t));
+
+    std::vector<int8_t> quantized(llr.size());
+    for (size_t i = 0; i < llr.size(); i++) {
+      quantized[i] = quantize_llr(llr[i], config.llr_scale);
+    }
+    const Recovered fresh = rate_recover(geom, rvs[t], config.qm, quantized);
+    const HarqAction action =
+        t == 0 ? HarqAction::kAppend : HarqAction::kCombine;
+    combined = combine(geom, fresh, action, &stored);
+    write_back(geom, combined, stored);
+
+    const std::vector<double> recovered = float_rate_recover(
+        geom.bg, geom.zc, geom.filler, rvs[t], config.qm, llr);
+    for (int j = 0; j < geom.n(); j++) {
+      float_llr[j] += recovered[j];
+    }
+  }
+
+  const DecodeResult fixed =
+      decode_cb(initial_posterior(geom, combined, config.iterations,
+                                  config.et_en));
+  const FloatDecodeResult reference =
+      float_decode(geom.bg, geom.zc, float_llr, config.iterations);
+
+  BlockOutcome outcome{false, false};
+  for (int i = 0; i < geom.kprime(); i++) {
+    outcome.fixed_error |= fixed.hard[i] != info[i];
+    outcome.float_error |= reference.hard[i] != info[i];
+  }
+  return outcome;
+}
+
+}  // namespace
+
+int8_t quantize_llr(double llr, double scale) {
+  const double scaled = std::nearbyint(llr * scale);
+  return static_cast<int8_t>(std::max(-127.0, std::min(127.0, scaled)));
+}
+
+std::vector<double> awgn_llrs(const std::vector<uint8_t>& bits, int qm,
+                              double es_n0_db, uint64_t seed) {
+  if (qm != 1 && qm != 2 && qm != 4 && qm != 6 && qm != 8) {
+    throw std::invalid_argument("qm must be 1, 2, 4, 6 or 8");
+  }
+  if (bits.size() % static_cast<size_t>(qm) != 0) {
+    throw std::invalid_argument("bit count is not a multiple of qm");
+  }
+  const double n0 = std::pow(10.0, -es_n0_db / 10.0);
+  std::mt19937_64 rng(seed);
+  std::normal_distribution<double> noise(0.0, std::sqrt(n0 / 2.0));
+  std::vector<double> llr(bits.size());
+
+  if (qm == 1) {
+    // BPSK on one axis sees half the complex noise
+    for (size_t i = 0; i < bits.size(); i++) {
+      const double y = (1.0 - 2.0 * bits[i]) + noise(rng);
+      llr[i] = 4.0 * y / n0;
+    }
+    return llr;
+  }
+
+  const int per_dim = qm / 2;
+  const Pam pam = make_pam(per_dim, qam_norm(qm));
+  std::vector<uint8_t> dim_bits(per_dim);
+  std::vector<double> dim_llr(per_dim);
+  for (size_t s = 0; s < bits.size(); s += qm) {
+    for (int axis = 0; axis < 2; axis++) {
+      for (int i = 0; i < per_dim; i++) {
+        dim_bits[i] = bits[s + axis + 2 * i];
+      }
+      const double y = pam_level(dim_bits.data(), per_dim) / qam_norm(qm) +
+                       noise(rng);
+      demap_dimension(pam, y, n0, dim_llr.data());
+      for (int i = 0; i < per_dim; i++) {
+        llr[s + axis + 2 * i] = dim_llr[i];
+      }
+    }
+  }
+  return llr;
+}
+
+double BlerPoint::fixed_bler() const {
+  return blocks ? static_cast<double>(fixed_errors) / blocks : 0.0;
+}
+
+double BlerPoint::float_bler() const {
+  return blocks ? static_cast<double>(float_errors) / blocks : 0.0;
+}
+
+int bler_e(const BlerConfig& config) {
+  const int k = graph_kb(config.bg) * config.zc;
+  const double target = (k - config.filler) / config.rate;
+  return config.qm * static_cast<int>(std::ceil(target / config.qm - 1e-9));
+}
+
+std::vector<BlerPoint> bler_sweep(const BlerConfig& config) {
+  if (lifting_set_index(config.zc) < 0) {
+    throw std::invalid_argument("zc is not a lifting size");
+  }
+  base_graph(config.bg);
+  int threads = config.threads;
+  if (threads <= 0) {
+    threads = std::max(1u, std::thread::hardware_concurrency());
+  }
+
+  std::vector<BlerPoint> points;
+  for (size_t p = 0; p < config.snr_db.size(); p++) {
+    const double snr = config.snr_db[p];
+    std::atomic<int> next(0);
+    std::atomic<int> fixed_errors(0);
+    std::atomic<int> float_errors(0);
+    auto worker = [&]() {
+      for (int block = next++; block < config.blocks; block = next++) {
+        const uint64_t seed = mix(mix(config.seed) ^ mix(p * 1000003ull) ^
+                                  static_cast<uint64_t>(block));
+        const BlockOutcome outcome = run_block(config, snr, seed);
+        fixed_errors += outcome.fixed_error ? 1 : 0;
+        float_errors += outcome.float_error ? 1 : 0;
+      }
+    };
+    std::vector<std::thread> pool;
+    for (int t = 0; t < threads; t++) {
+      pool.emplace_back(worker);
+    }
+    for (std::thread& thread : pool) {
+      thread.join();
+    }
+    BlerPoint point;
+    point.snr_db = snr;
+    point.blocks = config.blocks;
+    point.fixed_errors = fixed_errors;
+    point.float_errors = float_errors;
+    points.push_back(point);
+  }
+  return points;
+}
+
+std::vector<double> parse_snr_range(const std::string& text) {
+  std::vector<double> fields;
+  std::stringstream stream(text);
+  std::string field;
+  while (std::getline(stream, field, ':')) {
+    fields.push_back(std::stod(field));
+  }
+  if (fields.size() == 1) {
+    return fields;
+  }
+  if (fields.size() != 3 || fields[1] <= 0.0 || fields[2] < fields[0]) {
+    throw std::invalid_argument("snr range must be first:step:last");
+  }
+  std::vector<double> values;
+  const int steps =
+      static_cast<int>(std::floor((fields[2] - fields[0]) / fields[1] + 1e-9));
+  for (int i = 0; i <= steps; i++) {
+    values.push_back(fields[0] + i * fields[1]);
+  }
+  return values;
+}
+
+}  // namespace gdr

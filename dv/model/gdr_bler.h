@@ -1,0 +1,58 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace gdr {
+
+// Float LLRs are scaled by this factor and rounded to the 8-bit input format
+// (one LSB is half a natural-log unit), so the 6-bit channel range covers
+// +-15.5 and the min-sum offset of one LSB is 0.5.
+constexpr double kInputLlrScale = 2.0;
+
+int8_t quantize_llr(double llr, double scale = kInputLlrScale);
+
+// Gray QAM of TS 38.211 section 5.1 (BPSK for qm 1) at unit symbol energy,
+// AWGN with es/n0 given in dB, and max-log demapping. Bits are in
+// transmission order and the LLRs come back in the same order.
+std::vector<double> awgn_llrs(const std::vector<uint8_t>& bits, int qm,
+                              double es_n0_db, uint64_t seed);
+
+struct BlerConfig {
+  int bg = 1;
+  int zc = 384;
+  int filler = 0;
+  double rate = 1.0 / 3.0;  // K' / E
+  int qm = 2;
+  bool harq = false;        // rv0 then rv2 with fresh noise, combined
+  int iterations = 8;       // iteration limit of both decoders
+  bool et_en = true;        // fixed-point model only, see below
+  double llr_scale = kInputLlrScale;
+  std::vector<double> snr_db;
+  int blocks = 1000;
+  uint64_t seed = 1;
+  int threads = 0;          // 0 asks the hardware
+};
+
+struct BlerPoint {
+  double snr_db = 0.0;
+  int blocks = 0;
+  int fixed_errors = 0;
+  int float_errors = 0;
+  double fixed_bler() const;
+  double float_bler() const;
+};
+
+int bler_e(const BlerConfig& config);
+
+// A block error is any wrong bit among the K' information bits. The float
+// reference always runs every iteration. The fixed-point model runs with
+// early termination by default because, with it off, the 8-bit posterior
+// saturates after convergence at high SNR and decoding can diverge.
+std::vector<BlerPoint> bler_sweep(const BlerConfig& config);
+
+// SNR list "first:step:last"
+std::vector<double> parse_snr_range(const std::string& text);
+
+}  // namespace gdr
