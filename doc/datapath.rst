@@ -44,8 +44,8 @@ Fixed point
      - 8-bit two's complement
      - -127 to 127
    * - check message magnitude
-     - 6-bit unsigned
-     - 0 to 63
+     - 5-bit unsigned
+     - 0 to 31
    * - min-sum offset
      - constant
      - 1
@@ -133,7 +133,7 @@ j times Zc + ((l + s) mod Zc) of each column j, where s is the table value V
 of the edge for the job's set index, taken modulo Zc. Each lane computes:
 
 1. ``Q(j) = sat8(P(j) - R(j))`` for every edge, with the stored R of the edge.
-2. ``m(j) = min(|Q(j)|, 63)``.
+2. ``m(j) = min(|Q(j)|, 31)``.
 3. ``min1`` is the smallest m, ``idx`` is the lowest column number whose m
    equals ``min1``, and ``min2`` is the smallest m over the other edges (it
    may equal ``min1``).
@@ -142,6 +142,11 @@ of the edge for the job's set index, taken modulo Zc. Each lane computes:
 5. ``R(j) = (-1)^(S xor sign(Q(j))) times max(m' - 1, 0)``, where m' is
    ``min2`` for j equal to ``idx`` and ``min1`` otherwise.
 6. ``P(j) = sat8(Q(j) + R(j))``, and R(j) is stored for the next iteration.
+
+The magnitude limit of 31 keeps every check message at a quarter of the
+posterior range. With messages up to 62, a posterior that saturates at 127
+after convergence loses so much at the next subtraction that decoding with
+early termination off drifts away from a correct word at high SNR.
 
 Ties go to the lower column number, so the outcome of a layer does not depend
 on the order in which its columns are read or written. The engine may

@@ -176,7 +176,7 @@ Check memory and Q buffer
 -------------------------
 
 The check memory is one ``gdr_ram_1r1w`` of 46 words, addressed by row, with
-36 bits per lane. It is read once per layer (at R1 of the first edge) and
+34 bits per lane. It is read once per layer (at R1 of the first edge) and
 written once per layer (at R4 of the last edge). During the first iteration
 every stored message is taken as zero, so the memory needs no clearing.
 
@@ -185,9 +185,9 @@ every stored message is taken as zero, so the memory needs no clearing.
 
    * - bits of a lane
      - field
-   * - 35:30
+   * - 33:29
      - ``mag2``, max(min2 - 1, 0)
-   * - 29:24
+   * - 28:24
      - ``mag1``, max(min1 - 1, 0)
    * - 23:19
      - ``idx``, edge position of min1

@@ -145,8 +145,11 @@ at or above Zc and positions at or beyond Ncb are zero. ``load_data`` is zero
 whenever ``load_zero`` is set.
 
 The active columns are the largest of Kb + 4, the column of the highest
-position reached by this transmission plus one, and, for ``COMBINE``,
-``stored_cols`` + 1 from the dispatch record. ``loaded_valid_o`` is raised
+position reached by this transmission plus one, and, for ``COMBINE``, the
+highest column that holds a position of a written page named in the prefetch
+header, plus one. The header is used rather than ``stored_cols`` of the
+dispatch record, because the record is taken at reservation and can miss pages
+that an earlier job of the process was still writing back. ``loaded_valid_o`` is raised
 for one cycle at least two cycles after the last load of the job, with the
 fields below.
 

@@ -18,4 +18,6 @@ Gondar-LDPC
    engine
    output
    verification
+   vectors
+   timing
    design_review
