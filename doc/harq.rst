@@ -357,7 +357,7 @@ AXI back end
 
 ``gdr_harq_axi`` maps word address a to byte address ``harq_base_i`` + 32 a,
 and ``harq_base_i`` must be a multiple of 32. Every burst is INCR with size 5
-(32 bytes), ID 0, cache attribute 0011, at most 32 beats, and never crosses a
+(32 bytes), ID 0, cache attribute 0000, at most 32 beats, and never crosses a
 4 KiB boundary. A write burst also ends at the end of its page. At most 16 read
 bursts and 16 write bursts are outstanding. W data of a burst is sent only
 after its AW transfer. Because one ID is used, responses return in order. A

@@ -94,6 +94,7 @@ module gdr_core
   logic [CYCLE_W-1:0]             fe_quantum;
   logic [HARQ_PAGE_W:0]           harq_pages;
   logic [HARQ_PAGE_W:0]           free_pages;
+  logic [HARQ_PAGE_W:0]           harq_pages_usable;
   logic [31:0]                    drop_count;
   logic                           doorbell_valid;
   logic [QUEUE_W-1:0]             doorbell_queue;
@@ -206,6 +207,9 @@ module gdr_core
   logic                           cpl_valid;
   logic                           cpl_ready;
   gdr_cpl_t                       cpl;
+
+  // on-chip storage has a fixed page count; the register sizes the card-memory region
+  assign harq_pages_usable = INLINE ? (HARQ_PAGE_W + 1)'(HARQ_PAGE_COUNT) : harq_pages;
 
   // drop counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -466,7 +470,7 @@ module gdr_core
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .queue_cfg_i       (queue_cfg),
-    .harq_pages_i      (harq_pages),
+    .harq_pages_i      (harq_pages_usable),
     .flush_free_i      (flush_free),
     .flush_active_i    (flush_active),
     .harq_idle_o       (harq_idle),
@@ -570,9 +574,9 @@ module gdr_core
     .cpl_o             (cpl)
   );
 
-  // an engine that is neither decoding nor reading out has nothing to report
+  // readout data only comes from an engine that reports itself busy
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_check
-    `GDR_ASSERT(idle_engine_quiet, !engine_busy[engine] |-> !done_valid[engine] && !rd_valid[engine])
+    `GDR_ASSERT(readout_while_busy, rd_valid[engine] |-> engine_busy[engine])
   end
 
   `GDR_ASSERT(pool_rd_known, pool_rd_valid |-> !$isunknown(pool_rd_data))

@@ -73,7 +73,7 @@ module gdr_harq_axi
   localparam logic [AXI_ID_W-1:0] HARQ_ID = '0;
   localparam logic [2:0] SIZE_32B = 3'(BEAT_SHIFT);
   localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [3:0] CACHE_BUFFERABLE = 4'b0011;
+  localparam logic [3:0] CACHE_NONE = 4'b0000;
 
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
@@ -224,7 +224,7 @@ module gdr_harq_axi
   assign axi_arsize_o = SIZE_32B;
   assign axi_arburst_o = BURST_INCR;
   assign axi_arlock_o = 1'b0;
-  assign axi_arcache_o = CACHE_BUFFERABLE;
+  assign axi_arcache_o = CACHE_NONE;
   assign axi_arprot_o = '0;
   assign axi_arqos_o = '0;
   assign axi_arvalid_o = ar_valid_q;
@@ -356,7 +356,7 @@ module gdr_harq_axi
   assign axi_awsize_o = SIZE_32B;
   assign axi_awburst_o = BURST_INCR;
   assign axi_awlock_o = 1'b0;
-  assign axi_awcache_o = CACHE_BUFFERABLE;
+  assign axi_awcache_o = CACHE_NONE;
   assign axi_awprot_o = '0;
   assign axi_awqos_o = '0;
   assign axi_wdata_o = w_head.data;

@@ -191,7 +191,10 @@ module gdr_harq_prefetch
 
   // returning words go straight to the front end
   assign pf_data_valid_o = hm_rd_data_valid_i;
-  assign pf_data_o = hm_rd_data_i.data;
+  // a failed read carries no soft bits, and the unused top bits of a word are never passed on
+  assign pf_data_o = hm_rd_data_i.error ? '0
+                   : {{(DATA_W - HARQ_WORD_LLRS * LLR_W) {1'b0}},
+                      hm_rd_data_i.data[HARQ_WORD_LLRS*LLR_W-1:0]};
   assign hm_rd_data_ready_o = pf_data_ready_i;
   assign data_fire = hm_rd_data_valid_i && pf_data_ready_i;
 

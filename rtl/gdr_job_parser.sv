@@ -562,8 +562,9 @@ module gdr_job_parser
     job_o.estimate = last.estimate;
     job_o.fe_estimate = last.fe_estimate;
     job_o.generation = last.desc.generation;
-    job_o.llr_addr = last.desc.llr_addr;
-    job_o.out_addr = last.desc.out_addr;
+    // host addresses have no meaning in the inline build and are cleared there
+    job_o.llr_addr = INLINE ? '0 : last.desc.llr_addr;
+    job_o.out_addr = INLINE ? '0 : last.desc.out_addr;
   end
 
   assign job_valid_o = valid_q[STAGES-1];

@@ -880,8 +880,13 @@ class Bench {
     if (pf_data_.empty()) return;
     Job& j = jobs_[pf_data_.front()];
     Word got = get_word(top_->pf_data_o, 0);
-    stats.expect(got == j.pf_expect.front(), "prefetch data", cycle_, got[0], j.pf_expect.front()[0]);
-    if (j.expect_source >= 0) stats.expect(int(got[0]) == j.expect_source, "prefetch from its own code block", cycle_, got[0]);
+    // a failed read delivers zeros, and the four bits above the 42 soft values are never passed on
+    // the prefetch path passes the back end's read word through in the same cycle
+    const bool read_error = top_->hm_rd_data_valid_i && (top_->hm_rd_data_i[0] & 1u);
+    Word want = read_error ? Word{} : j.pf_expect.front();
+    want[7] &= 0x0fffffffu;
+    stats.expect(got == want, "prefetch data", cycle_, got[0], want[0]);
+    if (j.expect_source >= 0 && !read_error) stats.expect(int(got[0]) == j.expect_source, "prefetch from its own code block", cycle_, got[0]);
     j.pf_expect.pop_front();
     if (j.pf_expect.empty()) {
       j.pf_done = true;

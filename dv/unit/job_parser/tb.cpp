@@ -681,8 +681,9 @@ void Bench::check_job() {
   cmp("estimate", x.estimate);
   cmp("fe_estimate", x.fe_estimate);
   cmp("generation", x.desc.generation);
-  cmp("llr_addr", x.desc.llr_addr);
-  cmp("out_addr", x.desc.out_addr);
+  // the inline build clears the host addresses
+  cmp("llr_addr", kInline ? 0 : x.desc.llr_addr);
+  cmp("out_addr", kInline ? 0 : x.desc.out_addr);
 }
 
 void Bench::tick() {
