@@ -70,9 +70,11 @@ cycles: $(ENGINE_CYCLES_TARGETS)
 mutants:
 	$(PYTHON) scripts/mutants.py run
 
-# the continuous-integration entry point
+# the continuous-integration entry point: the harness builds and the vectors come
+# first, so the parallel runs that use them never build them twice
 ci:
-	$(PYTHON) scripts/run_suite.py --jobs 2 lint-la lint-in elab-la elab-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in)
+	$(PYTHON) scripts/run_suite.py --jobs 3 build/la/gdr_harness build/in/gdr_harness vectors :: \
+	  mutants elab-la elab-in lint-la lint-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in)
 
 clean:
 	rm -rf build vec

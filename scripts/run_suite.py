@@ -3,7 +3,8 @@
 
 A target listed in dv/known_failures.txt that fails is reported as a known
 failure and does not fail the run; one that passes is reported so the entry
-can be removed.
+can be removed. The argument '::' makes the targets after it wait for every
+target before it.
 """
 import argparse
 import concurrent.futures
@@ -53,25 +54,39 @@ def main():
             code = -1
         return target, code, output, time.time() - start
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for target, code, output, seconds in pool.map(run_one, args.targets):
-            ok = code == 0
-            tail = '\n'.join(output.strip().splitlines()[-15:])
-            if ok and target in known:
-                known_passed.append(target)
-                verdict = 'PASS (listed as a known failure)'
-            elif ok:
-                passed.append(target)
-                verdict = 'PASS'
-            elif target in known:
-                known_failed.append(target)
-                verdict = 'KNOWN FAILURE: ' + known[target]
-            else:
-                failed.append(target)
-                verdict = 'FAIL'
-            print(f'{verdict:>6}  {target}  ({seconds:.0f} s)', flush=True)
-            if not ok:
-                print('    ' + tail.replace('\n', '\n    '), flush=True)
+    # '::' separates groups; a group starts when the one before it has finished
+    groups, current = [], []
+    for target in args.targets:
+        if target == '::':
+            groups.append(current)
+            current = []
+        else:
+            current.append(target)
+    groups.append(current)
+
+    def results():
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            for group in groups:
+                yield from pool.map(run_one, group)
+
+    for target, code, output, seconds in results():
+        ok = code == 0
+        tail = '\n'.join(output.strip().splitlines()[-15:])
+        if ok and target in known:
+            known_passed.append(target)
+            verdict = 'PASS (listed as a known failure)'
+        elif ok:
+            passed.append(target)
+            verdict = 'PASS'
+        elif target in known:
+            known_failed.append(target)
+            verdict = 'KNOWN FAILURE: ' + known[target]
+        else:
+            failed.append(target)
+            verdict = 'FAIL'
+        print(f'{verdict:>6}  {target}  ({seconds:.0f} s)', flush=True)
+        if not ok:
+            print('    ' + tail.replace('\n', '\n    '), flush=True)
 
     for target in known_failed:
         print(f'known failure, not counted: {target}')
