@@ -1,0 +1,322 @@
+Verification
+============
+
+The top-level testbench is a C++ harness around a Verilator model of one top,
+``gdr_top_la`` or ``gdr_top_in``. It plays host software and the bus slaves
+around the block, posts descriptors, checks every completion against the
+reference model in ``dv/model`` and measures the targets. Expected values
+always come from the model. The harness never reads state inside the design,
+only its ports.
+
+The model is driven in submission order per queue. It decodes each job when
+its completion arrives, so a decision that depends on timing in the design
+(a HARQ page reservation that is refused, a transport-block end served before
+a later job of the process) is taken from the completion and checked for
+plausibility instead.
+
+Harness
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``gdr_sim``
+     - clock, reset, agents, watchdog, design assertion counting
+   * - ``gdr_dut_la``, ``gdr_dut_in``
+     - wrappers that copy port structures to and from the Verilator model
+   * - ``gdr_axi_mem``
+     - AXI4 slave memory for both masters of the look-aside build
+   * - ``gdr_reg_bus``
+     - AXI4-Lite and APB drivers with blocking register access
+   * - ``gdr_stream``
+     - input stream source and output stream sink of the inline build
+   * - ``gdr_stimulus``
+     - transport blocks, LDPC encoding through the model, rate matching,
+       AWGN LLRs
+   * - ``gdr_env``
+     - host software: queue setup, rings, doorbells, completions, flush,
+       scoreboard and end-of-test checks
+   * - ``gdr_tests``, ``gdr_traffic``
+     - directed and random tests, vector runs and the flood run
+   * - ``selftest/gdr_selftest.cpp``
+     - the bus models checked against C++ stand-ins for the design
+
+Every cycle has two phases. Agents drive their inputs, the model settles
+combinationally, and agents then sample the ports. A handshake seen in the
+sample phase completes at the following rising edge. The model starts from
+random state (``+verilator+rand+reset+2``, seeded by ``--seed``), and
+``rst_ni`` is first driven high and then low so that its fall is an event.
+
+A design assertion that fires fails the test at that cycle. The watchdog
+fails a run after ``--watchdog`` cycles (50 million by default), and every
+wait for a completion, a register response or a flush has its own time-out.
+
+Bus models
+~~~~~~~~~~
+
+The AXI4 memory serves both masters of the look-aside build. Reads are
+answered after ``--latency`` cycles and writes acknowledged ``--latency``
+cycles after their last beat. Read data of different IDs are interleaved
+beat by beat at random while each ID stays in order. With ``--backpressure
+P`` every ready of the slave is low with probability P in each cycle, R and B
+have gaps with the same probability, and latencies get up to one eighth
+extra jitter.
+A write reaches memory when its response is taken, and a read takes its data
+when its address is accepted, so a read never sees a write that was not
+acknowledged. Error rules answer chosen bursts of an address window with
+``SLVERR`` or ``DECERR``.
+
+The memory fails the test when a burst is not INCR of 32-byte beats, is
+longer than 32 beats, crosses 4 KiB, starts unaligned, has a nonzero
+``AxLOCK``, ``AxCACHE``, ``AxPROT`` or ``AxQOS``, or leaves the buffers the
+test set up (descriptor rings and LLR buffers are read only, completion rings
+and output buffers write only). It also fails on more than 16 reads or 16
+writes outstanding, a wrong ``WLAST``, a payload that changes or a valid that
+drops while waiting for ready, and any valid or ready high during reset or in
+the two cycles after it. The check starts at the first clock edge of a reset,
+because a flop whose reset net starts low from random state sees no falling
+edge in Verilator and takes its reset value at that edge. The AXI4-Lite and APB drivers and the stream models
+check the same reset rule on their ports.
+
+The input stream source sends each job's LLRs no earlier than the second
+cycle after its doorbell, in job order, beat-interleaved at random, or round robin over
+queues, with random idle cycles. ``tready`` low outside reset fails the test.
+The output stream sink applies random backpressure and checks that chunks
+are not interleaved, that ``tkeep`` is a run of low bytes and full inside a
+chunk, that ``tlast`` ends a chunk and that reserved bits are zero.
+
+Scoreboard
+~~~~~~~~~~
+
+Host software polls a queue when its interrupt is high and every 2,048
+cycles otherwise. When a poll finds at least the coalescing count of
+unconsumed completions, ``irq_o`` of the queue must be high. Each completion is matched to the oldest job of its queue
+and compared with the model in tag, queue, ring index and status. For
+``OK`` it also compares iterations, converged, HARQ-stored, the code-block
+CRC flag, ``tb_last``, the transport-block CRC flag on the last block and a
+nonzero cycle count. A job that was never dispatched must report
+HARQ-stored, converged, the code-block CRC flag, iterations and cycles as
+zero, and ``FLUSHED`` and ``ERR_HARQ_BUS`` must report the code-block CRC
+flag clear.
+
+When a transport block ends with every code block ``OK``, its bytes are
+compared with the model: in host memory at the output address (look-aside),
+or as the concatenation of its chunks on the output stream (inline), where
+every chunk must also carry the tag, status and CRC flags of its completion.
+A block that writes no output abandons the rest of its transport block, and
+no chunk is expected for it.
+
+A HARQ refusal taken from a completion fails the test when the queue had
+pages to spare in its quota and the free pool, unless the test runs several
+transport blocks of one queue at once (vector and flood runs). A HARQ-stored
+flag that takes a queue beyond its quota always fails. Error responses
+injected on the host master are attributed by address: descriptor fetch
+(``ERR_DESC_BUS``), LLR fetch (``ERR_LLR_BUS``), output write
+(``ERR_OUT_BUS``) and completion write, whose entry is lost and counted in
+``S_ERRORS``. An error on the HARQ master is attributed to the only HARQ job
+in flight.
+
+In the look-aside build consumed completion entries are overwritten with a
+fill pattern, so an entry read after ``Q_CPL_PI`` moved but never written
+fails. When the test ends, ``S_COMPLETED`` and ``S_ERRORS`` of every queue
+must equal the totals of the completions, and so must ``S_HARQ_NOT_STORED``
+and ``S_CYCLES`` when no completion was lost, ``FREE_PAGES`` must equal the
+pages the model does not hold, every expected chunk must have arrived and no
+AXI transfer may be outstanding.
+
+Commands
+--------
+
+``make test VARIANT=la`` (or ``in``) builds ``build/<variant>/gdr_harness``
+from ``rtl/gdr_la.f`` (or ``rtl/gdr_in.f``) with ``--assert``,
+``--x-assign unique``, ``--x-initial unique``, the lint waivers and C++
+``-O2``, and runs the unit tests and the top-level targets below through
+``scripts/run_suite.py``.
+``make harness`` builds the harness of ``VARIANT`` alone, and ``make
+harness-selftest`` builds and runs the bus-model self-test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - function
+   * - ``gdr_harness --list``
+     - lists the tests of the build
+   * - ``gdr_harness --test NAME``
+     - runs one test
+   * - ``gdr_harness --vectors FILE --queues N --weights W0,W1,...``
+     - posts every job of a vector file, each transport block on one queue
+       and one HARQ process of its own, a retransmission after the
+       transmission before it has completed
+   * - ``gdr_harness --fair --flood-queue Q --offered X --blocks N``
+     - the flood run below
+   * - ``gdr_harness --bler --model-only --snr A:STEP:B --blocks N``
+     - BLER of the fixed-point model and the floating-point decoder, with
+       ``--bg``, ``--zc``, ``--rate`` (0.5 by default), ``--qm``, ``--harq``
+       (rv0 and rv2 combined) and ``--iterations``
+
+Common options are ``--seed``, ``--latency`` (AXI read and write latency in
+cycles, 20 by default), ``--backpressure`` (0 to below 1), ``--watchdog``,
+``--verbose`` (one line per job and completion) and ``--keep-going`` (report
+every failure instead of stopping at the first). A run prints one PASS or
+FAIL line and a line per queue with its completions and the transport
+blocks compared, and exits with 1 on any failure.
+
+The BLER run prints both error rates per point and the gap at 10% BLER,
+interpolated on a log scale. It fails when the gap is larger than 0.25 dB in
+either direction or when 10% is not crossed inside the sweep. A sweep of
+0.5 to 3.0 dB crosses 10% at the default rate of 0.5. Rates 1/3 and 3/4 and
+``--harq`` need their own SNR ranges.
+
+Flood run
+~~~~~~~~~
+
+All queues of the run have weight 1. The flooding queue posts maximum BG1
+decodes (Zc 384, every layer, early termination off) at ``--offered`` times
+its share of the two engines, and the other seven post BG1 blocks of Zc 384
+with fewer active layers at exactly their share, counted with the parser's
+per-iteration estimate. Each queue sends its blocks periodically from a
+random phase, and the number of blocks is split in proportion to the
+offered loads. One weight-1 queue first runs 20 blocks alone to measure its
+latency. Latency runs from a block's arrival in software to its completion.
+
+For each queue the run prints its share of engine cycles over the arrival
+window, the fraction of its demand served within the window, and its p50 and
+p99 latency. It fails unless every weight-1 queue gets at least 95% of its
+demand or of its weighted share of engine cycles (whichever is smaller),
+counted over the jobs that arrived at least one latency budget before the
+end of the window, has a p99 latency within one maximum BG1 decode of the
+alone p99, and completes every job ``OK`` with its soft bits stored, and
+unless no input beat was dropped (inline build).
+
+Top-level tests
+---------------
+
+Each test runs on both builds unless the table says otherwise, with seed 1,
+20 cycles of latency and no backpressure unless the target gives more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks and cover points beyond the scoreboard
+   * - ``bg2_single``
+     - one queue, one BG2 code block, rv0, early termination on
+     - the block decodes and its bytes are compared
+   * - ``bg1_single``
+     - BG1 blocks with A 1,000 and at the largest lifting size
+     - both decode
+   * - ``qm_all``
+     - Qm 1, 2, 4, 6 and 8 on both graphs, AWGN
+     -
+   * - ``rv_all``
+     - rv0 to rv3 as first transmissions, then rv0, rv2, rv3, rv1 combined
+     -
+   * - ``limited_buffer``
+     - Ncb of 27 Zc (BG1) and 12.5 Zc (BG2), rv3 with E 1.5 and 2.5 times the
+       transmitted span, fillers inside the window
+     -
+   * - ``multi_cb``
+     - C of 3 (BG1) and 2 (BG2) with CRC24A, a CRC16 block, a block whose last
+       code block fails its CRC
+     -
+   * - ``harq_rv0rv2``
+     - rv0 then rv2 on one process, single and two code blocks
+     -
+   * - ``retx_qm_e``
+     - rv0, rv2 and rv3 with Qm 6, 2 and 8 and three values of E
+     -
+   * - ``malformed``
+     - each parser check among good descriptors: Zc, Qm, A beyond 255 code
+       blocks, fillers, Ncb, E, code-block sequence, iteration limit, HARQ
+       geometry, and the address checks of the look-aside build
+     - the model gives the status the parser chapter names for each case
+   * - ``flush``
+     - six long jobs flushed at a random cycle while a second queue runs,
+       then a new job on the flushed queue
+     - at least one ``FLUSHED`` completion, flush done in ``Q_CTRL`` and
+       ``STATUS``
+   * - ``reset_traffic``
+     - reset after a random number of cycles of traffic on two queues
+     - a register write issued in the first cycle after release is accepted
+       and read back, an input beat sent in that cycle is taken and counted
+       as dropped (inline build), traffic after the reset is correct
+   * - ``cpl_ring_full``
+     - completions of one queue left unconsumed (ring of 4 entries in the
+       look-aside build, 32 inline) while another queue runs
+     - the other queue completes, exactly four jobs wait, all complete once
+       consumed
+   * - ``weights``
+     - four backlogged queues with weights 4, 1, 2, 1
+     - the weight-4 queue drains first
+   * - ``harq_quota``
+     - a two-block transport block whose quota holds one block, and its
+       retransmission
+     - the second block is refused, strictly per the model
+   * - ``harq_written_pages``
+     - rv0, rv3 with E of one page, rv2 on one block after another queue
+       used and freed pages
+     -
+   * - ``harq_mid_malformed``
+     - retransmission of three blocks whose middle block is malformed
+     -
+   * - ``head_stuck``
+     - a queue head at 31 iterations while another queue posts short jobs
+     - the short jobs complete before the stuck head
+   * - ``iteration_cycles``
+     - early termination off, two iteration limits, four points of both
+       graphs
+     - cycles per iteration at most 1.15 times the circulants of the
+       active layers
+   * - ``registers``
+     - reset values, unmapped and unaligned addresses, a read-only write,
+       byte strobes, the descriptor window (inline build)
+     - values from the register table
+   * - ``irq``
+     - coalescing by a count of three and by a timer of 600 cycles
+     - ``irq_o`` and ``IRQ_STATUS`` follow the rules of the queues chapter
+   * - ``random``
+     - 24 transmissions on four queues: random graph, size, Qm, rate, SNR,
+       rv sequence, HARQ, early termination, limits, weights and caps, and
+       malformed limits
+     -
+   * - ``axi_err_desc``, ``axi_err_llr``, ``axi_err_out``, ``axi_err_cpl``
+       (look-aside)
+     - an error response on the second burst of the region
+     - exactly one job with the matching status, or one lost completion
+   * - ``axi_err_harq`` (look-aside)
+     - a read error and then a write error on the HARQ master
+     - the job fails with ``ERR_HARQ_BUS`` and the next transmission starts
+       afresh
+   * - ``in_interleave`` (inline)
+     - four queues, code blocks streamed back to back and beat-interleaved
+     -
+   * - ``in_late_beats`` (inline)
+     - beats for a completed slot, a slot never posted and an earlier
+       generation of a posted slot
+     - ``DROP_COUNT`` grows by exactly the beats sent
+   * - ``in_share`` (inline)
+     - E above the share, a share overrun on a disabled queue, LLR counts
+       below and above E, while another queue runs
+     -
+
+The make targets are ``top-<variant>-<test>`` with seed 1, plus
+``random_s1`` to ``random_s4`` (latency 400, 60, 200 and 4 with
+backpressure 0.3, 0.5, 0.1 and none in the look-aside build, the same
+backpressure inline), ``flush_s2`` and ``reset_traffic_s2`` with
+backpressure 0.3 (and latency 200 and 400 in the look-aside build),
+``vectors`` (``vec/bg2_single.bin`` on two queues with weights 2 and 1,
+written by ``make vectors`` when missing) and ``fair`` (the flood run with
+240 blocks).
+
+Not in CI
+~~~~~~~~~
+
+Every build uses 384 lanes. A 96-lane build is not used, because code blocks
+of more than one segment need a lifting size of at least 208. The flood run
+with 2,000 blocks, the other vector files and the BLER sweep are run by hand
+with the commands above. Coverage, formal proofs and mutants are not part of
+the harness.

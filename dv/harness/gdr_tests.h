@@ -1,0 +1,76 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "gdr_env.h"
+
+namespace gdr_tb {
+
+// HARQ and decoder fields of a posted transmission
+struct JobFields {
+  bool harq_en = true;
+  int harq_proc = 0;
+  bool ndi = false;
+  bool et_en = true;
+  int iter_limit = 8;
+};
+
+// State shared by the steps of one test
+class TestBench {
+ public:
+  explicit TestBench(Env& env) : env(env), rng(env.options().seed * 7919 + 17) {}
+
+  Env& env;
+  Rng rng;
+
+  // Largest lifting size the build supports, at most limit
+  int max_zc(int limit = 384) const;
+  const TransportBlock& new_tb(int bg, int a);
+  // Transport block whose segmentation gives zc, or the nearest smaller one
+  const TransportBlock& tb_for_zc(int bg, int zc, int cb_count = 1);
+
+  Job make_job(int queue, const TransportBlock& tb, int cb, const Transmission& tx,
+               const JobFields& fields);
+  // Posts every code block of one transmission, one doorbell at the end
+  std::vector<int> post_tb(int queue, const TransportBlock& tb, const Transmission& tx,
+                           const JobFields& fields);
+  void finish(uint64_t timeout = 4000000);
+
+ private:
+  std::deque<TransportBlock> tbs_;
+  uint32_t next_tb_ = 1;
+};
+
+struct TestCase {
+  std::string name;
+  std::string summary;
+  bool look_aside = true;
+  bool inline_build = true;
+  std::function<void(TestBench&)> run;
+};
+
+std::vector<TestCase>& test_registry();
+const TestCase* find_test(const std::string& name);
+
+// Traffic runs of the command line
+struct VectorRun {
+  std::string path;
+  int queues = 1;
+  std::vector<int> weights;
+};
+int run_vectors(Env& env, const VectorRun& run);
+
+struct FairRun {
+  int flood_queue = 0;
+  double offered = 4.0;
+  int blocks = 2000;
+  int queues = 8;
+  int iterations = 8;
+};
+int run_fair(Env& env, const FairRun& run);
+
+}  // namespace gdr_tb
