@@ -233,7 +233,7 @@ backpressure, four jobs per row (rv 0 to 3, Ncb = N, E = 1.5 N):
      - LLRs per cycle in phase B
    * - BG2
      - 2
-     - 0.33 / 1.00 / 1.00 (jobs of five beats)
+     - 1.00 / 1.00 / 1.00 (jobs of five beats)
      - 2
    * - BG2
      - 16

@@ -92,7 +92,7 @@ After the HARQ response the same ``gdr_dispatch_t`` is presented on
 The two handshakes are independent, and the next decision starts only after
 both have completed, so both streams carry the jobs in dispatch order. One
 decision is in progress at a time. A retirement occupies the decision logic
-for at least four cycles and a dispatch for at least six cycles plus the HARQ
+for at least five cycles and a dispatch for at least seven cycles plus the HARQ
 response latency, which is far below the time the front end spends on a job.
 
 Deficit round robin
@@ -132,7 +132,8 @@ The rules are applied at every decision:
 #. When the engine reports the job done, De is corrected by the job's
    estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
    used. Loading and readout are not charged. Corrections of both engines in
-   one cycle are applied in consecutive cycles, engine 0 first.
+   one cycle are applied in consecutive cycles, engine 0 first, and each
+   reaches the deficit one cycle after it is presented.
 #. A queue that is not waiting has a positive De or Df set to zero. A debt is
    kept.
 

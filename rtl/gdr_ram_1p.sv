@@ -19,7 +19,9 @@ module gdr_ram_1p #(
 
   if (BITS > 4096) begin : g_macro
     // tile over the single-port macros, which have no write mask
-    localparam int unsigned TILE_DEPTH = (DEPTH <= 64) ? 64 : ((DEPTH <= 256) ? 256 : 2048);
+    // narrow deep arrays use the 2048x39 macro, everything else the 256-bit ones
+    localparam int unsigned TILE_DEPTH = (DEPTH <= 64) ? 64
+                                       : (((WIDTH <= 39) && (DEPTH > 256)) ? 2048 : 256);
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 2048) ? 39 : 256;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -51,7 +53,7 @@ module gdr_ram_1p #(
             .clk    (clk_i),
             .ce_in  (hit),
             .we_in  (we_i),
-            .addr_in(addr_i[TILE_AW-1:0]),
+            .addr_in(TILE_AW'(addr_i)),
             .wd_in  (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
@@ -60,7 +62,7 @@ module gdr_ram_1p #(
             .clk    (clk_i),
             .ce_in  (hit),
             .we_in  (we_i),
-            .addr_in(addr_i[TILE_AW-1:0]),
+            .addr_in(TILE_AW'(addr_i)),
             .wd_in  (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
@@ -69,7 +71,7 @@ module gdr_ram_1p #(
             .clk    (clk_i),
             .ce_in  (hit),
             .we_in  (we_i),
-            .addr_in(addr_i[TILE_AW-1:0]),
+            .addr_in(TILE_AW'(addr_i)),
             .wd_in  (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );

@@ -54,10 +54,10 @@ module gdr_ram_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (rd_hit),
-            .raddr_in (rd_addr_i[TILE_AW-1:0]),
+            .raddr_in (TILE_AW'(rd_addr_i)),
             .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
             .wen_in   (wr_hit),
-            .waddr_in (wr_addr_i[TILE_AW-1:0]),
+            .waddr_in (TILE_AW'(wr_addr_i)),
             .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in ({TILE_WIDTH{1'b1}})
           );
@@ -66,10 +66,10 @@ module gdr_ram_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (rd_hit),
-            .raddr_in (rd_addr_i[TILE_AW-1:0]),
+            .raddr_in (TILE_AW'(rd_addr_i)),
             .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
             .wen_in   (wr_hit),
-            .waddr_in (wr_addr_i[TILE_AW-1:0]),
+            .waddr_in (TILE_AW'(wr_addr_i)),
             .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in ({TILE_WIDTH{1'b1}})
           );
@@ -78,10 +78,10 @@ module gdr_ram_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (rd_hit),
-            .raddr_in (rd_addr_i[TILE_AW-1:0]),
+            .raddr_in (TILE_AW'(rd_addr_i)),
             .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
             .wen_in   (wr_hit),
-            .waddr_in (wr_addr_i[TILE_AW-1:0]),
+            .waddr_in (TILE_AW'(wr_addr_i)),
             .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in ({TILE_WIDTH{1'b1}})
           );

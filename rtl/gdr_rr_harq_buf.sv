@@ -335,6 +335,37 @@ module gdr_rr_harq_buf
     end
   end
 
+  // The converter's writes leave through a register, because the gearbox output cannot
+  // reach the RAM pins in the cycle it is formed. A slot is converted one cycle after its
+  // last write is issued, so phase B never reads ahead of one.
+  logic cv_wr_valid_q;
+  logic cv_wr_slot_q;
+  logic [WORD_W-1:0] cv_wr_word_q;
+  logic [COL_W-1:0] cv_wr_col_q;
+  block_t cv_wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cv_wr_valid_q <= 1'b0;
+      cv_wr_slot_q  <= 1'b0;
+      cv_wr_word_q  <= '0;
+      cv_wr_col_q   <= '0;
+    end else begin
+      cv_wr_valid_q <= block_write;
+      if (block_write) begin
+        cv_wr_slot_q <= cv_slot_q;
+        cv_wr_word_q <= cursor_q.word;
+        cv_wr_col_q  <= cursor_q.col;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_write) begin
+      cv_wr_data_q <= gear_out;
+    end
+  end
+
   // slot ownership
   logic cv_done;
 
@@ -379,9 +410,9 @@ module gdr_rr_harq_buf
           stored_q[s] <= '0;
           col_stored_q[s] <= '0;
         end else begin
-          if (block_write && (cv_slot_q == 1'(s))) begin
-            stored_q[s][cursor_q.word[0]][BANK_AW'(cursor_q.word>>1)] <= 1'b1;
-            col_stored_q[s][cursor_q.col] <= 1'b1;
+          if (cv_wr_valid_q && (cv_wr_slot_q == 1'(s))) begin
+            stored_q[s][cv_wr_word_q[0]][BANK_AW'(cv_wr_word_q>>1)] <= 1'b1;
+            col_stored_q[s][cv_wr_col_q] <= 1'b1;
           end
           if (b_wr_valid_i[0] && (b_slot_i == 1'(s))) begin
             stored_q[s][b_wr_word_i[0]][BANK_AW'(b_wr_word_i>>1)] <= 1'b1;
@@ -409,10 +440,10 @@ module gdr_rr_harq_buf
     ram_wr_addr = '0;
     ram_wr_data = '0;
 
-    if (block_write) begin
-      ram_wr_en[cv_slot_q][cursor_q.word[0]]   = 1'b1;
-      ram_wr_addr[cv_slot_q][cursor_q.word[0]] = BANK_AW'(cursor_q.word >> 1);
-      ram_wr_data[cv_slot_q][cursor_q.word[0]] = gear_out;
+    if (cv_wr_valid_q) begin
+      ram_wr_en[cv_wr_slot_q][cv_wr_word_q[0]]   = 1'b1;
+      ram_wr_addr[cv_wr_slot_q][cv_wr_word_q[0]] = BANK_AW'(cv_wr_word_q >> 1);
+      ram_wr_data[cv_wr_slot_q][cv_wr_word_q[0]] = cv_wr_data_q;
     end
     if (b_wr_valid_i[0]) begin
       ram_wr_en[b_slot_i][b_wr_word_i[0]]   = 1'b1;
@@ -481,7 +512,8 @@ module gdr_rr_harq_buf
 
   `GDR_ASSERT(header_matches_job, hdr_pop |-> (hdr.jid == geom.jid))
   `GDR_ASSERT(reads_apart, (b_rd_valid_i && w_rd_valid_i) |-> (b_slot_i != w_slot_i))
-  `GDR_ASSERT(writes_apart, (block_write && (|b_wr_valid_i)) |-> (b_slot_i != cv_slot_q))
+  `GDR_ASSERT(writes_apart, (cv_wr_valid_q && (|b_wr_valid_i)) |-> (b_slot_i != cv_wr_slot_q))
+  `GDR_ASSERT(read_after_writes, b_rd_valid_i |-> !(cv_wr_valid_q && (cv_wr_slot_q == b_slot_i)))
   `GDR_ASSERT(take_converted, b_take_i |-> converted_q[b_slot_i])
   `GDR_ASSERT(free_busy, free_i |-> busy_q[free_slot_i])
   `GDR_ASSERT(word_in_range, block_write |-> (32'(cursor_q.word) < WORDS))

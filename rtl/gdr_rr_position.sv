@@ -34,120 +34,357 @@ module gdr_rr_position
     logic [SEG_CNT_W:0]   count;
   } piece_t;
 
-  gdr_rr_cursor_t [ROWS_MAX-1:0] cursor_q;
-  logic [SEG_CNT_W-1:0] offset_q;
-
-  // piece planning: up to three consecutive words per cycle, stopping at a jump
-  piece_t [MAX_PIECES-1:0] piece;
-  gdr_rr_cursor_t cursor_next;
-  logic [SEG_CNT_W:0] consumed;
-  logic seg_done;
-
-  function automatic logic [LANE_W-1:0] column_end(
-      input logic [COL_W-1:0] col, input logic has_filler, input logic [COL_W-1:0] fill_col,
-      input logic [LANE_W-1:0] fill_lane, input logic [COL_W-1:0] ncb_col,
-      input logic [LANE_W-1:0] ncb_lane, input logic [ZC_W-1:0] zc);
+  // the column after a cursor column, with its first word and its lane limit
+  typedef struct packed {
+    logic [COL_W-1:0]  col;
+    logic [WORD_W-1:0] word;
     logic [LANE_W-1:0] limit;
-    if (has_filler && (col == fill_col)) begin
-      limit = fill_lane;
-    end else if (col == ncb_col) begin
-      limit = ncb_lane;
+    logic              jump;
+  } next_col_t;
+
+  typedef struct packed {
+    logic [ROW_W-1:0]                row;
+    logic [SEG_CNT_W-1:0]            count;
+    logic                            last;
+    logic [BEAT_LLRS-1:0][LLR_W-1:0] data;
+  } segment_t;
+
+  typedef struct packed {
+    logic [ZC_W-1:0]   zc;
+    logic              has_filler;
+    logic [COL_W-1:0]  fill_col;
+    logic [LANE_W-1:0] fill_lane;
+    logic [COL_W-1:0]  ncb_col;
+    logic [LANE_W-1:0] ncb_lane;
+  } limits_t;
+
+  typedef struct packed {
+    logic [NB_W-1:0]  nb;
+    logic [COL_W-1:0] kb;
+    limits_t          limits;
+  } geom_t;
+
+  // Successors of the columns next to a jump, fixed for the job, so the planner steps
+  // through columns with compares on the column alone.
+  typedef struct packed {
+    next_col_t        after_fill;
+    next_col_t        after_ncb;
+    next_col_t        skip_to_kb;
+    next_col_t        skip_to_start;
+    logic [COL_W-1:0] before_fill;
+    logic [COL_W-1:0] before_ncb;
+  } steps_t;
+
+  localparam int unsigned SEG_DEPTH = 2;
+  localparam logic [SEG_CNT_W:0] BLOCK_ROOM = (SEG_CNT_W + 1)'(BLOCK_LANES);
+
+  function automatic logic [LANE_W-1:0] column_limit(input logic [COL_W-1:0] col,
+                                                     input limits_t limits);
+    logic [LANE_W-1:0] limit;
+    if (limits.has_filler && (col == limits.fill_col)) begin
+      limit = limits.fill_lane;
+    end else if (col == limits.ncb_col) begin
+      limit = limits.ncb_lane;
     end else begin
-      limit = LANE_W'(zc);
+      limit = LANE_W'(limits.zc);
     end
     return limit;
   endfunction
 
-  always_comb begin
-    gdr_rr_cursor_t cur;
-    logic [SEG_CNT_W:0] left;
-    logic [SEG_CNT_W:0] src;
-    logic stop_chain;
-    logic [LANE_W-1:0] col_end;
-    logic [LANE_W:0] block_end;
-    logic [LANE_W:0] stop;
-    logic [LANE_W:0] room;
-    logic [SEG_CNT_W:0] count;
+  // leave a column: next column, filler skip or wrap at ncb, then skip an empty column
+  function automatic next_col_t next_column(input logic [COL_W-1:0] col, input geom_t geom);
+    next_col_t result;
     logic [COL_W-1:0] next_col;
     logic jump;
+    jump = 1'b0;
+    if (geom.limits.has_filler && (col == geom.limits.fill_col)) begin
+      next_col = geom.kb;
+      jump = 1'b1;
+    end else if (col == geom.limits.ncb_col) begin
+      next_col = COL_W'(2);
+      jump = 1'b1;
+    end else begin
+      next_col = col + 1'b1;
+    end
+    if (geom.limits.has_filler && (next_col == geom.limits.fill_col) && (geom.limits.fill_lane == '0)) begin
+      next_col = geom.kb;
+      jump = 1'b1;
+    end else if ((next_col == geom.limits.ncb_col) && (geom.limits.ncb_lane == '0)) begin
+      next_col = COL_W'(2);
+      jump = 1'b1;
+    end
+    result.col   = next_col;
+    result.word  = gdr_rr_col_word(next_col, geom.nb);
+    result.limit = column_limit(next_col, geom.limits);
+    result.jump  = jump;
+    return result;
+  endfunction
 
-    cur = cursor_q[seg_row_i];
-    left = (SEG_CNT_W + 1)'(seg_count_i) - (SEG_CNT_W + 1)'(offset_q);
-    src = (SEG_CNT_W + 1)'(offset_q);
-    stop_chain = !seg_valid_i;
-    consumed = '0;
+  // next_column from the first word of a column, using the job's steps
+  function automatic next_col_t step_column(
+      input logic [COL_W-1:0] col, input logic [WORD_W-1:0] word, input logic [NB_W-1:0] nb,
+      input limits_t limits, input steps_t steps);
+    next_col_t result;
+    logic before_fill;
+    logic before_ncb;
+    before_fill = limits.has_filler && (col == steps.before_fill);
+    before_ncb = (col == steps.before_ncb);
+    result.col = col + 1'b1;
+    result.word = word + WORD_W'(nb);
+    result.limit = before_fill ? limits.fill_lane
+                               : (before_ncb ? limits.ncb_lane : LANE_W'(limits.zc));
+    result.jump = 1'b0;
+    if (limits.has_filler && (col == limits.fill_col)) begin
+      result = steps.after_fill;
+    end else if (col == limits.ncb_col) begin
+      result = steps.after_ncb;
+    end else if (before_fill && (limits.fill_lane == '0)) begin
+      result = steps.skip_to_kb;
+    end else if (before_ncb && (limits.ncb_lane == '0)) begin
+      result = steps.skip_to_start;
+    end
+    return result;
+  endfunction
+
+  geom_t  geom;
+  steps_t steps_q;
+
+  assign geom.nb = job_i.nb;
+  assign geom.kb = job_i.kb;
+  assign geom.limits.zc = job_i.zc;
+  assign geom.limits.has_filler = job_i.has_filler;
+  assign geom.limits.fill_col = job_i.fill_col;
+  assign geom.limits.fill_lane = job_i.fill_lane;
+  assign geom.limits.ncb_col = job_i.ncb_col;
+  assign geom.limits.ncb_lane = job_i.ncb_lane;
+
+  // segment queue
+  segment_t                           seg_in;
+  segment_t                           seg;
+  logic                               seg_valid;
+  logic                               seg_pop;
+  logic     [$clog2(SEG_DEPTH+1)-1:0] seg_queued;
+
+  assign seg_in.row   = seg_row_i;
+  assign seg_in.count = seg_count_i;
+  assign seg_in.last  = seg_last_i;
+  assign seg_in.data  = seg_data_i;
+
+  // The queue cuts the ready path back into the de-interleaver, so the planner below starts
+  // from registers. Two entries keep one segment per cycle.
+  gdr_fifo #(
+      .WIDTH($bits(segment_t)),
+      .DEPTH(SEG_DEPTH)
+  ) u_seg_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(seg_valid_i),
+      .push_ready_o(seg_ready_o),
+      .push_data_i (seg_in),
+      .pop_valid_o (seg_valid),
+      .pop_ready_i (seg_pop),
+      .pop_data_o  (seg),
+      .count_o     (seg_queued)
+  );
+
+  // Each row keeps its cursor, the lane limit of its column, the room of its first piece
+  // (to the end of the word or of the column) and the two columns after it.
+  typedef struct packed {
+    gdr_rr_cursor_t     cursor;
+    logic [LANE_W-1:0]  limit;
+    logic [SEG_CNT_W:0] room;
+    logic               at_end;
+    next_col_t [1:0]    ahead;
+  } row_state_t;
+
+  // piece room at the start of a column
+  function automatic logic [SEG_CNT_W:0] start_room(input logic [LANE_W-1:0] limit);
+    return (limit <= LANE_W'(BLOCK_LANES)) ? (SEG_CNT_W + 1)'(limit) : BLOCK_ROOM;
+  endfunction
+
+  row_state_t [ROWS_MAX-1:0] row_q;
+
+  // The row being placed is held apart, and the next row is loaded while a segment ends.
+  // Rows arrive in turn from 0 to qm - 1, so the planner never waits on a row select.
+  logic [ROW_W-1:0] work_row_q;
+  row_state_t work_q;
+  row_state_t work_next;
+  logic [ROW_W-1:0] row_after;
+  logic [SEG_CNT_W-1:0] offset_q;
+  logic [1:0] init_q;
+
+  // piece planning: up to three consecutive words per cycle, stopping at a jump
+  piece_t [MAX_PIECES-1:0] piece;
+  logic plan;
+  logic seg_done;
+  logic [SEG_CNT_W:0] consumed;
+
+  assign plan = seg_valid && (init_q == '0);
+
+  always_comb begin
+    gdr_rr_cursor_t cur;
+    logic [LANE_W-1:0] limit;
+    next_col_t ahead0;
+    next_col_t ahead1;
+    next_col_t after1;
+    next_col_t after2;
+    next_col_t after3;
+    logic [SEG_CNT_W:0] left0;
+    logic [SEG_CNT_W:0] left1;
+    logic [SEG_CNT_W:0] left2;
+    logic [LANE_W-1:0] block_end;
+    logic end0;
+    logic end1a;
+    logic end1b;
+    logic end2b;
+    logic [SEG_CNT_W:0] room0;
+    logic [LANE_W-1:0] rest1a;
+    logic [SEG_CNT_W:0] room1a;
+    logic [SEG_CNT_W:0] room1b;
+    logic [SEG_CNT_W:0] room1;
+    logic [SEG_CNT_W:0] room2b;
+    logic [SEG_CNT_W:0] room2;
+    logic [SEG_CNT_W:0] take0;
+    logic [SEG_CNT_W:0] take1;
+    logic [SEG_CNT_W:0] take2;
+    logic full0;
+    logic full1;
+    logic full2;
+    logic has1;
+    logic has2a;
+    logic has2b;
+    logic has2;
+
+    cur = work_q.cursor;
+    limit = work_q.limit;
+    room0 = work_q.room;
+    end0 = work_q.at_end;
+    ahead0 = work_q.ahead[0];
+    ahead1 = work_q.ahead[1];
+    after1 = step_column(ahead1.col, ahead1.word, geom.nb, geom.limits, steps_q);
+    after2 = step_column(after1.col, after1.word, geom.nb, geom.limits, steps_q);
+    after3 = step_column(after2.col, after2.word, geom.nb, geom.limits, steps_q);
+
+    // rooms depend on the cursor only
+    block_end = LANE_W'({cur.lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b0}}}) + LANE_W'(BLOCK_LANES);
+    rest1a = limit - block_end;
+    end1a = (rest1a <= LANE_W'(BLOCK_LANES));
+    room1a = end1a ? (SEG_CNT_W + 1)'(rest1a) : BLOCK_ROOM;
+    end1b = (ahead0.limit <= LANE_W'(BLOCK_LANES));
+    room1b = start_room(ahead0.limit);
+    room1 = end0 ? room1b : room1a;
+    end2b = (ahead1.limit <= LANE_W'(BLOCK_LANES));
+    room2b = start_room(ahead1.limit);
+    room2 = end0 ? room2b : room1b;
+
+    // counts depend on what is left of the segment
+    left0 = (SEG_CNT_W + 1)'(seg.count) - (SEG_CNT_W + 1)'(offset_q);
+    full0 = (left0 >= room0);
+    take0 = full0 ? room0 : left0;
+    left1 = left0 - room0;
+    has1 = full0 && (left1 != '0) && !(end0 && ahead0.jump);
+    full1 = (left1 >= room1);
+    take1 = full1 ? room1 : left1;
+    left2 = left1 - room1;
+    has2a = has1 && !end0 && full1 && end1a && (left2 != '0) && !ahead0.jump;
+    has2b = has1 && end0 && full1 && end1b && (left2 != '0) && !ahead1.jump;
+    has2 = has2a || has2b;
+    full2 = (left2 >= room2);
+    take2 = full2 ? room2 : left2;
+
     piece = '0;
+    piece[0].valid = plan;
+    piece[0].word = cur.word;
+    piece[0].col = cur.col;
+    piece[0].dst = cur.lane[5:0];
+    piece[0].src = offset_q;
+    piece[0].count = take0;
+    piece[1].valid = plan && has1;
+    piece[1].word = end0 ? ahead0.word : cur.word + 1'b1;
+    piece[1].col = end0 ? ahead0.col : cur.col;
+    piece[1].src = SEG_CNT_W'((SEG_CNT_W + 1)'(offset_q) + room0);
+    piece[1].count = take1;
+    piece[2].valid = plan && has2;
+    piece[2].word = end0 ? ahead1.word : ahead0.word;
+    piece[2].col = end0 ? ahead1.col : ahead0.col;
+    piece[2].src = SEG_CNT_W'((SEG_CNT_W + 1)'(offset_q) + room0 + room1);
+    piece[2].count = take2;
 
-    for (int unsigned k = 0; k < MAX_PIECES; k++) begin
-      col_end = column_end(
-        cur.col,
-        job_i.has_filler,
-        job_i.fill_col,
-        job_i.fill_lane,
-        job_i.ncb_col,
-        job_i.ncb_lane,
-        job_i.zc
-      );
-      block_end = (LANE_W + 1)'({cur.lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b1}}}) + 1'b1;
-      stop = (block_end < (LANE_W + 1)'(col_end)) ? block_end : (LANE_W + 1)'(col_end);
-      room = stop - (LANE_W + 1)'(cur.lane);
-      count = ((LANE_W + 1)'(left) < room) ? left : (SEG_CNT_W + 1)'(room);
-      next_col = cur.col;
-      jump = 1'b0;
+    consumed = has2 ? (room0 + room1 + take2) : (has1 ? (room0 + take1) : take0);
 
-      if (!stop_chain && (left != '0)) begin
-        piece[k].valid = 1'b1;
-        piece[k].word = cur.word;
-        piece[k].col = cur.col;
-        piece[k].dst = cur.lane[5:0];
-        piece[k].src = SEG_CNT_W'(src);
-        piece[k].count = count;
-        left = left - count;
-        src = src + count;
-        consumed = consumed + count;
-
-        if ((LANE_W + 1)'(count) < room) begin
-          cur.lane = cur.lane + LANE_W'(count);
-        end else if (stop == (LANE_W + 1)'(col_end)) begin
-          // leave the column: next column, filler skip or wrap at ncb
-          if (job_i.has_filler && (cur.col == job_i.fill_col)) begin
-            next_col = job_i.kb;
-            jump = 1'b1;
-          end else if (cur.col == job_i.ncb_col) begin
-            next_col = COL_W'(2);
-            jump = 1'b1;
-          end else begin
-            next_col = cur.col + 1'b1;
-          end
-          if (job_i.has_filler && (next_col == job_i.fill_col) && (job_i.fill_lane == '0)) begin
-            next_col = job_i.kb;
-            jump = 1'b1;
-          end else if ((next_col == job_i.ncb_col) && (job_i.ncb_lane == '0)) begin
-            next_col = COL_W'(2);
-            jump = 1'b1;
-          end
-          cur.col  = next_col;
-          cur.lane = '0;
-          if (!jump) begin
-            cur.word = cur.word + 1'b1;
-          end else if (next_col == job_i.kb) begin
-            cur.word = job_i.kb_word;
-          end else begin
-            cur.word = '0;
-          end
-          stop_chain = jump;
-        end else begin
-          cur.lane = LANE_W'(block_end);
-          cur.word = cur.word + 1'b1;
-        end
-      end
+    // A piece that fills its column moves the cursor to the next one. A segment that ends
+    // inside a piece takes all that is left of it, so the sums below use left0 to left2.
+    work_next = work_q;
+    if (has2b && full2) begin
+      work_next = '{
+          cursor: '{col: after1.col, lane: '0, word: after1.word},
+          limit: after1.limit,
+          room: start_room(after1.limit),
+          at_end: (after1.limit <= LANE_W'(BLOCK_LANES)),
+          ahead: '{after3, after2}
+      };
+    end else if (has2b) begin
+      work_next = '{
+          cursor: '{col: ahead1.col, lane: LANE_W'(left2), word: ahead1.word},
+          limit: ahead1.limit,
+          room: room2b - left2,
+          at_end: end2b,
+          ahead: '{after2, after1}
+      };
+    end else if ((has2a && full2) || (has1 && end0 && full1 && end1b)) begin
+      work_next = '{
+          cursor: '{col: ahead1.col, lane: '0, word: ahead1.word},
+          limit: ahead1.limit,
+          room: room2b,
+          at_end: end2b,
+          ahead: '{after2, after1}
+      };
+    end else if (has2a || (has1 && end0)) begin
+      work_next = '{
+          cursor: '{col: ahead0.col, lane: LANE_W'(has2a ? left2 : left1), word: ahead0.word},
+          limit: ahead0.limit,
+          room: room1b - (has2a ? left2 : left1),
+          at_end: end1b,
+          ahead: '{after1, ahead1}
+      };
+    end else if ((has1 && full1 && end1a) || (!has1 && full0 && end0)) begin
+      work_next = '{
+          cursor: '{col: ahead0.col, lane: '0, word: ahead0.word},
+          limit: ahead0.limit,
+          room: room1b,
+          at_end: end1b,
+          ahead: '{after1, ahead1}
+      };
+    end else if (has1) begin
+      work_next.cursor.lane = cur.lane + LANE_W'(left0);
+      work_next.cursor.word = cur.word + 1'b1;
+      work_next.room = room1a - left1;
+      work_next.at_end = end1a;
+    end else if (full0) begin
+      work_next.cursor.lane = block_end;
+      work_next.cursor.word = cur.word + 1'b1;
+      work_next.room = room1a;
+      work_next.at_end = end1a;
+    end else begin
+      work_next.cursor.lane = cur.lane + LANE_W'(left0);
+      work_next.room = room0 - left0;
     end
 
-    cursor_next = cur;
-    seg_done = seg_valid_i && ((SEG_CNT_W + 1)'(offset_q) + consumed == (SEG_CNT_W + 1)'(seg_count_i));
+    // the segment ends when a piece takes less than its room or nothing is left after it
+    if (!full0 || (left1 == '0)) begin
+      seg_done = plan;
+    end else if (!has1) begin
+      seg_done = 1'b0;
+    end else if (!full1 || (left2 == '0)) begin
+      seg_done = plan;
+    end else begin
+      seg_done = plan && has2 && (!full2 || (left2 == room2));
+    end
   end
 
-  assign seg_ready_o = seg_done;
+  assign seg_pop   = seg_done;
+  assign row_after = (work_row_q == ROW_W'(job_i.qm - 1'b1)) ? '0 : work_row_q + 1'b1;
 
   // plan register
   piece_t [MAX_PIECES-1:0] piece_q;
@@ -155,30 +392,85 @@ module gdr_rr_position
   logic last_q;
   logic done_q;
 
+  // The job context is valid from the cycle after start, and the first segment comes at
+  // least three cycles after start, so the rows are prepared in two steps.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cursor_q <= '0;
+      row_q <= '0;
+      work_row_q <= '0;
+      work_q <= '0;
+      steps_q <= '0;
       offset_q <= '0;
-      piece_q  <= '0;
-      last_q   <= 1'b0;
-      done_q   <= 1'b0;
+      init_q <= '0;
+      piece_q <= '0;
+      last_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
+      init_q <= {init_q[0], start_i};
       if (start_i) begin
-        cursor_q <= rows_i;
+        for (int unsigned r = 0; r < ROWS_MAX; r++) begin
+          row_q[r].cursor <= rows_i[r];
+        end
         offset_q <= '0;
-      end else if (seg_valid_i) begin
-        cursor_q[seg_row_i] <= cursor_next;
+      end else if (init_q[0]) begin
+        for (int unsigned r = 0; r < ROWS_MAX; r++) begin
+          logic [ LANE_W-1:0] limit;
+          logic [ LANE_W-1:0] rest;
+          logic [SEG_CNT_W:0] block;
+          limit = column_limit(row_q[r].cursor.col, geom.limits);
+          rest  = limit - row_q[r].cursor.lane;
+          block = BLOCK_ROOM - (SEG_CNT_W + 1)'(row_q[r].cursor.lane[BLOCK_SHIFT-1:0]);
+          row_q[r].limit <= limit;
+          row_q[r].at_end <= (rest <= LANE_W'(block));
+          row_q[r].room <= (rest <= LANE_W'(block)) ? (SEG_CNT_W + 1)'(rest) : block;
+          row_q[r].ahead[0] <= next_column(row_q[r].cursor.col, geom);
+        end
+        work_row_q <= '0;
+        steps_q.after_fill <= next_column(geom.limits.fill_col, geom);
+        steps_q.after_ncb <= next_column(geom.limits.ncb_col, geom);
+        steps_q.skip_to_kb <= '{
+            col: geom.kb,
+            word: gdr_rr_col_word(geom.kb, geom.nb),
+            limit: column_limit(geom.kb, geom.limits),
+            jump: 1'b1
+        };
+        steps_q.skip_to_start <= '{
+            col: COL_W'(2),
+            word: '0,
+            limit: column_limit(COL_W'(2), geom.limits),
+            jump: 1'b1
+        };
+        steps_q.before_fill <= geom.limits.fill_col - 1'b1;
+        steps_q.before_ncb <= geom.limits.ncb_col - 1'b1;
+      end else if (init_q[1]) begin
+        for (int unsigned r = 0; r < ROWS_MAX; r++) begin
+          row_q[r].ahead[1] <= step_column(row_q[r].ahead[0].col, row_q[r].ahead[0].word, geom.nb,
+                                           geom.limits, steps_q);
+        end
+        work_q <= row_q[0];
+        work_q.ahead[1] <= step_column(
+            row_q[0].ahead[0].col, row_q[0].ahead[0].word, geom.nb, geom.limits, steps_q
+        );
+      end else if (plan) begin
         offset_q <= seg_done ? '0 : offset_q + SEG_CNT_W'(consumed);
+        work_q   <= work_next;
+        if (seg_done) begin
+          row_q[work_row_q] <= work_next;
+          work_row_q <= row_after;
+          if (row_after != work_row_q) begin
+            work_q <= row_q[row_after];
+          end
+        end
       end
       piece_q <= piece;
-      last_q  <= seg_done && seg_last_i;
+      last_q  <= seg_done && seg.last;
       done_q  <= last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (seg_valid_i) begin
-      data_q <= seg_data_i;
+    if (plan) begin
+      data_q <= seg.data;
     end
   end
 
@@ -259,7 +551,7 @@ module gdr_rr_position
   assign done_o = done_q;
 
   logic unused;
-  assign unused = ^job_i;
+  assign unused = ^{job_i, seg_queued};
 
   `GDR_ASSERT(
       one_piece_per_bank,
@@ -267,11 +559,17 @@ module gdr_rr_position
   `GDR_ASSERT(
       pieces_distinct,
       (piece_q[0].valid && piece_q[2].valid) |-> (piece_q[0].word[1:0] != piece_q[2].word[1:0]) && (piece_q[1].word[1:0] != piece_q[2].word[1:0]))
-  `GDR_ASSERT(progress, seg_valid_i |-> (consumed != '0))
+  `GDR_ASSERT(progress, plan |-> (consumed != '0))
   `GDR_ASSERT(
-      cursor_in_buffer,
-      seg_valid_i |-> (cursor_q[seg_row_i].col >= COL_W'(2)) && (cursor_q[seg_row_i].col <= job_i.ncb_col))
+      done_when_consumed,
+      plan |-> (seg_done == ((SEG_CNT_W + 1)'(offset_q) + consumed == (SEG_CNT_W + 1)'(seg.count))))
+  `GDR_ASSERT(rows_in_turn, plan |-> (seg.row == work_row_q))
+  `GDR_ASSERT(cursor_in_buffer,
+              plan |-> (work_q.cursor.col >= COL_W'(2)) && (work_q.cursor.col <= job_i.ncb_col))
+  `GDR_ASSERT(cursor_inside_column,
+              plan |-> (work_q.cursor.lane < work_q.limit) && (work_q.room != '0))
   `GDR_ASSERT(segment_count, seg_valid_i |-> (seg_count_i != '0) && (32'(seg_count_i) <= BEAT_LLRS))
+  `GDR_ASSERT(start_when_empty, start_i |-> !seg_valid)
   `GDR_ASSERT_KNOWN(op_valid_known, op_valid_o)
 
 endmodule

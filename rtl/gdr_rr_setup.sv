@@ -150,6 +150,11 @@ module gdr_rr_setup
   logic [PAGE_W-1:0] page_end;
   logic [PAGE_W-1:0] page_last;
   logic [MAX_CB_PAGES-1:0] touched;
+  logic all_reached_q;
+  logic wraps_q;
+  logic [POS_W-1:0] pos_start_q;
+  logic [POS_W-1:0] pos_end_q;
+  logic [MAX_CB_PAGES-1:0] touched_next_q;
 
   always_comb begin
     end_sum = (E_W + 1)'(t0_q) + (E_W + 1)'(job.e) - 1'b1;
@@ -159,13 +164,13 @@ module gdr_rr_setup
     pos_start = tx_to_pos(t0_q, job.filler_start, job.filler);
     pos_end = tx_to_pos(t_end, job.filler_start, job.filler);
     pos_last = POS_W'(job.ncb) - 1'b1;
-    page_start = gdr_rr_page(pos_start);
-    page_end = gdr_rr_page(pos_end);
+    page_start = gdr_rr_page(pos_start_q);
+    page_end = gdr_rr_page(pos_end_q);
     page_last = gdr_rr_page(pos_last);
     for (int unsigned p = 0; p < MAX_CB_PAGES; p++) begin
-      if (all_reached) begin
+      if (all_reached_q) begin
         touched[p] = (PAGE_W'(p) <= page_last);
-      end else if (wraps) begin
+      end else if (wraps_q) begin
         touched[p] = ((PAGE_W'(p) >= page_start) && (PAGE_W'(p) <= page_last))
                      || (PAGE_W'(p) <= page_end);
       end else begin
@@ -269,6 +274,24 @@ module gdr_rr_setup
     endcase
   end
 
+  // The reach takes two register stages on its way to mod_done, which comes at least six
+  // cycles after t0_q settles, so the stages cost no time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      all_reached_q <= 1'b0;
+      wraps_q <= 1'b0;
+      pos_start_q <= '0;
+      pos_end_q <= '0;
+      touched_next_q <= '0;
+    end else begin
+      all_reached_q <= all_reached;
+      wraps_q <= wraps;
+      pos_start_q <= pos_start;
+      pos_end_q <= pos_end;
+      touched_next_q <= touched;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
@@ -311,8 +334,8 @@ module gdr_rr_setup
         step_q <= NCB_W'(mod_rem);
         row_t_q <= t0_q;
         row_q <= '0;
-        highest_q <= (all_reached || wraps) ? pos_last : pos_end;
-        touched_q <= touched;
+        highest_q <= (all_reached_q || wraps_q) ? pos_last : pos_end_q;
+        touched_q <= touched_next_q;
       end
 
       // row starts, one per cycle

@@ -22,16 +22,16 @@ module gdr_sched
     input  gdr_job_t job_i,
 
     // llr pool
-    input  logic                   llr_done_valid_i,
-    input  gdr_jid_t               llr_done_jid_i,
-    input  logic         [E_W-1:0] llr_done_count_i,
-    input  logic                   llr_done_error_i,
-    output logic                   pool_free_valid_o,
-    output gdr_jid_t               pool_free_jid_o,
-    output logic [GEN_W-1:0]       pool_free_gen_o,
-    output logic                   fetch_req_valid_o,
-    input  logic                   fetch_req_ready_i,
-    output gdr_bus_req_t           fetch_req_o,
+    input  logic                     llr_done_valid_i,
+    input  gdr_jid_t                 llr_done_jid_i,
+    input  logic         [  E_W-1:0] llr_done_count_i,
+    input  logic                     llr_done_error_i,
+    output logic                     pool_free_valid_o,
+    output gdr_jid_t                 pool_free_jid_o,
+    output logic         [GEN_W-1:0] pool_free_gen_o,
+    output logic                     fetch_req_valid_o,
+    input  logic                     fetch_req_ready_i,
+    output gdr_bus_req_t             fetch_req_o,
 
     // harq reservation
     output logic          harq_req_valid_o,
@@ -206,9 +206,9 @@ module gdr_sched
     end
   end
 
-  assign fsm_rd = take;
+  assign fsm_rd = (state_q == SC_READ_JOB);
   assign job_rd_en = fsm_rd || refresh;
-  assign job_rd_addr = fsm_rd ? take_jid : gdr_jid_t'({refresh_queue, base_q[refresh_queue]});
+  assign job_rd_addr = fsm_rd ? cur_jid_q : gdr_jid_t'({refresh_queue, base_q[refresh_queue]});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,9 +498,12 @@ module gdr_sched
               release_valid <= take_fetched;
               release_pages <= beats_to_pages(head_q[take_queue].beats);
             end
-            state_q <= SC_LOAD_JOB;
+            state_q <= SC_READ_JOB;
           end
         end
+
+        // the job record is read one cycle after the choice to keep the grant off the RAM address
+        SC_READ_JOB: state_q <= SC_LOAD_JOB;
 
         SC_LOAD_JOB: begin
           cur_job_q <= job_rd_data;

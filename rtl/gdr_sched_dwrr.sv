@@ -42,22 +42,26 @@ module gdr_sched_dwrr
   localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'({1'b0, {(DEFICIT_W - 1) {1'b1}}});
   localparam logic signed [SUM_W-1:0] SUM_MIN = -SUM_MAX - 1;
 
-  logic signed [ DEFICIT_W-1:0] engine_q       [NUM_QUEUES];
-  logic signed [ DEFICIT_W-1:0] fe_q           [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] engine_credit_q[NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] fe_credit_q    [NUM_QUEUES];
-  logic        [   QUEUE_W-1:0] last_q;
-  logic        [NUM_QUEUES-1:0] entitled;
-  logic        [NUM_QUEUES-1:0] candidates;
-  logic                         round;
+  logic signed [   DEFICIT_W-1:0] engine_q       [NUM_QUEUES];
+  logic signed [   DEFICIT_W-1:0] fe_q           [NUM_QUEUES];
+  logic        [    CREDIT_W-1:0] engine_credit_q[NUM_QUEUES];
+  logic        [    CREDIT_W-1:0] fe_credit_q    [NUM_QUEUES];
+  logic        [     QUEUE_W-1:0] last_q;
+  logic        [  NUM_QUEUES-1:0] entitled;
+  logic        [  NUM_QUEUES-1:0] candidates;
+  logic                           round;
+  logic signed [   DEFICIT_W-1:0] engine_next    [NUM_QUEUES];
+  logic signed [CORRECTION_W-1:0] correction_q   [NUM_QUEUES];
+  logic signed [   DEFICIT_W-1:0] fe_next        [NUM_QUEUES];
 
+  // the sum fits when its top bits agree, otherwise it clips toward its sign
   function automatic logic signed [DEFICIT_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value > SUM_MAX) begin
-      return SUM_MAX[DEFICIT_W-1:0];
-    end else if (value < SUM_MIN) begin
-      return SUM_MIN[DEFICIT_W-1:0];
+    logic [SUM_W-DEFICIT_W:0] top;
+    top = value[SUM_W-1:DEFICIT_W-1];
+    if ((top == '0) || (top == '1)) begin
+      return value[DEFICIT_W-1:0];
     end
-    return value[DEFICIT_W-1:0];
+    return value[SUM_W-1] ? SUM_MIN[DEFICIT_W-1:0] : SUM_MAX[DEFICIT_W-1:0];
   endfunction
 
   // credit per round, a weight of zero counting as one
@@ -111,56 +115,76 @@ module gdr_sched_dwrr
         last_q <= grant_queue_o;
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        logic signed [SUM_W-1:0] engine_base;
-        logic signed [SUM_W-1:0] fe_base;
-        logic signed [SUM_W-1:0] engine_add;
-        logic signed [SUM_W-1:0] fe_add;
-        logic signed [SUM_W-1:0] correction;
-        logic signed [SUM_W-1:0] engine_sum;
-        logic signed [SUM_W-1:0] fe_sum;
-        logic signed [DEFICIT_W-1:0] engine_next;
-        logic signed [DEFICIT_W-1:0] fe_next;
+        engine_q[q] <= engine_next[q];
+        fe_q[q] <= fe_next[q];
+      end
+    end
+  end
 
-        // a round adds one credit to the debt, or sets a credit balance to exactly one credit
-        engine_base = SUM_W'(engine_q[q]);
-        fe_base = SUM_W'(fe_q[q]);
-        engine_add = '0;
-        fe_add = '0;
-        if (round && eligible_i[q]) begin
-          if (!engine_q[q][DEFICIT_W-1]) begin
-            engine_base = '0;
-          end
-          if (!fe_q[q][DEFICIT_W-1]) begin
-            fe_base = '0;
-          end
-          engine_add = SUM_W'(engine_credit_q[q]);
-          fe_add = SUM_W'(fe_credit_q[q]);
-        end
-        if (charge_valid_i && (charge_queue_i == QUEUE_W'(q))) begin
-          engine_add = -SUM_W'(charge_cycles_i);
-          fe_add = -SUM_W'(charge_fe_cycles_i);
-        end
-        correction = '0;
+  // A correction lands one cycle late, which is harmless because it trails the end of the
+  // decode by a variable time anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        correction_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        correction_q[q] <= '0;
         if (correct_valid_i && (correct_queue_i == QUEUE_W'(q))) begin
-          correction = SUM_W'(correct_cycles_i);
+          correction_q[q] <= correct_cycles_i;
         end
-        engine_sum = engine_base + engine_add + correction;
-        fe_sum = fe_base + fe_add;
+      end
+    end
+  end
 
-        engine_next = saturate(engine_sum);
-        fe_next = saturate(fe_sum);
+  // Every candidate sum is formed from registers and the round or charge only selects one,
+  // to keep the round decision out of the 35-bit add. A round and a charge never meet, so
+  // the priority between them is free.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic signed [SUM_W-1:0] engine_own;
+      logic signed [SUM_W-1:0] fe_own;
+      logic signed [SUM_W-1:0] engine_debt;
+      logic signed [SUM_W-1:0] fe_debt;
+      logic signed [SUM_W-1:0] correction;
+      logic signed [DEFICIT_W-1:0] engine_keep;
+      logic signed [DEFICIT_W-1:0] engine_charged;
+      logic signed [DEFICIT_W-1:0] engine_round;
+      logic signed [DEFICIT_W-1:0] fe_charged;
+      logic signed [DEFICIT_W-1:0] fe_round;
 
-        // a queue with nothing waiting keeps its debt but drops its credit
-        if (!backlog_i[q]) begin
-          if (!engine_next[DEFICIT_W-1]) begin
-            engine_next = '0;
-          end
-          if (!fe_next[DEFICIT_W-1]) begin
-            fe_next = '0;
-          end
+      // a round adds one credit to the debt, or sets a credit balance to exactly one credit
+      engine_own = SUM_W'(engine_q[q]);
+      fe_own = SUM_W'(fe_q[q]);
+      engine_debt = engine_q[q][DEFICIT_W-1] ? engine_own : '0;
+      fe_debt = fe_q[q][DEFICIT_W-1] ? fe_own : '0;
+      correction = SUM_W'(correction_q[q]);
+
+      engine_keep = saturate(engine_own + correction);
+      engine_charged = saturate(engine_own - SUM_W'(charge_cycles_i) + correction);
+      engine_round = saturate(engine_debt + SUM_W'(engine_credit_q[q]) + correction);
+      fe_charged = saturate(fe_own - SUM_W'(charge_fe_cycles_i));
+      fe_round = saturate(fe_debt + SUM_W'(fe_credit_q[q]));
+
+      engine_next[q] = engine_keep;
+      fe_next[q] = fe_q[q];
+      if (charge_valid_i && (charge_queue_i == QUEUE_W'(q))) begin
+        engine_next[q] = engine_charged;
+        fe_next[q] = fe_charged;
+      end else if (round && eligible_i[q]) begin
+        engine_next[q] = engine_round;
+        fe_next[q] = fe_round;
+      end
+
+      // a queue with nothing waiting keeps its debt but drops its credit
+      if (!backlog_i[q]) begin
+        if (!engine_next[q][DEFICIT_W-1]) begin
+          engine_next[q] = '0;
         end
-        engine_q[q] <= engine_next;
-        fe_q[q] <= fe_next;
+        if (!fe_next[q][DEFICIT_W-1]) begin
+          fe_next[q] = '0;
+        end
       end
     end
   end

@@ -19,6 +19,7 @@ package gdr_sched_pkg;
   typedef enum logic [2:0] {
     SC_SETTLE   = 3'd0,
     SC_PICK     = 3'd1,
+    SC_READ_JOB = 3'd6,
     SC_LOAD_JOB = 3'd2,
     SC_HARQ_REQ = 3'd3,
     SC_HARQ_RSP = 3'd4,
