@@ -78,10 +78,10 @@ buffering.
      - ``u_alloc.used_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
-     - not timed
-     -
-     -
-     -
+     - 19,279
+     - 1,198
+     - ``rd_addr_q``
+     - bank macro address
    * - ``gdr_out_packer``
      - LANES=96
      - 88,766
@@ -119,9 +119,11 @@ buffering.
      - ``queue_q``
      - ``slot_limit_q``
 
-``gdr_harq_sram`` at PAGE_COUNT=128 does not elaborate. Its banks are 512
-words deep, the single-port RAM wrapper picks the 2048x39 macro for them, and
-the wrapper then selects 11 address bits from a 9-bit address.
+``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
+512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
+and then selected 11 address bits from a 9-bit address. The wrapper now uses
+the 256-bit macros for every array wider than 39 bits and extends the address
+to the tile's width.
 
 Fixes
 -----
