@@ -78,7 +78,7 @@ const Layout kJobLayout{{{"jid", 9}, {"tag", 32}, {"status", 5}, {"bg", 1}, {"zc
                          {"estimate", 20}, {"fe_estimate", 20}, {"generation", 8},
                          {"llr_addr", 64}, {"out_addr", 64}}};
 
-const Layout kCfgLayout{{{"enable", 1}, {"weight", 8}, {"harq_quota", 13}, {"pool_share", 10},
+const Layout kCfgLayout{{{"enable", 1}, {"weight", 8}, {"harq_quota", 14}, {"pool_share", 10},
                          {"slot_limit", 6}, {"iter_cap", 5}, {"desc_ring_log2", 5},
                          {"cpl_ring_log2", 5}, {"desc_base", 64}, {"cpl_base", 64},
                          {"irq_count", 8}, {"irq_timer", 16}}};

@@ -50,7 +50,7 @@ const Layout kDesc{{{"tag", 32}, {"bg", 1}, {"zc", 9}, {"rv", 2}, {"qm", 4}, {"e
                     {"ncb", 15}, {"filler", 14}, {"tbs", 21}, {"cb_count", 8}, {"cb_index", 8},
                     {"harq_proc", 4}, {"ndi", 1}, {"harq_en", 1}, {"et_en", 1},
                     {"iter_limit", 5}, {"generation", 8}, {"llr_addr", 64}, {"out_addr", 64}}};
-const Layout kCfg{{{"enable", 1}, {"weight", 8}, {"harq_quota", 13}, {"pool_share", 10},
+const Layout kCfg{{{"enable", 1}, {"weight", 8}, {"harq_quota", 14}, {"pool_share", 10},
                    {"slot_limit", 6}, {"iter_cap", 5}, {"desc_ring_log2", 5},
                    {"cpl_ring_log2", 5}, {"desc_base", 64}, {"cpl_base", 64}, {"irq_count", 8},
                    {"irq_timer", 16}}};
