@@ -18,6 +18,8 @@ import sys
 import tempfile
 
 TABLE = 'dv/mutants/table.tsv'
+RESOLVED = 'dv/mutants/resolved.tsv'
+MAX_WAIVED = 2
 FIELDS = ['id', 'file', 'line', 'class', 'operator', 'old', 'new', 'test']
 SEED = 'gondar-ldpc-mutants'
 
@@ -106,6 +108,19 @@ def shuffled(lines, count):
     finally:
         os.unlink(source.name)
     return [line for line in result.stdout.splitlines() if line]
+
+
+def read_resolved():
+    # rows shown equivalent by a proof, or waived with a reason
+    resolved = {}
+    if os.path.exists(RESOLVED):
+        with open(RESOLVED) as handle:
+            for line in handle:
+                if line.startswith('#') or not line.strip():
+                    continue
+                row_id, kind, evidence = (line.rstrip('\n').split('\t') + ['', ''])[:3]
+                resolved[row_id] = (kind, evidence)
+    return resolved
 
 
 def read_table():
@@ -206,12 +221,24 @@ def run(ids, units, timeout, jobs):
             else:
                 not_run.append((row, reason))
 
-    for row in survived:
+    resolved = read_resolved()
+    waived = [row for row in survived if resolved.get(row['id'], ('',))[0] == 'waived']
+    equivalent = [row for row in survived if resolved.get(row['id'], ('',))[0] == 'equivalent']
+    open_rows = [row for row in survived if row not in waived and row not in equivalent]
+    for row in equivalent:
+        print(f"EQUIVALENT {row['id']} ({resolved[row['id']][1]})")
+    for row in waived:
+        print(f"WAIVED   {row['id']} ({resolved[row['id']][1]})")
+    for row in open_rows:
         print(f"SURVIVED {row['id']} {row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}")
     for row, reason in not_run:
         print(f"NOT RUN  {row['id']} {row['file']}:{row['line']} ({reason})")
-    print(f'{len(killed)} killed, {len(survived)} survived, {len(not_run)} not run')
-    return 0 if not survived and not not_run else 1
+    print(f'{len(killed)} killed, {len(equivalent)} equivalent, {len(waived)} waived, '
+          f'{len(open_rows)} survived, {len(not_run)} not run')
+    if len(waived) > MAX_WAIVED:
+        print(f'more than {MAX_WAIVED} rows waived')
+        return 1
+    return 0 if not open_rows and not not_run else 1
 
 
 def main():

@@ -297,6 +297,24 @@ class Bench {
     stats.expect(tx_done(id), "directed transmission completes", cycle_);
   }
 
+  // the front end withholds the write-back of one job, and every later one queues behind it
+  void hold_write_back(int id) { wb_hold_ = id; }
+  void release_write_back() { wb_hold_ = -1; }
+  void wait_reserved(int id, int limit) {
+    int guard = 0;
+    while (!jobs_[id].reserved && guard++ < limit) step();
+    stats.expect(jobs_[id].reserved, "directed reservation", cycle_, id);
+  }
+  // distinct storage pages written for the code block of a job on its current chain
+  std::set<uint32_t> block_pages(int id) const {
+    const Job& j = jobs_[id];
+    std::set<uint32_t> pages;
+    for (int s = 0; s < kMaxCbPages; ++s) {
+      auto it = page_of_.find({j.queue, j.proc, j.chain, j.cb, s});
+      if (it != page_of_.end()) pages.insert(it->second);
+    }
+    return pages;
+  }
   void stop_drivers() {
     for (auto& row : drivers_)
       for (auto& d : row) d.active = false;
@@ -346,6 +364,7 @@ class Bench {
   std::vector<Word> wb_beats_;
   std::vector<std::array<int, 4>> wb_meta_;  // page, word, empty, last
   int wb_job_ = -1;
+  int wb_hold_ = -1;
   std::size_t wb_index_ = 0;
   bool wb_presenting_ = false;
   bool tb_presenting_ = false;
@@ -383,6 +402,7 @@ class Bench {
     acks_.clear();
     tb_queue_.clear();
     wb_job_ = -1;
+    wb_hold_ = -1;
     wb_presenting_ = false;
     tb_presenting_ = false;
     flush_mask_ = 0;
@@ -615,7 +635,9 @@ class Bench {
     // front end
     top_->pf_hdr_ready_i = chance(knobs_.p_hdr);
     top_->pf_data_ready_i = chance(knobs_.p_data);
-    if (wb_job_ < 0 && !wb_order_.empty() && jobs_[wb_order_.front()].pf_done) start_wb(wb_order_.front());
+    if (wb_job_ < 0 && !wb_order_.empty() && jobs_[wb_order_.front()].pf_done && wb_order_.front() != wb_hold_) {
+      start_wb(wb_order_.front());
+    }
     if (wb_job_ >= 0 && (wb_presenting_ || chance(knobs_.p_wb))) {
       wb_presenting_ = true;
       const Job& j = jobs_[wb_job_];
@@ -1080,6 +1102,32 @@ int main(int argc, char** argv) {
   // reset in mid traffic, then traffic from the first cycle after it
   bench.reset_in_traffic();
   bench.run(30000, calm);
+  bench.flush_all();
+  // a chain detached while the previous chain of its process is still parked is linked in front
+  // of it, and the pages of both return to the free list once each, so the four-page block
+  // allocated after them gets four distinct pages
+  {
+    bench.reset(5);
+    bench.stop_drivers();
+    int ncb = 2 * kPageLlrs;
+    int first = bench.post_tx(7, 2, 0, 384, ncb, {{0, 1}}, {}, false);
+    bench.hold_write_back(bench.tx(first).jobs[0]);
+    int second = bench.post_tx(7, 2, 1, 384, ncb, {{0, 1}}, {}, false);
+    int third = bench.post_tx(7, 2, 0, 384, ncb, {{0, 1}}, {}, false);
+    bench.wait_reserved(bench.tx(third).jobs[0], 20000);
+    bench.release_write_back();
+    for (int t : {first, second, third}) {
+      bench.wait_tx(t, 20000);
+      bench.stats.expect(bench.job(bench.tx(t).jobs[0]).act == kActAppend, "parked chains append", bench.cycle(), t);
+    }
+    int reuse = bench.post_tx(8, 3, 0, 384, 4 * kPageLlrs, {{0, 1, 2, 3}}, {}, false);
+    bench.wait_tx(reuse, 20000);
+    int id = bench.tx(reuse).jobs[0];
+    bench.stats.expect(bench.job(id).act == kActAppend, "reuse appends", bench.cycle());
+    std::set<uint32_t> pages = bench.block_pages(id);
+    bench.stats.expect(pages.size() == 4, "four distinct pages after the merged free", bench.cycle(),
+                       static_cast<long>(pages.size()));
+  }
   bench.flush_all();
 
   std::printf("harq_mgr %d pages: %llu jobs done, %llu appends, %llu combines, %llu refused, %llu errors\n", kPages,

@@ -630,7 +630,7 @@ int run_cycles(uint32_t seed) {
   }
   std::printf("cycles-engine: %d misses against 1.15 x circulants, %d result mismatches\n",
               misses, mismatches);
-  return 0;
+  return (misses == 0 && mismatches == 0) ? 0 : 1;
 }
 
 }  // namespace

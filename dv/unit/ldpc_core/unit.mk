@@ -20,14 +20,18 @@ LDPC_CORE_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+$(LDPC_CORE_SEED)
 UNIT_TESTS += unit-ldpc_core
 ENGINE_CYCLES_TARGETS += cycles-engine
 
-.PHONY: unit-ldpc_core cycles-engine
+.PHONY: unit-ldpc_core ldpc_core-cases cycles-engine
 
-unit-ldpc_core: $(LDPC_CORE_BINS) $(LDPC_CORE_WORDS)
+# the unit test includes the cycle check, because a write order that costs cycles decodes the same bits
+unit-ldpc_core: ldpc_core-cases cycles-engine
+
+ldpc_core-cases: $(LDPC_CORE_BINS) $(LDPC_CORE_WORDS)
 	@for bin in $(LDPC_CORE_BINS); do \
 	  $$bin --cases $(LDPC_CORE_CASES) --codewords $(LDPC_CORE_WORDS) \
 	    --seed $(LDPC_CORE_SEED) $(LDPC_CORE_PLUSARGS) || exit 1; \
 	done
 
+# fails when any graph and active-layer count misses 1.15 x circulants per iteration
 cycles-engine: $(LDPC_CORE_BUILD)/384/Vgdr_ldpc_core
 	$(LDPC_CORE_BUILD)/384/Vgdr_ldpc_core --cycles --seed $(LDPC_CORE_SEED) $(LDPC_CORE_PLUSARGS)
 
