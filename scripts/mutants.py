@@ -80,11 +80,13 @@ def owner(path):
     return OWNERS.get(best)
 
 
-def candidates():
+def candidates(prefixes=()):
     rows = []
     for name in sorted(os.listdir('rtl')):
         path = os.path.join('rtl', name)
         if not name.endswith('.sv') or name.endswith('_pkg.sv') or owner(path) is None:
+            continue
+        if prefixes and not any(name.startswith(prefix) for prefix in prefixes):
             continue
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
@@ -142,10 +144,10 @@ def write_table(rows):
             writer.writerow(row)
 
 
-def draw(count):
+def draw(count, prefixes=()):
     table = read_table()
     taken = {(row['file'], row['line']) for row in table}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates(prefixes) if (c[0], str(c[1])) not in taken]
     picked = []
     for kind in ('control', 'data'):
         keys = [f'{path}:{number}' for path, number, k, _ in pool if k == kind]
@@ -246,6 +248,8 @@ def main():
     sub = parser.add_subparsers(dest='command', required=True)
     draw_parser = sub.add_parser('draw')
     draw_parser.add_argument('--count', type=int, default=30)
+    draw_parser.add_argument('--files', default='',
+                             help='comma-separated file-name prefixes of changed logic')
     run_parser = sub.add_parser('run')
     run_parser.add_argument('--ids', default='')
     run_parser.add_argument('--units', default='')
@@ -253,7 +257,7 @@ def main():
     run_parser.add_argument('--jobs', type=int, default=2)
     args = parser.parse_args()
     if args.command == 'draw':
-        draw(args.count)
+        draw(args.count, tuple(p for p in args.files.split(',') if p))
         return 0
     ids = set(filter(None, args.ids.split(',')))
     units = set(filter(None, args.units.split(',')))
