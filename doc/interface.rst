@@ -365,27 +365,77 @@ Registers
 Errors
 ------
 
+An error is reported in up to three places. The completion status names the
+job that failed. The queue's ``E_STATUS`` register records, until software
+clears it, the errors that no completion reports or that a completion cannot
+attribute, and can raise the queue's interrupt. The statistics count
+completions by outcome. Every error leaves the queue running.
+
 .. list-table::
    :header-rows: 1
 
    * - condition
-     - outcome
+     - completion status
+     - ``E_STATUS``
+     - statistics
    * - a descriptor check fails
-     - error completion on the job's own queue, no decode, no HARQ change
-   * - LLR count mismatch or share overrun (inline build)
-     - error completion
-   * - error response on a descriptor or LLR fetch, an output write or a
-       completion write
-     - error completion where a job is known, error status bit, the queue
-       keeps running
-   * - error response on a HARQ access
-     - the job's completion fails and the process is dropped
+     - ``ERR_BG`` to ``ERR_HARQ_GEOM``, ``ERR_ADDR``; no decode, no HARQ change
+     -
+     - ``S_ERRORS``
+   * - LLR count mismatch (inline build)
+     - ``ERR_LLR_COUNT``
+     -
+     - ``S_ERRORS``
+   * - share overrun (inline build)
+     - ``ERR_POOL``
+     - ``POOL_DROP``
+     - ``S_ERRORS``, ``DROP_COUNT``
+   * - input beat dropped by the LLR pool for a job that has completed, been
+       read or been released (inline build)
+     - none
+     - ``POOL_DROP``
+     - ``DROP_COUNT``
+   * - input beat dropped by the stream ingress (slot not posted, other
+       generation, bad ``tkeep``)
+     - none
+     -
+     - ``DROP_COUNT``
+   * - error response on a descriptor fetch
+     - ``ERR_DESC_BUS``; the tag may be wrong, the ring index is right
+     - ``DESC_RD``
+     - ``S_ERRORS``
+   * - error response on an LLR fetch
+     - ``ERR_LLR_BUS``
+     -
+     - ``S_ERRORS``
+   * - error response on an output write
+     - ``ERR_OUT_BUS``
+     -
+     - ``S_ERRORS``
+   * - error response on a completion write
+     - the entry is lost, ``Q_CPL_PI`` still advances
+     - ``CPL_WR``
+     - ``S_ERRORS``
+   * - error response on a HARQ read or write
+     - ``ERR_HARQ_BUS`` (``FLUSHED`` if the queue is flushing); the process is
+       dropped
+     - ``HARQ``
+     - ``S_ERRORS``
    * - HARQ pages unavailable
-     - decode, store nothing, HARQ-stored flag clear
+     - ``OK``, HARQ-stored flag clear
+     -
+     - ``S_HARQ_NOT_STORED``
    * - CRC failure
-     - data delivered, CRC flags clear
+     - ``OK``, CRC flags clear; the data is delivered
+     -
+     -
    * - queue flush
-     - ``FLUSHED`` completions (see :doc:`queues`)
+     - ``FLUSHED`` (see :doc:`queues`)
+     -
+     - ``S_ERRORS``
+
+A job's completion is released only after every HARQ write of the job has
+been acknowledged, so no HARQ error arrives after the completion of its job.
 
 Requests that meet
 ------------------
@@ -462,3 +512,6 @@ must accept either order.
    * - a register read and a hardware update of the same counter
      - the read returns the value before or after the update; the order is
        free
+   * - an error event and a write of 1 to the same ``E_STATUS`` bit in one
+       cycle
+     - the bit stays set

@@ -6,6 +6,29 @@ dispatched, so the front end never waits on a bus or on the input stream. It
 is filled by the look-aside fetch engine or by the inline stream ingress
 (``gdr_stream_ingress``), and read by the front end.
 
+``gdr_llr_pool`` keeps the chain record and chain state of every job and
+decides the outcome of each beat. Four sub-units do the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``gdr_pool_alloc``
+     - free list of pages, next-page links of the chains
+   * - ``gdr_pool_store``
+     - beat data RAM, chain read sequencer and output buffer
+   * - ``gdr_pool_share``
+     - pages in use and reserved per queue, look-aside prefetch forward
+   * - ``gdr_pool_release``
+     - releases from the scheduler, flush walk, record lookup of released
+       chains
+
+A beat is decided in the cycle after it is taken. Its chain state is read in
+the cycle it is taken, with every update of that clock edge applied, so the
+decision starts from registers. Its data is written one cycle after the
+decision.
+
 Storage
 -------
 
@@ -110,9 +133,11 @@ chain. No completion of the chain follows. The pages return to the free list
 within a few cycles. A chain that is being read must not be released.
 
 ``flush_free_i[q]`` releases every chain of queue q that is not being read,
-one ring slot per cycle. A job released before any of its beats arrived is
-forgotten by the flush. Releases
-from ``free_*`` are served first.
+one ring slot per cycle, starting two cycles after the pulse. Queues are
+walked one at a time, each through all 32 slots, lowest pending queue first,
+and a pulse for a queue that is being walked walks it again afterwards. A job
+released before any of its beats arrived is forgotten by the flush. Releases
+from ``free_*`` are served first and hold the walk for that cycle.
 
 Reads
 -----
@@ -140,9 +165,11 @@ is held in the output register.
 Drops
 -----
 
-``drop_o`` pulses once for every beat the pool drops. The ingress pulses its
-own ``drop_o`` for every beat it drops. The core adds both to the drop
-counter (``REG_DROP_COUNT``).
+``drop_o`` pulses once for every beat the pool drops, with the beat's queue on
+``drop_queue_o``. The ingress pulses its own ``drop_o`` for every beat it
+drops. The core adds both to the drop counter (``DROP_COUNT``), and in the
+inline build it sets ``POOL_DROP`` in the ``E_STATUS`` register of the queue
+of every beat the pool drops.
 
 Stream ingress
 --------------

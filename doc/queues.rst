@@ -70,7 +70,9 @@ request reads 1 to 4 consecutive descriptors (2 to 8 beats of 32 bytes) from
 ``desc_base + 64 (desc_ci mod R)``, never past the end of the ring, and its tag
 is the identity of the first descriptor. The beats of one request return in
 order. An error response on either beat of a descriptor marks that descriptor
-with a bus error, and the parser completes it with ``ERR_DESC_BUS``. In the
+with a bus error, and the parser completes it with ``ERR_DESC_BUS``. The
+queue's ``DESC_RD`` error bit is set when the descriptor is handed to the
+parser. In the
 inline build one descriptor is read from the on-chip ring per cycle.
 
 Completions
@@ -85,8 +87,9 @@ In the look-aside build an entry is written as one 32-byte beat to
 ``cpl_base + 16 (position mod R)`` rounded down to 32 bytes, with the 16 byte
 strobes of its half, and the writes of one queue are issued in order. The entry
 counts as written, and ``cpl_pi`` advances, when the write response returns.
-An error response advances ``cpl_pi`` as well and is counted in
-``S_ERRORS``, so the ring stays in step and the queue keeps running. In the
+An error response advances ``cpl_pi`` as well, is counted in ``S_ERRORS``
+and sets ``CPL_WR`` in the queue's ``E_STATUS``, so the ring stays in step,
+the queue keeps running and software learns which queue lost an entry. In the
 inline build the entry is written into the on-chip ring one cycle after
 acceptance and ``cpl_pi`` advances in the same cycle.
 
@@ -133,14 +136,21 @@ A flush request during a flush restarts it.
 Interrupts
 ----------
 
-``irq_o[q]`` is a level. It is set when the number of unconsumed completions
-``cpl_pi - cpl_ci`` reaches ``irq_count`` (count zero turns this off), or
-when the completion ring has been non-empty for ``irq_timer`` cycles (timer
-zero turns this off). Once set it stays high until software makes ``cpl_ci``
-equal ``cpl_pi``, and it falls in the cycle after that. The timer runs from
-the cycle the ring leaves the empty state and is not restarted by a partial
-consumption, so it can fire earlier than the age of the oldest unconsumed
-entry.
+``irq_o[q]`` is a level, the OR of the completion interrupt and the error
+interrupt of the queue. The error interrupt follows ``E_STATUS`` and
+``E_IRQ_EN`` (see :doc:`interface`).
+
+The completion interrupt is set when the number of unconsumed completions
+``cpl_pi - cpl_ci`` reaches ``irq_count`` (count zero turns this off), or when
+the age reaches ``irq_timer`` (timer zero turns this off). The age counts the
+cycles since the ring left the empty state or since the last change of
+``cpl_ci``, whichever is later. Every unconsumed entry was written before that
+cycle, so the timer never fires before the oldest unconsumed entry has waited
+``irq_timer`` cycles, and it fires at most ``irq_timer`` cycles after the
+ring leaves empty or is partly consumed. A change of ``cpl_ci`` does not set
+the interrupt in its own cycle. Once set, the completion interrupt stays high
+until software makes ``cpl_ci`` equal ``cpl_pi``, and it falls in the cycle
+after that.
 
 Statistics
 ----------

@@ -54,10 +54,10 @@ buffering.
      - ``u_dwrr.engine_q``
    * - ``gdr_llr_pool``
      - INLINE=1
-     - 188,677
-     - 40
-     - ``flush_pend_q``
-     - data RAM write enable
+     - 193,521
+     - 477
+     - ``b1_jid_q``
+     - ``u_share.used_q``
    * - ``gdr_stream_ingress``
      -
      - 1,525
@@ -167,6 +167,16 @@ Fixes
      - The reach of the transmission passes two register stages before it is
        used, which costs no time because the residue division ends at least
        six cycles later.
+   * - ``gdr_llr_pool``
+     - flush walk through the chain state read of the released job, the beat
+       decision and the page allocation to the data RAM write enable
+     - 40
+     - A beat reads its chain state, release-pending flag and released
+       generation in the cycle it is taken, with the updates of that edge
+       applied, so the decision starts from registers. A release of the
+       beat's own job is applied to the state the beat read, which needs only
+       a compare of the job identities. The flush walk is registered and walks
+       one queue at a time. Beat data is written one cycle after the decision.
    * - ``gdr_rr_harq_buf``
      - prefetch geometry and cursor through the gearbox pop to the slot RAM
        write data

@@ -115,6 +115,11 @@ module gdr_core
   logic                           win_rsp_valid;
   logic [REG_DATA_W-1:0]          win_rsp_rdata;
   logic                           pool_drop;
+  logic [QUEUE_W-1:0]             pool_drop_queue;
+  logic [NUM_QUEUES-1:0]          err_cpl_wr;
+  logic [NUM_QUEUES-1:0]          err_desc_rd;
+  logic [NUM_QUEUES-1:0]          err_irq;
+  logic [ERR_W-1:0]               err_set[NUM_QUEUES];
 
   // descriptors and parsed jobs
   logic                           desc_valid;
@@ -220,6 +225,19 @@ module gdr_core
     end
   end
 
+  // Error events that no completion carries. A HARQ access error is recorded as well,
+  // because a flushed job reports FLUSHED in place of ERR_HARQ_BUS.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      err_set[q] = '0;
+      err_set[q][ERR_CPL_WR] = err_cpl_wr[q];
+      err_set[q][ERR_DESC_RD] = err_desc_rd[q];
+      err_set[q][ERR_HARQ] = harq_done_valid && harq_done_ready && harq_done.error &&
+          (harq_done.jid.queue == QUEUE_W'(q));
+      err_set[q][ERR_POOL_DROP] = INLINE && pool_drop && (pool_drop_queue == QUEUE_W'(q));
+    end
+  end
+
   // register file
   gdr_regs #(
     .LANES (LANES),
@@ -259,7 +277,9 @@ module gdr_core
     .queue_status_i  (queue_status),
     .irq_status_i    (irq_status),
     .drop_count_i    (drop_count),
-    .free_pages_i    (free_pages)
+    .free_pages_i    (free_pages),
+    .err_set_i       (err_set),
+    .err_irq_o       (err_irq)
   );
 
   // queues and rings
@@ -314,7 +334,10 @@ module gdr_core
     .flush_active_o      (flush_active),
     .flush_free_o        (flush_free),
     .irq_status_o        (irq_status),
-    .irq_o               (irq_o)
+    .irq_o               (irq_o),
+    .err_cpl_wr_o        (err_cpl_wr),
+    .err_desc_rd_o       (err_desc_rd),
+    .err_irq_i           (err_irq)
   );
 
   // descriptor checks
@@ -423,7 +446,8 @@ module gdr_core
     .rd_ready_i           (pool_rd_ready),
     .rd_data_o            (pool_rd_data),
     .rd_last_o            (pool_rd_last),
-    .drop_o               (pool_drop)
+    .drop_o               (pool_drop),
+    .drop_queue_o         (pool_drop_queue)
   );
 
   // front end

@@ -16,6 +16,8 @@ module gdr_irq_coalesce (
   logic [15:0] pending;
   logic        empty;
   logic [15:0] age_q;
+  logic [15:0] ci_q;
+  logic        consumed;
   logic        irq_q;
   logic        count_hit;
   logic        timer_hit;
@@ -23,15 +25,19 @@ module gdr_irq_coalesce (
   assign pending = cpl_pi_i - cpl_ci_i;
   assign empty = (pending == '0);
   assign count_hit = (irq_count_i != '0) && (pending >= 16'(irq_count_i));
-  assign timer_hit = (irq_timer_i != '0) && (age_q >= irq_timer_i);
+  assign timer_hit = (irq_timer_i != '0) && (age_q >= irq_timer_i) && !consumed;
+  assign consumed = (cpl_ci_i != ci_q);
 
-  // age of the unconsumed completions, counted from the ring leaving empty
+  // Restart the age at every consumer update, so it never exceeds the age of the oldest
+  // unconsumed entry and the timer can fire late but never early.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
+      ci_q  <= '0;
       irq_q <= 1'b0;
     end else begin
-      if (empty) begin
+      ci_q <= cpl_ci_i;
+      if (empty || consumed) begin
         age_q <= '0;
       end else if (age_q != '1) begin
         age_q <= age_q + 1'b1;
@@ -51,5 +57,6 @@ module gdr_irq_coalesce (
   `GDR_ASSERT(irq_falls_when_empty, empty |=> !irq_q)
   `GDR_ASSERT_KNOWN(irq_known, irq_o)
   `GDR_COVER(irq_by_timer, timer_hit && !count_hit && !irq_q)
+  `GDR_COVER(timer_restarted, consumed && !empty && (age_q != '0))
 
 endmodule

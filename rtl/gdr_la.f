@@ -36,6 +36,9 @@ rtl/gdr_out_order.sv
 rtl/gdr_out_packer.sv
 rtl/gdr_out_slots.sv
 rtl/gdr_pool_alloc.sv
+rtl/gdr_pool_release.sv
+rtl/gdr_pool_share.sv
+rtl/gdr_pool_store.sv
 rtl/gdr_queue_fetch.sv
 rtl/gdr_queue_mgr.sv
 rtl/gdr_queue_ring.sv

@@ -468,7 +468,19 @@ package gdr_pkg;
   localparam logic [5:0] REG_Q_IRQ_CFG = 6'h3C;
   localparam logic [REG_ADDR_W-1:0] REG_STATS_BASE = 18'h00500;
   localparam int unsigned REG_STATS_STRIDE = 'h20;
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_BASE = 18'h00800;
+  localparam int unsigned REG_ERR_STRIDE = 'h8;
+  localparam logic [2:0] REG_E_STATUS = 3'h0;
+  localparam logic [2:0] REG_E_IRQ_EN = 3'h4;
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_SUMMARY = 18'h00880;
   localparam logic [REG_ADDR_W-1:0] REG_DESC_WINDOW = 18'h10000;
+
+  // error status bits of a queue
+  localparam int unsigned ERR_W = 4;
+  localparam int unsigned ERR_CPL_WR = 0;
+  localparam int unsigned ERR_DESC_RD = 1;
+  localparam int unsigned ERR_HARQ = 2;
+  localparam int unsigned ERR_POOL_DROP = 3;
   localparam logic [REG_ADDR_W-1:0] REG_CPL_WINDOW = 18'h20000;
 
 endpackage

@@ -70,7 +70,12 @@ module gdr_queue_mgr
     output logic [NUM_QUEUES-1:0] flush_active_o,
     output logic [NUM_QUEUES-1:0] flush_free_o,
     output logic [NUM_QUEUES-1:0] irq_status_o,
-    output logic [NUM_QUEUES-1:0] irq_o
+    output logic [NUM_QUEUES-1:0] irq_o,
+
+    // errors that no completion carries
+    output logic [NUM_QUEUES-1:0] err_cpl_wr_o,
+    output logic [NUM_QUEUES-1:0] err_desc_rd_o,
+    input  logic [NUM_QUEUES-1:0] err_irq_i
 );
 
   localparam int unsigned OUT_W = 6;
@@ -125,6 +130,8 @@ module gdr_queue_mgr
   logic                         written_valid;
   logic        [   QUEUE_W-1:0] written_queue;
   logic                         written_error;
+
+  logic        [NUM_QUEUES-1:0] cpl_irq;
 
   // ring reads (IN)
   logic                         ring_rd_valid;
@@ -188,10 +195,11 @@ module gdr_queue_mgr
           cpl_ci_q[q] <= cpl_ci_index_i;
         end
 
+        // the consumer index still follows a doorbell in the flush-free cycle
         if (accepted) begin
           done_index_q[q] <= done_index_q[q] + 1'b1;
         end else if (flush_free_q[q] && !flush_req_i[q]) begin
-          done_index_q[q] <= desc_ci_q[q];
+          done_index_q[q] <= pi_next;
         end
 
         // flush: wait for every fetched job and the harq manager, then free
@@ -530,7 +538,7 @@ module gdr_queue_mgr
     `GDR_ASSERT(no_window_in_host_build, !win_req_valid_i)
   end
 
-  // interrupt coalescing
+  // interrupt coalescing; the error interrupt shares the queue's line
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_irq
     gdr_irq_coalesce u_irq (
         .clk_i      (clk_i),
@@ -539,11 +547,24 @@ module gdr_queue_mgr
         .cpl_ci_i   (cpl_ci_q[q]),
         .irq_count_i(queue_cfg_i[q].irq_count),
         .irq_timer_i(queue_cfg_i[q].irq_timer),
-        .irq_o      (irq_o[q])
+        .irq_o      (cpl_irq[q])
     );
   end
 
+  assign irq_o = cpl_irq | err_irq_i;
   assign irq_status_o = irq_o;
+
+  // error events
+  always_comb begin
+    err_cpl_wr_o  = '0;
+    err_desc_rd_o = '0;
+    if (written_valid && written_error) begin
+      err_cpl_wr_o[written_queue] = 1'b1;
+    end
+    if (desc_valid_o && desc_ready_i && desc_error_o) begin
+      err_desc_rd_o[desc_jid_o.queue] = 1'b1;
+    end
+  end
 
   // status toward the register file
   always_comb begin

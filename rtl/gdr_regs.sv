@@ -53,7 +53,11 @@ module gdr_regs
     input gdr_queue_status_t                  queue_status_i[NUM_QUEUES],
     input logic              [NUM_QUEUES-1:0] irq_status_i,
     input logic              [          31:0] drop_count_i,
-    input logic              [ HARQ_PAGE_W:0] free_pages_i
+    input logic              [ HARQ_PAGE_W:0] free_pages_i,
+
+    // error events and the error interrupt
+    input  logic [     ERR_W-1:0] err_set_i[NUM_QUEUES],
+    output logic [NUM_QUEUES-1:0] err_irq_o
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4744_5201;
@@ -72,50 +76,55 @@ module gdr_regs
     AREA_QUEUE,
     AREA_STATS,
     AREA_DESC_WIN,
-    AREA_CPL_WIN
+    AREA_CPL_WIN,
+    AREA_ERROR,
+    AREA_ERR_SUMMARY
   } area_e;
 
-  state_e                   state_q;
-  logic                     write_q;
-  logic   [ REG_ADDR_W-1:0] addr_q;
-  logic   [ REG_DATA_W-1:0] wdata_q;
-  logic   [            3:0] wstrb_q;
-  area_e                    area_q;
-  logic   [    QUEUE_W-1:0] queue_q;
-  logic   [            5:0] offset_q;
-  logic   [ REG_DATA_W-1:0] rdata_q;
-  logic                     error_q;
-  logic   [ REG_DATA_W-1:0] read_value;
-  logic                     read_hit;
-  logic                     win_valid_q;
-  logic   [           31:0] byte_mask;
+  state_e                  state_q;
+  logic                    write_q;
+  logic   [REG_ADDR_W-1:0] addr_q;
+  logic   [REG_DATA_W-1:0] wdata_q;
+  logic   [           3:0] wstrb_q;
+  area_e                   area_q;
+  logic   [   QUEUE_W-1:0] queue_q;
+  logic   [           5:0] offset_q;
+  logic   [REG_DATA_W-1:0] rdata_q;
+  logic                    error_q;
+  logic   [REG_DATA_W-1:0] read_value;
+  logic                    read_hit;
+  logic                    win_valid_q;
+  logic   [          31:0] byte_mask;
 
   // global registers
-  logic   [    CYCLE_W-1:0] quantum_q;
-  logic   [    CYCLE_W-1:0] fe_quantum_q;
-  logic   [     ADDR_W-1:0] harq_base_q;
-  logic   [  HARQ_PAGE_W:0] harq_pages_q;
+  logic   [   CYCLE_W-1:0] quantum_q;
+  logic   [   CYCLE_W-1:0] fe_quantum_q;
+  logic   [    ADDR_W-1:0] harq_base_q;
+  logic   [ HARQ_PAGE_W:0] harq_pages_q;
 
   // per-queue registers
-  logic   [ NUM_QUEUES-1:0] enable_q;
-  logic   [            7:0] weight_q         [NUM_QUEUES];
-  logic   [HARQ_PAGE_W:0]   harq_quota_q     [NUM_QUEUES];
-  logic   [  POOL_PAGE_W:0] pool_share_q     [NUM_QUEUES];
-  logic   [   OUT_SLOT_W:0] slot_limit_q     [NUM_QUEUES];
-  logic   [     ITER_W-1:0] iter_cap_q       [NUM_QUEUES];
-  logic   [            4:0] desc_log2_q      [NUM_QUEUES];
-  logic   [            4:0] cpl_log2_q       [NUM_QUEUES];
-  logic   [     ADDR_W-1:0] desc_base_q      [NUM_QUEUES];
-  logic   [     ADDR_W-1:0] cpl_base_q       [NUM_QUEUES];
-  logic   [            7:0] irq_count_q      [NUM_QUEUES];
-  logic   [           15:0] irq_timer_q      [NUM_QUEUES];
+  logic   [NUM_QUEUES-1:0] enable_q;
+  logic   [           7:0] weight_q         [NUM_QUEUES];
+  logic   [ HARQ_PAGE_W:0] harq_quota_q     [NUM_QUEUES];
+  logic   [ POOL_PAGE_W:0] pool_share_q     [NUM_QUEUES];
+  logic   [  OUT_SLOT_W:0] slot_limit_q     [NUM_QUEUES];
+  logic   [    ITER_W-1:0] iter_cap_q       [NUM_QUEUES];
+  logic   [           4:0] desc_log2_q      [NUM_QUEUES];
+  logic   [           4:0] cpl_log2_q       [NUM_QUEUES];
+  logic   [    ADDR_W-1:0] desc_base_q      [NUM_QUEUES];
+  logic   [    ADDR_W-1:0] cpl_base_q       [NUM_QUEUES];
+  logic   [           7:0] irq_count_q      [NUM_QUEUES];
+  logic   [          15:0] irq_timer_q      [NUM_QUEUES];
+  logic   [     ERR_W-1:0] err_status_q     [NUM_QUEUES];
+  logic   [     ERR_W-1:0] err_enable_q     [NUM_QUEUES];
+  logic   [     ERR_W-1:0] err_clear        [NUM_QUEUES];
 
   // events
-  logic                     doorbell_valid_q;
-  logic                     cpl_ci_valid_q;
-  logic   [           15:0] event_index_q;
-  logic   [    QUEUE_W-1:0] event_queue_q;
-  logic   [ NUM_QUEUES-1:0] flush_req_q;
+  logic                    doorbell_valid_q;
+  logic                    cpl_ci_valid_q;
+  logic   [          15:0] event_index_q;
+  logic   [   QUEUE_W-1:0] event_queue_q;
+  logic   [NUM_QUEUES-1:0] flush_req_q;
 
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] value,
                                         input logic [31:0] mask);
@@ -167,6 +176,13 @@ module gdr_regs
             area_q   <= AREA_STATS;
             queue_q  <= addr_q[8:5] - REG_STATS_BASE[8:5];
             offset_q <= {1'b0, addr_q[4:0]};
+          end else if ((addr_q >= REG_ERR_BASE) &&
+                       (addr_q < REG_ERR_BASE + 18'(NUM_QUEUES * REG_ERR_STRIDE))) begin
+            area_q   <= AREA_ERROR;
+            queue_q  <= addr_q[6:3];
+            offset_q <= {3'd0, addr_q[2:0]};
+          end else if (addr_q == REG_ERR_SUMMARY) begin
+            area_q <= AREA_ERR_SUMMARY;
           end else if (INLINE && (addr_q[17:15] == 3'b010)) begin
             area_q <= AREA_DESC_WIN;
           end else if (INLINE && (addr_q[17:13] == 5'b10000)) begin
@@ -240,7 +256,7 @@ module gdr_regs
           REG_HARQ_BASE_LO[7:0]: read_value = harq_base_q[31:0];
           REG_HARQ_BASE_HI[7:0]: read_value = harq_base_q[63:32];
           REG_HARQ_PAGES[7:0]: read_value = 32'(harq_pages_q);
-          REG_IRQ_STATUS[7:0]: read_value = 32'(irq_status_i);
+          REG_IRQ_STATUS[7:0]: read_value = {err_irq_o, irq_status_i};
           REG_DROP_COUNT[7:0]: read_value = drop_count_i;
           REG_FREE_PAGES[7:0]: read_value = 32'(free_pages_i);
           default: read_hit = 1'b0;
@@ -278,6 +294,20 @@ module gdr_regs
           default: read_hit = 1'b0;
         endcase
       end
+      AREA_ERROR: begin
+        read_hit = 1'b1;
+        unique case (offset_q[2:0])
+          REG_E_STATUS: read_value = 32'(err_status_q[queue_q]);
+          REG_E_IRQ_EN: read_value = 32'(err_enable_q[queue_q]);
+          default: read_hit = 1'b0;
+        endcase
+      end
+      AREA_ERR_SUMMARY: begin
+        read_hit = 1'b1;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          read_value[q] = |err_status_q[q];
+        end
+      end
       default: read_hit = 1'b0;
     endcase
   end
@@ -302,6 +332,7 @@ module gdr_regs
         cpl_base_q[q] <= '0;
         irq_count_q[q] <= 8'd1;
         irq_timer_q[q] <= '0;
+        err_enable_q[q] <= '0;
       end
       doorbell_valid_q <= 1'b0;
       cpl_ci_valid_q <= 1'b0;
@@ -402,8 +433,39 @@ module gdr_regs
             end
             default: ;
           endcase
+        end else if ((area_q == AREA_ERROR) && (offset_q[2:0] == REG_E_IRQ_EN) && wstrb_q[0]) begin
+          err_enable_q[queue_q] <= wdata_q[ERR_W-1:0];
         end
       end
+    end
+  end
+
+  // sticky error status, write one to clear; an event in the cycle of the clear stays set
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      err_clear[q] = '0;
+      if ((state_q == ST_EXEC) && write_q && (area_q == AREA_ERROR) &&
+          (offset_q[2:0] == REG_E_STATUS) && (queue_q == QUEUE_W'(q)) && wstrb_q[0]) begin
+        err_clear[q] = wdata_q[ERR_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        err_status_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        err_status_q[q] <= (err_status_q[q] & ~err_clear[q]) | err_set_i[q];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      err_irq_o[q] = |(err_status_q[q] & err_enable_q[q]);
     end
   end
 
@@ -436,6 +498,21 @@ module gdr_regs
   assign cpl_ci_queue_o = event_queue_q;
   assign cpl_ci_index_o = event_index_q;
   assign flush_req_o = flush_req_q;
+
+`ifndef SYNTHESIS
+  logic [NUM_QUEUES*ERR_W-1:0] err_status_flat;
+  logic [NUM_QUEUES*ERR_W-1:0] err_kept_flat;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      err_status_flat[q*ERR_W+:ERR_W] = err_status_q[q];
+      err_kept_flat[q*ERR_W+:ERR_W]   = err_status_q[q] & ~err_clear[q];
+    end
+  end
+
+  `GDR_ASSERT(err_sticky, 1'b1 |=> ((err_status_flat & $past(err_kept_flat)) == $past
+                          (err_kept_flat)))
+`endif
 
   `GDR_ASSERT_HOLD(rsp_hold, rsp_valid_o, rsp_ready_i, {rsp_rdata_o, rsp_error_o})
   `GDR_ASSERT_HOLD(win_hold, win_req_valid_o, win_req_ready_i, {win_req_write_o, win_req_addr_o,

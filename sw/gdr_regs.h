@@ -59,6 +59,20 @@
 #define GDR_REG_S_HARQ_NOT_STORED(q) (GDR_REG_STATS(q) + 0x08u)
 #define GDR_REG_S_CYCLES(q) (GDR_REG_STATS(q) + 0x0Cu)
 
+/* per-queue error status, write one to clear, and its interrupt enable */
+#define GDR_REG_ERR(q) (0x00800u + 0x8u * (q))
+#define GDR_REG_E_STATUS(q) (GDR_REG_ERR(q) + 0x0u)
+#define GDR_REG_E_IRQ_EN(q) (GDR_REG_ERR(q) + 0x4u)
+#define GDR_REG_ERR_SUMMARY 0x00880u
+
+#define GDR_E_CPL_WR (1u << 0)
+#define GDR_E_DESC_RD (1u << 1)
+#define GDR_E_HARQ (1u << 2)
+#define GDR_E_POOL_DROP (1u << 3)
+#define GDR_E_ALL 0xFu
+#define GDR_IRQ_STATUS_LINE(v, q) (((v) >> (q)) & 1u)
+#define GDR_IRQ_STATUS_ERROR(v, q) (((v) >> (16 + (q))) & 1u)
+
 /* on-chip rings of the inline build */
 #define GDR_RING_SLOTS 32u
 #define GDR_DESC_WINDOW(q, slot, word) (0x10000u + 0x800u * (q) + 0x40u * (slot) + 4u * (word))

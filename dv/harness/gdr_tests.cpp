@@ -473,6 +473,47 @@ void test_weights(TestBench& bench) {
           "queue 0 with weight 4 did not drain before the weight-1 queues");
 }
 
+// E_STATUS of every queue against the expected bits; then, on each queue with a bit set,
+// the error interrupt follows the enable and a write of one clears the bit
+void check_error_status(TestBench& bench, const std::vector<uint32_t>& want) {
+  Env& env = bench.env;
+  Sim& sim = env.sim();
+  uint32_t summary = 0;
+  for (uint32_t q = 0; q < static_cast<uint32_t>(kQueues); q++) {
+    const uint32_t status = env.read_reg(GDR_REG_E_STATUS(q));
+    require(bench, status == want[q], "E_STATUS of queue " + std::to_string(q) + " reads " +
+                                          hex(status) + ", expected " + hex(want[q]));
+    summary |= (want[q] != 0 ? 1u : 0u) << q;
+  }
+  require(bench, env.read_reg(GDR_REG_ERR_SUMMARY) == summary,
+          "ERR_SUMMARY reads " + hex(env.read_reg(GDR_REG_ERR_SUMMARY)) + ", expected " +
+              hex(summary));
+  for (uint32_t q = 0; q < static_cast<uint32_t>(kQueues); q++) {
+    if (want[q] == 0) {
+      continue;
+    }
+    const std::string name = "queue " + std::to_string(q);
+    require(bench, ((sim.dut().irq >> q) & 1u) == 0,
+            "irq_o of " + name + " high with its error interrupt disabled and its ring consumed");
+    env.write_reg(GDR_REG_E_IRQ_EN(q), GDR_E_ALL);
+    sim.step(2);
+    require(bench, ((sim.dut().irq >> q) & 1u) != 0, "error interrupt of " + name + " not raised");
+    require(bench, GDR_IRQ_STATUS_ERROR(env.read_reg(GDR_REG_IRQ_STATUS), q) != 0,
+            "IRQ_STATUS error bit of " + name + " clear");
+    env.write_reg(GDR_REG_E_STATUS(q), ~want[q]);
+    require(bench, env.read_reg(GDR_REG_E_STATUS(q)) == want[q],
+            "writing one to the clear bits of E_STATUS changed " + name);
+    env.write_reg(GDR_REG_E_STATUS(q), want[q]);
+    sim.step(2);
+    require(bench, env.read_reg(GDR_REG_E_STATUS(q)) == 0, "E_STATUS of " + name + " not cleared");
+    require(bench, ((sim.dut().irq >> q) & 1u) == 0,
+            "error interrupt of " + name + " still high after the clear");
+    require(bench, ((env.read_reg(GDR_REG_ERR_SUMMARY) >> q) & 1u) == 0,
+            "ERR_SUMMARY bit of " + name + " set after the clear");
+    env.write_reg(GDR_REG_E_IRQ_EN(q), 0);
+  }
+}
+
 // errors on the host master: one burst of the region gets an error response
 void run_host_error(TestBench& bench, const char* region, bool write, int expect) {
   Env& env = bench.env;
@@ -499,17 +540,28 @@ void run_host_error(TestBench& bench, const char* region, bool write, int expect
   }
   bench.finish();
   require(bench, added.hits == 1, std::string("no error was injected on the ") + region);
+  // a lost completion and a failed descriptor fetch also set the queue's error status
+  std::vector<uint32_t> want(kQueues, 0);
   if (expect == gdr::kStOk) {
     require(bench, env.totals(0).lost + env.totals(1).lost == 1,
             "the completion write error was not seen as one lost entry");
+    for (int q = 0; q < 2; q++) {
+      want[static_cast<size_t>(q)] = env.totals(q).lost == 1 ? GDR_E_CPL_WR : 0;
+    }
+    check_error_status(bench, want);
     return;
   }
   int hits = 0;
   for (int id : ids) {
-    hits += env.job(id).cpl.status == expect;
+    const Job& job = env.job(id);
+    hits += job.cpl.status == expect;
+    if (job.cpl.status == expect && expect == gdr::kStErrDescBus) {
+      want[static_cast<size_t>(job.queue)] = GDR_E_DESC_RD;
+    }
   }
   require(bench, hits == 1, "expected one completion with status " + std::to_string(expect) +
                                 ", saw " + std::to_string(hits));
+  check_error_status(bench, want);
 }
 
 void test_axi_err_desc(TestBench& bench) {
@@ -551,8 +603,13 @@ void test_axi_err_harq(TestBench& bench) {
     // the process was dropped, so the next transmission starts afresh
     wait_jobs(bench, bench.post_tb(0, tb, tx_at(tb, 0.9, 2, 3, -4.0), fields));
     fields.ndi = !fields.ndi;
+    require(bench, env.read_reg(GDR_REG_E_STATUS(0)) == GDR_E_HARQ,
+            std::string("E_STATUS of queue 0 after a HARQ ") + (write ? "write" : "read") +
+                " error reads " + hex(env.read_reg(GDR_REG_E_STATUS(0))));
+    env.write_reg(GDR_REG_E_STATUS(0), GDR_E_HARQ);
   }
   bench.finish();
+  check_error_status(bench, std::vector<uint32_t>(kQueues, 0));
 }
 
 // a retransmission that needs more pages than remain in its quota
@@ -705,7 +762,7 @@ void test_registers(TestBench& bench) {
       {GDR_REG_QUANTUM, 0xfffffu, 1024},       {GDR_REG_FE_QUANTUM, 0xfffffu, 1024},
       {GDR_REG_IRQ_STATUS, 0xffffu, 0},        {GDR_REG_DROP_COUNT, 0xffffffffu, 0},
   };
-  for (uint32_t q = 0; q < kQueues; q++) {
+  for (uint32_t q = 0; q < static_cast<uint32_t>(kQueues); q++) {
     resets.push_back({GDR_REG_Q_CTRL(q), 0x7u, 0});
     resets.push_back({GDR_REG_Q_WEIGHT(q), 0xffu, 1});
     resets.push_back({GDR_REG_Q_HARQ_QUOTA(q), 0x1fffu, 0});
@@ -918,6 +975,11 @@ void test_in_share(TestBench& bench) {
   env.step(200);
   env.set_enable(3, true);
   bench.finish();
+  // the overrunning queues lost beats in the pool, the others none
+  std::vector<uint32_t> want(kQueues, 0);
+  want[2] = GDR_E_POOL_DROP;
+  want[3] = GDR_E_POOL_DROP;
+  check_error_status(bench, want);
 }
 
 // pseudo-random jobs on fixed seeds

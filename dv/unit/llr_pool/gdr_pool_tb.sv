@@ -64,6 +64,7 @@ module gdr_pool_tb
     output logic [     BEAT_W-1:0] rd_data_o,
     output logic                   rd_last_o,
     output logic                   pool_drop_o,
+    output logic [    QUEUE_W-1:0] pool_drop_queue_o,
     output logic [POOL_USED_W-1:0] free_pages_o
 );
 
@@ -167,7 +168,8 @@ module gdr_pool_tb
       .rd_ready_i           (rd_ready_i),
       .rd_data_o            (rd_data_o),
       .rd_last_o            (rd_last_o),
-      .drop_o               (pool_drop_o)
+      .drop_o               (pool_drop_o),
+      .drop_queue_o         (pool_drop_queue_o)
   );
 
   assign wr_ready_o = in_ready;

@@ -165,7 +165,10 @@ class Bench {
       dut_->wr_error_i = beat.error;
     }
     if (beat.expect_ingress_drop) ++expect_ingress_drops_;
-    if (beat.expect_pool_drop) ++expect_pool_drops_;
+    if (beat.expect_pool_drop) {
+      ++expect_pool_drops_;
+      ++expect_queue_drops_[beat.jid >> 5];
+    }
     step();
     stats.expect(input_ready_, cycle_, "input not ready outside reset");
   }
@@ -237,6 +240,10 @@ class Bench {
     stats.expect(ingress_drops_ == expect_ingress_drops_, cycle_, "ingress drops", long(ingress_drops_),
                  long(expect_ingress_drops_));
     stats.expect(pool_drops_ == expect_pool_drops_, cycle_, "pool drops", long(pool_drops_), long(expect_pool_drops_));
+    for (int q = 0; q < 16; ++q) {
+      stats.expect(queue_drops_[q] == expect_queue_drops_[q], cycle_, "pool drops of a queue",
+                   long(queue_drops_[q]), long(expect_queue_drops_[q]));
+    }
     for (auto& entry : pending_done_) std::printf("  missing done for jid %d\n", entry.first);
     pending_done_.clear();
   }
@@ -328,7 +335,10 @@ class Bench {
       }
     }
     if (dut_->ingress_drop_o) ++ingress_drops_;
-    if (dut_->pool_drop_o) ++pool_drops_;
+    if (dut_->pool_drop_o) {
+      ++pool_drops_;
+      ++queue_drops_[dut_->pool_drop_queue_o & 15];
+    }
     if (dut_->rd_valid_o && dut_->rd_ready_i) {
       ReadBeat beat;
       for (int lane = 0; lane < kBeatLlrs; ++lane) beat.lanes.push_back(get_lane(lane));
@@ -358,6 +368,8 @@ class Bench {
   uint64_t pool_drops_ = 0;
   uint64_t expect_ingress_drops_ = 0;
   uint64_t expect_pool_drops_ = 0;
+  uint64_t queue_drops_[16] = {};
+  uint64_t expect_queue_drops_[16] = {};
 };
 
 int jid_of(int queue, int slot) { return queue * kSlots + slot; }
@@ -551,6 +563,30 @@ void test_flush(Bench& bench) {
   for (int slot = 0; slot < 6; ++slot) bench.post(jid_of(queue, slot), false, 0);
   bench.check_quiet("flush");
   bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after flush", bench.free_pages(), kPages);
+
+  // a flush of a lower queue that arrives while another queue is walked releases every one
+  // of its chains, also those in slots the other walk has passed
+  const int first = 9;
+  const int second = 4;
+  std::vector<Job> held;
+  for (int slot = 0; slot < 4; ++slot) {
+    int jid = jid_of(second, slot);
+    bench.post(jid, true, 70 + slot);
+    held.push_back(bench.make_job(jid, 70 + slot, 3 * kBeatLlrs));
+    bench.expect_done(held.back());
+    send_job(bench, held.back());
+  }
+  bench.drain(20);
+  bench.stats.expect(bench.free_pages() == kPages - 4, bench.cycle(), "pages held before flush",
+                     bench.free_pages(), kPages - 4);
+  bench.flush(first);
+  bench.drain(12);
+  bench.flush(second);
+  bench.drain(120);
+  for (int slot = 0; slot < 4; ++slot) bench.post(jid_of(second, slot), false, 0);
+  bench.check_quiet("overlapping flushes");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after overlapping flushes",
+                     bench.free_pages(), kPages);
 }
 
 // interleaved traffic on every queue, with reads and releases in between

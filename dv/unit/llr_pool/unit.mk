@@ -3,7 +3,8 @@ LLR_POOL_BUILD ?= build/unit/llr_pool
 LLR_POOL_OPT ?= -O2
 LLR_POOL_SEED ?= 1
 LLR_POOL_RTL := rtl/gdr_pkg.sv rtl/gdr_pool_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1r1w.sv rtl/gdr_pool_alloc.sv \
-  rtl/gdr_llr_pool.sv rtl/gdr_stream_ingress.sv dv/unit/llr_pool/gdr_pool_tb.sv
+  rtl/gdr_pool_release.sv rtl/gdr_pool_share.sv rtl/gdr_pool_store.sv rtl/gdr_llr_pool.sv \
+  rtl/gdr_stream_ingress.sv dv/unit/llr_pool/gdr_pool_tb.sv
 LLR_POOL_TB := dv/unit/llr_pool/tb.cpp
 LLR_POOL_VLT := dv/unit/llr_pool/waivers.vlt
 
@@ -18,7 +19,7 @@ unit-llr_pool: $(LLR_POOL_BINS)
 
 $(LLR_POOL_BUILD)/%/Vgdr_pool_tb: $(LLR_POOL_RTL) $(LLR_POOL_TB) $(LLR_POOL_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique -Irtl \
+	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Irtl \
 	  --top-module gdr_pool_tb -GINLINE=$(if $(filter in,$*),1,0) \
 	  -CFLAGS "$(LLR_POOL_OPT) -DTB_INLINE=$(if $(filter in,$*),1,0)" \
 	  --Mdir $(@D) -o Vgdr_pool_tb \

@@ -179,7 +179,9 @@ struct Queue {
   uint64_t flush_set_at = 0;
   // irq reference
   uint32_t age = 0;
+  uint16_t last_ci = 0;
   bool irq = false;
+  bool err_irq = false;
 };
 
 class Bench {
@@ -200,6 +202,10 @@ class Bench {
   bool auto_consume_ = true;
   uint32_t hold_mask_ = 0;
   bool check_stats_ = false;
+  uint32_t err_irq_ = 0;
+  uint64_t timer_restarts_ = 0;
+  uint64_t desc_errors_seen_ = 0;
+  uint64_t cpl_errors_seen_ = 0;
 
   // event inputs for the next edge
   struct Doorbell {
@@ -368,18 +374,24 @@ void Bench::check_irq() {
     uint16_t pi = get_bits(w, kStatus.lsb("cpl_pi"), 16);
     uint16_t ci = get_bits(w, kStatus.lsb("cpl_ci"), 16);
     bool got = (top_->irq_o >> q) & 1u;
-    stats_.expect(got == s.irq, "queue " + std::to_string(q) + " irq level at cycle " +
-                                    std::to_string(cycle_));
+    bool err_irq = (top_->err_irq_i >> q) & 1u;
+    stats_.expect(got == (s.irq || err_irq), "queue " + std::to_string(q) +
+                                                 " irq level at cycle " + std::to_string(cycle_));
     stats_.expect(((top_->irq_status_o >> q) & 1u) == got, "irq status mirrors irq");
     uint16_t pending = pi - ci;
     bool empty = pending == 0;
+    // a consumer update restarts the age, so the timer never fires before the oldest
+    // unconsumed entry has waited irq_timer cycles
+    bool consumed = ci != s.last_ci;
+    s.last_ci = ci;
     bool count_hit = s.irq_count != 0 && pending >= s.irq_count;
-    bool timer_hit = s.irq_timer != 0 && s.age >= static_cast<uint32_t>(s.irq_timer);
+    bool timer_hit = s.irq_timer != 0 && !consumed && s.age >= static_cast<uint32_t>(s.irq_timer);
+    if (consumed && !empty && s.age != 0) timer_restarts_++;
     if (empty)
       s.irq = false;
     else if (count_hit || timer_hit)
       s.irq = true;
-    if (empty)
+    if (empty || consumed)
       s.age = 0;
     else if (s.age != 0xffff)
       s.age++;
@@ -388,6 +400,7 @@ void Bench::check_irq() {
 
 void Bench::sample_outputs(bool& cpl_taken) {
   // descriptors to the parser
+  uint32_t want_desc_err = 0;
   if (top_->desc_valid_o && top_->desc_ready_i) {
     int jid = top_->desc_jid_o;
     int queue = jid >> 5;
@@ -401,6 +414,7 @@ void Bench::sample_outputs(bool& cpl_taken) {
       const Posted& p = s.ring[index];
       stats_.expect((jid & 31) == (index & 31), "descriptor slot");
       stats_.expect(top_->desc_error_o == p.bus_error, "descriptor error flag");
+      if (p.bus_error) want_desc_err |= 1u << queue;
       if (!p.bus_error) {
         auto want = unpack_desc(p.raw);
         for (const auto& kv : want) {
@@ -417,6 +431,9 @@ void Bench::sample_outputs(bool& cpl_taken) {
       s.to_complete.push_back({index, p.raw[0]});
     }
   }
+
+  stats_.expect(top_->err_desc_rd_o == want_desc_err, "descriptor error event");
+  desc_errors_seen_ += want_desc_err != 0;
 
   // completions accepted from the packer
   if (cpl_taken) {
@@ -534,6 +551,8 @@ void Bench::tick() {
   uint32_t idle_mask = 0;
   for (int q = 0; q < kQueues; q++) idle_mask |= (chance(harq_idle_pct_) ? 1u : 0u) << q;
   top_->harq_idle_i = idle_mask;
+  if (chance(2)) err_irq_ ^= 1u << rand_int(0, kQueues - 1);
+  top_->err_irq_i = err_irq_;
   drive_cfg();
 
   top_->desc_ready_i = chance(ready_pct_);
@@ -611,8 +630,12 @@ void Bench::tick() {
   // software catches up on a ring now and then
   if (auto_consume_ && cpl_cis_.empty() && chance(5)) {
     int q = rand_int(0, kQueues - 1);
-    if (!((hold_mask_ >> q) & 1u) && q_[q].cpl_written != q_[q].cpl_ci)
-      cpl_cis_.push_back({q, q_[q].cpl_written});
+    if (!((hold_mask_ >> q) & 1u) && q_[q].cpl_written != q_[q].cpl_ci) {
+      // sometimes only part of the ring, which restarts the interrupt timer
+      int behind = static_cast<uint16_t>(q_[q].cpl_written - q_[q].cpl_ci);
+      int take = chance(50) ? behind : rand_int(1, behind);
+      cpl_cis_.push_back({q, static_cast<uint16_t>(q_[q].cpl_ci + take)});
+    }
   }
 
   top_->clk_i = 0;
@@ -646,6 +669,11 @@ void Bench::tick() {
       if (!error) host_cpl_[r.addr + 16 * half] = entry;
       write_rsps_.push_back({cycle_ + rand_int(1, 30), {r.tag, error}});
     }
+    uint32_t want_cpl_err = 0;
+    if (top_->cpl_wr_rsp_valid_i && write_rsps_.front().second.second)
+      want_cpl_err = 1u << (write_rsps_.front().second.first >> 5);
+    stats_.expect(top_->err_cpl_wr_o == want_cpl_err, "completion write error event");
+    cpl_errors_seen_ += want_cpl_err != 0;
     if (top_->cpl_wr_rsp_valid_i) {
       int tag = write_rsps_.front().second.first;
       bool error = write_rsps_.front().second.second;
@@ -893,6 +921,18 @@ int Bench::run() {
   ready_pct_ = 90;
   run_until_idle(200000, "long random run");
   settle(50);
+
+  // the cases the checks above rely on did occur
+  stats_.expect(timer_restarts_ > 0, "no partial consumption restarted an interrupt timer");
+  if (!kInline) {
+    stats_.expect(desc_errors_seen_ > 0, "no descriptor error event");
+    stats_.expect(cpl_errors_seen_ > 0, "no completion write error event");
+  } else {
+    stats_.expect(top_->err_cpl_wr_o == 0 && top_->err_desc_rd_o == 0, "no bus error events inline");
+  }
+  std::printf("unit-queue_mgr: %u timer restarts, %llu descriptor and %llu completion write errors\n",
+              static_cast<unsigned>(timer_restarts_), (unsigned long long)desc_errors_seen_,
+              (unsigned long long)cpl_errors_seen_);
 
   top_->final();
   std::printf("unit-queue_mgr: %llu checks, %llu mismatches (INLINE %d)\n",

@@ -18,7 +18,7 @@ unit-queue_mgr: $(QUEUE_MGR_BINS)
 
 $(QUEUE_MGR_BUILD)/%/Vgdr_queue_mgr: $(QUEUE_MGR_RTL) $(QUEUE_MGR_TB) $(QUEUE_MGR_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module gdr_queue_mgr -GINLINE=$* \
 	  -CFLAGS "$(QUEUE_MGR_OPT) -std=c++17 -DTB_INLINE=$*" \
 	  --Mdir $(@D) -o Vgdr_queue_mgr \

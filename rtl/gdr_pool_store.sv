@@ -1,0 +1,260 @@
+`include "gdr_assert.svh"
+
+module gdr_pool_store
+  import gdr_pkg::*;
+  import gdr_pool_pkg::*;
+#(
+    parameter int unsigned PAGE_COUNT = POOL_PAGES
+) (
+    input logic clk_i,
+    // sampled by disable iff in the hold assertions
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // beat data, captured when taken and written when the beat is accepted a cycle later
+    input logic                     beat_take_i,
+    input logic [       BEAT_W-1:0] beat_data_i,
+    input logic                     store_valid_i,
+    input logic [  POOL_PAGE_W-1:0] store_page_i,
+    input logic [PAGE_OFFSET_W-1:0] store_offset_i,
+
+    // chain read, started on a request and set up from the chain record a cycle later
+    input  logic                       rd_req_valid_i,
+    output logic                       rd_req_ready_o,
+    input  gdr_jid_t                   rd_req_jid_i,
+    input  logic                       rd_hold_i,
+    input  logic     [POOL_PAGE_W-1:0] chain_head_i,
+    input  logic     [ JOB_BEAT_W-1:0] chain_beats_i,
+    output logic                       rd_finish_o,
+    output gdr_jid_t                   rd_jid_o,
+
+    // next-page lookup in the allocator
+    output logic                   next_req_valid_o,
+    input  logic                   next_req_ready_i,
+    output logic [POOL_PAGE_W-1:0] next_req_page_o,
+    input  logic                   next_rsp_valid_i,
+    input  logic [POOL_PAGE_W-1:0] next_rsp_page_i,
+
+    // pages whose last beat has been read
+    output logic        splice_valid_o,
+    input  logic        splice_take_i,
+    output gdr_splice_t splice_o,
+
+    // beats toward the front end
+    output logic              rd_valid_o,
+    input  logic              rd_ready_i,
+    output logic [BEAT_W-1:0] rd_data_o,
+    output logic              rd_last_o
+);
+
+  localparam int unsigned DATA_DEPTH = PAGE_COUNT * POOL_PAGE_BEATS;
+  localparam int unsigned DATA_ADDR_W = $clog2(DATA_DEPTH);
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned SPLICE_W = $bits(gdr_splice_t);
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_LOOKUP,
+    RD_RUN
+  } rd_state_e;
+
+  // write stage
+  logic        [       BEAT_W-1:0] beat_data_q;
+  logic                            wr_en_q;
+  logic        [  DATA_ADDR_W-1:0] wr_addr_q;
+  logic        [       BEAT_W-1:0] wr_data_q;
+
+  // read sequencer
+  rd_state_e                       rd_state_q;
+  gdr_jid_t                        rd_jid_q;
+  logic        [  POOL_PAGE_W-1:0] rd_page_q;
+  logic        [PAGE_OFFSET_W-1:0] rd_off_q;
+  logic        [   JOB_BEAT_W-1:0] rd_left_q;
+  logic        [  POOL_PAGE_W-1:0] rd_next_q;
+  logic                            rd_next_valid_q;
+  logic                            rd_next_pend_q;
+  logic                            rd_start;
+  logic                            rd_issue;
+  logic                            rd_page_end;
+  logic                            rd_more_pages;
+  logic                            rd_credit;
+  logic                            rd_finish;
+  logic                            ret_valid_q;
+  logic                            ret_last_q;
+  logic        [       BEAT_W-1:0] data_rd_data;
+  logic        [    OUT_CNT_W-1:0] out_count;
+  logic                            out_push_ready;
+
+  // page returns
+  logic                            splice_push;
+  logic                            splice_ready;
+  gdr_splice_t                     splice_in;
+  logic        [              1:0] splice_count;
+
+  // The write lands one cycle after the beat decision, which takes the decision off the
+  // RAM enables. No read can reach the page earlier, because a chain is read only after
+  // its completion has been reported.
+  always_ff @(posedge clk_i) begin
+    if (beat_take_i) begin
+      beat_data_q <= beat_data_i;
+    end
+    if (store_valid_i) begin
+      wr_data_q <= beat_data_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q   <= 1'b0;
+      wr_addr_q <= '0;
+    end else begin
+      wr_en_q <= store_valid_i;
+      if (store_valid_i) begin
+        wr_addr_q <= DATA_ADDR_W'({store_page_i, store_offset_i});
+      end
+    end
+  end
+
+  gdr_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (rd_issue),
+      .rd_addr_i(DATA_ADDR_W'({rd_page_q, rd_off_q})),
+      .rd_data_o(data_rd_data),
+      .wr_en_i  (wr_en_q),
+      .wr_addr_i(wr_addr_q),
+      .wr_data_i(wr_data_q)
+  );
+
+  // read sequencer
+  assign rd_req_ready_o = (rd_state_q == RD_IDLE) && !rd_hold_i;
+  assign rd_start = rd_req_valid_i && rd_req_ready_o;
+  assign rd_more_pages = 32'(rd_left_q) > (POOL_PAGE_BEATS - 32'(rd_off_q));
+  assign rd_page_end = (&rd_off_q) || (rd_left_q == JOB_BEAT_W'(1));
+  assign rd_credit = (32'(out_count) + 32'(ret_valid_q)) < OUT_DEPTH;
+  assign rd_issue = (rd_state_q == RD_RUN) && (rd_left_q != '0) && rd_credit
+                    && (!rd_page_end || ((!rd_more_pages || rd_next_valid_q) && splice_ready));
+  assign rd_finish = rd_issue && (rd_left_q == JOB_BEAT_W'(1));
+  assign next_req_valid_o = (rd_state_q == RD_RUN) && rd_more_pages && !rd_next_valid_q
+                            && !rd_next_pend_q;
+  assign next_req_page_o = rd_page_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_state_q <= RD_IDLE;
+      rd_jid_q <= '0;
+      rd_page_q <= '0;
+      rd_off_q <= '0;
+      rd_left_q <= '0;
+      rd_next_q <= '0;
+      rd_next_valid_q <= 1'b0;
+      rd_next_pend_q <= 1'b0;
+      ret_valid_q <= 1'b0;
+      ret_last_q <= 1'b0;
+    end else begin
+      ret_valid_q <= rd_issue;
+      ret_last_q  <= rd_finish;
+      unique case (rd_state_q)
+        RD_IDLE: begin
+          if (rd_start) begin
+            rd_state_q <= RD_LOOKUP;
+            rd_jid_q   <= rd_req_jid_i;
+          end
+        end
+        RD_LOOKUP: begin
+          rd_state_q <= RD_RUN;
+          rd_page_q <= chain_head_i;
+          rd_off_q <= '0;
+          rd_left_q <= chain_beats_i;
+          rd_next_valid_q <= 1'b0;
+          rd_next_pend_q <= 1'b0;
+        end
+        RD_RUN: begin
+          if (next_req_valid_o && next_req_ready_i) begin
+            rd_next_pend_q <= 1'b1;
+          end
+          if (next_rsp_valid_i) begin
+            rd_next_q <= next_rsp_page_i;
+            rd_next_valid_q <= 1'b1;
+            rd_next_pend_q <= 1'b0;
+          end
+          if (rd_issue) begin
+            rd_left_q <= rd_left_q - 1'b1;
+            if (rd_page_end) begin
+              rd_page_q <= rd_next_q;
+              rd_off_q <= '0;
+              rd_next_valid_q <= 1'b0;
+            end else begin
+              rd_off_q <= rd_off_q + 1'b1;
+            end
+          end
+          if (rd_finish || (rd_left_q == '0)) begin
+            rd_state_q <= RD_IDLE;
+          end
+        end
+        default: rd_state_q <= RD_IDLE;
+      endcase
+    end
+  end
+
+  assign rd_finish_o = rd_finish;
+  assign rd_jid_o = rd_jid_q;
+
+  // a page goes back once its last beat is read
+  assign splice_push = rd_issue && rd_page_end;
+  assign splice_in.head = rd_page_q;
+  assign splice_in.tail = rd_page_q;
+  assign splice_in.pages = CHAIN_PAGES_W'(1);
+  assign splice_in.queue_id = rd_jid_q.queue;
+
+  gdr_fifo #(
+      .WIDTH(SPLICE_W),
+      .DEPTH(2)
+  ) u_splice_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(splice_push),
+      .push_ready_o(splice_ready),
+      .push_data_i (splice_in),
+      .pop_valid_o (splice_valid_o),
+      .pop_ready_i (splice_take_i),
+      .pop_data_o  (splice_o),
+      .count_o     (splice_count)
+  );
+
+  gdr_fifo #(
+      .WIDTH(BEAT_W + 1),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(ret_valid_q),
+      .push_ready_o(out_push_ready),
+      .push_data_i ({ret_last_q, data_rd_data}),
+      .pop_valid_o (rd_valid_o),
+      .pop_ready_i (rd_ready_i),
+      .pop_data_o  ({rd_last_o, rd_data_o}),
+      .count_o     (out_count)
+  );
+
+  logic unused_count;
+  assign unused_count = ^splice_count;
+
+  `GDR_ASSERT(out_never_overflows, ret_valid_q |-> out_push_ready)
+  `GDR_ASSERT(read_not_empty, (rd_state_q == RD_LOOKUP) |-> (chain_beats_i != '0))
+  `GDR_ASSERT(next_rsp_expected, next_rsp_valid_i |-> rd_next_pend_q)
+  `GDR_ASSERT(splice_take_valid, splice_take_i |-> splice_valid_o)
+  `GDR_ASSERT(write_not_read,
+              (wr_en_q && rd_issue) |-> (wr_addr_q[DATA_ADDR_W-1:PAGE_OFFSET_W] != rd_page_q))
+  `GDR_ASSERT_HOLD(rd_hold, rd_valid_o, rd_ready_i, {rd_last_o, rd_data_o})
+  `GDR_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
+  `GDR_ASSERT_KNOWN(wr_en_known, wr_en_q)
+
+endmodule

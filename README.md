@@ -48,7 +48,8 @@ reference model, checking every completion, decoded bit and iteration count:
   blocks, desegmentation into host memory (LA) or the output stream (IN);
 * 16 queues with weighted deficit round robin in engine and front-end cycles,
   completions in submission order per queue, descriptor checks with error
-  completions, flush, interrupt coalescing and per-queue statistics;
+  completions, flush, interrupt coalescing, per-queue statistics and a sticky
+  per-queue error status for errors that no completion reports;
 * IN: LLRs of many jobs interleaved beat by beat, generation checks on late
   beats, per-queue pool shares;
 * LA: descriptor and LLR fetch, output and completion writes, HARQ in card
@@ -146,8 +147,7 @@ which the test runner reads so they do not fail CI.
    synthesizes and times the units one by one with no wires and an ideal
    clock (`doc/timing.rst`). The look-aside bus engines (`gdr_axi_rd`,
    `gdr_axi_wr`, `gdr_llr_fetch`) and the HARQ card-memory back end are not in
-   it yet. The tightest unit margins are the LLR pool (+40 ps) and the HARQ
-   manager (+81 ps).
+   it yet. The tightest unit margin is the HARQ manager's (+81 ps).
 7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
    synthesized netlist are not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
@@ -156,20 +156,15 @@ which the test runner reads so they do not fail CI.
    runs, but a burst of malformed descriptors retires at one per 5 cycles.
 9. The output packer releases one code block at a time, at Zc bits per cycle
    for Zc below 256.
-10. A completion-write error response in LA is counted in the queue's error
-    statistic only; it has no status bit of its own.
-11. The interrupt timer starts when the completion ring leaves empty and does
-    not restart on partial consumption, so it can fire early
-    (`doc/queues.rst`).
-12. Verilator 5.052 shares the `$past` state of an assertion placed in a
+10. Verilator 5.052 shares the `$past` state of an assertion placed in a
     generate loop across iterations. Handshake-hold checks inside generate
     loops in `gdr_axi_rd` and `gdr_out_slots` are written as explicit
     registered checks instead of the macro.
-13. Two design-review cases have no test yet: 16 queues each holding a
+11. Two design-review cases have no test yet: 16 queues each holding a
     full-size BG1 rate-1/3 block in the LLR pool (R2-3), and a queue that
     floods long front-end jobs that are cheap to decode (R2-4). See
     `doc/design_review.rst`.
-14. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
+12. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
