@@ -55,7 +55,7 @@ Units
    * - module
      - function
    * - ``gdr_regs``, ``gdr_axil_slave``, ``gdr_apb_slave``
-     - register file and bus adapters
+     - register file with the error status, and bus adapters
    * - ``gdr_queue_mgr``
      - descriptor and completion rings, doorbells, flush, statistics and
        interrupts

@@ -108,16 +108,16 @@ buffering.
      - ``ctx_q``
    * - ``gdr_queue_mgr``
      - INLINE=1
-     - 68,809
-     - 316
+     - 70,127
+     - 265
      - ``c1_raw_q``
-     - ``completed_q``
+     - ``not_stored_q``
    * - ``gdr_regs``
      - LANES=96
-     - 24,982
-     - 1,105
+     - 25,793
+     - 1,093
      - ``queue_q``
-     - ``slot_limit_q``
+     - ``desc_base_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -190,7 +190,10 @@ step, the others with it.
 
 After every change the unit's own test was run again and passed with the
 same number of checks as before: ``unit-sched`` (53,648 and 72,490 checks)
-and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). The phase A
+and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). After the
+LLR pool change ``unit-llr_pool`` passed with 1,572,898 checks inline and
+24,490 look-aside, including a new case of two overlapping queue flushes
+that the earlier walk failed (four pages were never returned). The phase A
 rates that the rate-recovery test measures are unchanged, except BG2 Zc 2 at
 Qm 2 (jobs of five beats), which rose from 0.33 to 1.00 beats per cycle.
 

@@ -286,11 +286,15 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``axi_err_desc``, ``axi_err_llr``, ``axi_err_out``, ``axi_err_cpl``
        (look-aside)
      - an error response on the second burst of the region
-     - exactly one job with the matching status, or one lost completion
+     - exactly one job with the matching status, or one lost completion;
+       ``E_STATUS`` of every queue holds ``DESC_RD`` or ``CPL_WR`` on the
+       queue of the failed job or lost entry and nothing else; the error
+       interrupt follows ``E_IRQ_EN``, and a write of 1 clears the bit,
+       ``ERR_SUMMARY`` and the interrupt
    * - ``axi_err_harq`` (look-aside)
      - a read error and then a write error on the HARQ master
      - the job fails with ``ERR_HARQ_BUS`` and the next transmission starts
-       afresh
+       afresh; ``E_STATUS`` of the queue holds ``HARQ`` after each error
    * - ``in_interleave`` (inline)
      - four queues, code blocks streamed back to back and beat-interleaved
      -
@@ -301,7 +305,7 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``in_share`` (inline)
      - E above the share, a share overrun on a disabled queue, LLR counts
        below and above E, while another queue runs
-     -
+     - ``POOL_DROP`` in ``E_STATUS`` of the two overrunning queues only
 
 The make targets are ``top-<variant>-<test>`` with seed 1, plus
 ``random_s1`` to ``random_s4`` (latency 400, 60, 200 and 4 with
