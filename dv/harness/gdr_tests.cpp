@@ -479,7 +479,11 @@ void check_error_status(TestBench& bench, const std::vector<uint32_t>& want) {
   Env& env = bench.env;
   Sim& sim = env.sim();
   uint32_t summary = 0;
+  require(bench, (env.read_reg(GDR_REG_IRQ_STATUS) >> 16) == 0,
+          "an error interrupt is high while every E_IRQ_EN is at its reset value");
   for (uint32_t q = 0; q < static_cast<uint32_t>(kQueues); q++) {
+    require(bench, env.read_reg(GDR_REG_E_IRQ_EN(q)) == 0,
+            "E_IRQ_EN of queue " + std::to_string(q) + " is not zero after reset");
     const uint32_t status = env.read_reg(GDR_REG_E_STATUS(q));
     require(bench, status == want[q], "E_STATUS of queue " + std::to_string(q) + " reads " +
                                           hex(status) + ", expected " + hex(want[q]));
