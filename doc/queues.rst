@@ -144,13 +144,12 @@ The completion interrupt is set when the number of unconsumed completions
 ``cpl_pi - cpl_ci`` reaches ``irq_count`` (count zero turns this off), or when
 the age reaches ``irq_timer`` (timer zero turns this off). The age counts the
 cycles since the ring left the empty state or since the last change of
-``cpl_ci``, whichever is later. Every unconsumed entry was written before that
-cycle, so the timer never fires before the oldest unconsumed entry has waited
-``irq_timer`` cycles, and it fires at most ``irq_timer`` cycles after the
-ring leaves empty or is partly consumed. A change of ``cpl_ci`` does not set
-the interrupt in its own cycle. Once set, the completion interrupt stays high
-until software makes ``cpl_ci`` equal ``cpl_pi``, and it falls in the cycle
-after that.
+``cpl_ci``, whichever is later. Every unconsumed entry was written in or
+before that cycle, so the timer never fires before the oldest unconsumed entry
+has waited ``irq_timer`` cycles. The timer condition is not evaluated in a
+cycle in which ``cpl_ci`` changes. Once set, the completion interrupt stays
+high until software makes ``cpl_ci`` equal ``cpl_pi``, and it falls in the
+cycle after that.
 
 Statistics
 ----------
