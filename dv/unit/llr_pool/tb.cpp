@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -88,8 +89,12 @@ class Bench {
     reads_.clear();
   }
 
+  // drives extra inputs in every cycle while set
+  std::function<void()> each_cycle;
+
   // one clock: inputs for this cycle are set, outputs of this cycle are observed
   void step() {
+    if (each_cycle) each_cycle();
     apply_share();
     dut_->clk_i = 0;
     dut_->eval();
@@ -144,6 +149,18 @@ class Bench {
 
   // present one beat; the stream and the write port never stall outside reset
   void send(const Beat& beat) {
+    drive(beat);
+    if (beat.expect_ingress_drop) ++expect_ingress_drops_;
+    if (beat.expect_pool_drop) {
+      ++expect_pool_drops_;
+      ++expect_queue_drops_[beat.jid >> 5];
+    }
+    step();
+    stats.expect(input_ready_, cycle_, "input not ready outside reset");
+  }
+
+  // beat inputs of this cycle only
+  void drive(const Beat& beat) {
     if (TB_INLINE) {
       dut_->tvalid_i = 1;
       for (int w = 0; w < 8; ++w) dut_->tdata_i[w] = 0;
@@ -164,13 +181,14 @@ class Bench {
       dut_->wr_last_i = beat.last;
       dut_->wr_error_i = beat.error;
     }
-    if (beat.expect_ingress_drop) ++expect_ingress_drops_;
-    if (beat.expect_pool_drop) {
-      ++expect_pool_drops_;
-      ++expect_queue_drops_[beat.jid >> 5];
-    }
-    step();
-    stats.expect(input_ready_, cycle_, "input not ready outside reset");
+  }
+
+  uint64_t pool_drops() const { return pool_drops_; }
+
+  // drops whose number the test could only count
+  void add_pool_drops(uint64_t count, int queue) {
+    expect_pool_drops_ += count;
+    expect_queue_drops_[queue] += count;
   }
 
   void expect_done(const Job& job, bool error, long count) {
@@ -531,6 +549,41 @@ void test_bad_beats(Bench& bench) {
   bench.check_quiet("bad beats");
 }
 
+// A beat of a new generation in every cycle of a read: the beats taken before the read
+// ends are dropped, and the one taken in the cycle it ends finds the chain released and
+// starts the new chain.
+void test_read_end(Bench& bench) {
+  const int queue = 7;
+  int jid = jid_of(queue, 4);
+  bench.post(jid, true, 20);
+  Job first = bench.make_job(jid, 20, 6 * kBeatLlrs);
+  bench.expect_done(first);
+  send_job(bench, first);
+  bench.drain(10);
+  bench.post(jid, true, 21);
+  Job second = bench.make_job(jid, 21, 120 * kBeatLlrs);
+  uint64_t drops_before = bench.pool_drops();
+  bench.each_cycle = [&] { bench.drive(bench.next_beat(second)); };
+  bench.read_job(jid);
+  bench.drain(6);
+  bench.each_cycle = nullptr;
+  bench.drain(6);
+  long dropped = long(bench.pool_drops() - drops_before);
+  bench.stats.expect(dropped > 6 && dropped < second.beats_sent, bench.cycle(),
+                     "beats dropped while the chain was read", dropped, second.beats_sent);
+  bench.add_pool_drops(uint64_t(dropped), queue);
+  Job kept = second;
+  kept.llrs.erase(kept.llrs.begin(), kept.llrs.begin() + dropped * kBeatLlrs);
+  bench.expect_done(kept);
+  send_job(bench, second);
+  bench.drain(10);
+  bench.read_job(jid);
+  bench.post(jid, false, 21);
+  bench.check_quiet("read end");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the read end",
+                     bench.free_pages(), kPages);
+}
+
 // a flush releases every chain of the queue that is not being read
 void test_flush(Bench& bench) {
   const int queue = 12;
@@ -776,6 +829,7 @@ int main(int argc, char** argv) {
     test_generations(bench);
     test_bad_beats(bench);
     test_flush(bench);
+    test_read_end(bench);
     test_random(bench, 6000);
     test_reset(bench);
   } else {
