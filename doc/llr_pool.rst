@@ -237,3 +237,20 @@ Requests that meet
      - the request waits for that beat
    * - beats of several jobs interleaved
      - each beat goes to its own chain; the order across jobs is free
+
+Verification
+------------
+
+``make unit-llr_pool`` runs the pool with the stream ingress (inline build)
+and alone (look-aside build). Every completion and its count, every beat read
+back, the drops of every queue and the free pages after each case are
+compared with values the testbench computes from the rules above. The inline
+cases are a job read back, a share overrun, late beats of released jobs and
+new generations, beats the ingress drops, a flush with open and complete
+chains, two overlapping flushes of different queues, a beat of a new
+generation in every cycle of a read, 6,000 rounds of interleaved traffic with
+reads and releases, and a reset in mid-stream. The look-aside case forwards
+requests against the share, with bus errors and releases in flight.
+Assertions check that the state a beat reads when it is taken is the state
+of the next cycle, that pages are conserved, and the handshakes between the
+sub-units.

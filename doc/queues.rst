@@ -185,3 +185,15 @@ Requests that meet
        cycle
    * - descriptors of several queues ready for the parser
      - handed over round robin; the order across queues is free
+
+Verification
+------------
+
+``make unit-queue_mgr`` runs both builds against a reference of the rules
+above: random traffic on every queue, a queue that stops reading its
+completions, a flush with a doorbell during it, a disabled queue, and a long
+run with random flushes and back-pressure. In the look-aside build completion
+writes and descriptor fetches receive error responses, and the error events
+are compared per queue. Software consumes a ring wholly or in part, and the
+interrupt level is compared in every cycle with the reference, whose age
+restarts at every change of the consumer index.
