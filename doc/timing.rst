@@ -54,10 +54,10 @@ buffering.
      - ``u_dwrr.engine_q``
    * - ``gdr_llr_pool``
      - INLINE=1
-     - 188,677
-     - 40
-     - ``flush_pend_q``
-     - data RAM write enable
+     - 193,521
+     - 477
+     - ``b1_jid_q``
+     - ``u_share.used_q``
    * - ``gdr_stream_ingress``
      -
      - 1,525
@@ -108,16 +108,16 @@ buffering.
      - ``ctx_q``
    * - ``gdr_queue_mgr``
      - INLINE=1
-     - 68,809
-     - 316
+     - 70,127
+     - 265
      - ``c1_raw_q``
-     - ``completed_q``
+     - ``not_stored_q``
    * - ``gdr_regs``
      - LANES=96
-     - 24,982
-     - 1,105
+     - 25,793
+     - 1,093
      - ``queue_q``
-     - ``slot_limit_q``
+     - ``desc_base_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -167,6 +167,16 @@ Fixes
      - The reach of the transmission passes two register stages before it is
        used, which costs no time because the residue division ends at least
        six cycles later.
+   * - ``gdr_llr_pool``
+     - flush walk through the chain state read of the released job, the beat
+       decision and the page allocation to the data RAM write enable
+     - 40
+     - A beat reads its chain state, release-pending flag and released
+       generation in the cycle it is taken, with the updates of that edge
+       applied, so the decision starts from registers. A release of the
+       beat's own job is applied to the state the beat read, which needs only
+       a compare of the job identities. The flush walk is registered and walks
+       one queue at a time. Beat data is written one cycle after the decision.
    * - ``gdr_rr_harq_buf``
      - prefetch geometry and cursor through the gearbox pop to the slot RAM
        write data
@@ -180,7 +190,10 @@ step, the others with it.
 
 After every change the unit's own test was run again and passed with the
 same number of checks as before: ``unit-sched`` (53,648 and 72,490 checks)
-and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). The phase A
+and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). After the
+LLR pool change ``unit-llr_pool`` passed with 1,572,898 checks inline and
+24,490 look-aside, including a new case of two overlapping queue flushes
+that the earlier walk failed (four pages were never returned). The phase A
 rates that the rate-recovery test measures are unchanged, except BG2 Zc 2 at
 Qm 2 (jobs of five beats), which rose from 0.33 to 1.00 beats per cycle.
 
