@@ -5,8 +5,9 @@ The top-level testbench is a C++ harness around a Verilator model of one top,
 ``gdr_top_la`` or ``gdr_top_in``. It plays host software and the bus slaves
 around the block, posts descriptors, checks every completion against the
 reference model in ``dv/model`` and measures the targets. Expected values
-always come from the model. The harness never reads state inside the design,
-only its ports.
+always come from the model. The harness drives and checks the design through
+its ports. One test, ``flush_busy``, also watches a few named nets of
+``gdr_core`` to find the moment it needs (see Probes).
 
 The model is driven in submission order per queue. It decodes each job when
 its completion arrives, so a decision that depends on timing in the design
@@ -86,6 +87,19 @@ queues, with random idle cycles. ``tready`` low outside reset fails the test.
 The output stream sink applies random backpressure and checks that chunks
 are not interleaved, that ``tkeep`` is a run of low bytes and full inside a
 chunk, that ``tlast`` ends a chunk and that reserved bits are zero.
+
+Probes
+~~~~~~
+
+``dv/harness/gdr_probes.vlt`` makes these nets of ``gdr_core`` readable from
+C++ without changing the design: the engine start and done handshakes with
+their job identities, the HARQ reservation and its action, the prefetch header
+and data handshakes, the descriptor handshake to the parser and
+``flush_active``. Where the core has them, ``harq_prefetch_pending`` and
+``harq_prefetch_pages`` of the prefetch ahead of dispatch are read as well.
+The harness decodes the job identity from the leading field of each packed
+struct, and the test fails when an engine reports a job done that the probes
+did not see start.
 
 Scoreboard
 ~~~~~~~~~~
@@ -239,6 +253,22 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        then a new job on the flushed queue
      - at least one ``FLUSHED`` completion, flush done in ``Q_CTRL`` and
        ``STATUS``
+   * - ``flush_busy``
+     - queue 0 holds soft bits of four processes, decodes two long blocks, one
+       on each engine, and posts four retransmissions that combine and two new
+       blocks; queue 1 retransmits and posts new blocks alongside. The flush
+       is requested once both engines decode queue 0 and one of its HARQ
+       prefetches is pending: ahead of dispatch where the core has that
+       prefetch (look-aside), otherwise the prefetch of a dispatched job that
+       still owes a page. Afterwards queue 0 fills its quota with six new
+       chains and queue 1 combines again
+     - the state held when ``flush_active`` rose, and the test fails if it is
+       never reached; every descriptor that reached the parser completes
+       once, queue 0's jobs in flight complete ``FLUSHED`` without storing,
+       a prefetch header sent after the flush carries no pages, a prefetch
+       ahead of dispatch is no longer pending and the buffer is empty, queue
+       1 completes ``OK``, ``FREE_PAGES`` and the statistics match the model,
+       and the six new chains are appended and stored
    * - ``reset_traffic``
      - reset after a random number of cycles of traffic on two queues
      - a register write issued in the first cycle after release is accepted
@@ -266,6 +296,15 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``head_stuck``
      - a queue head at 31 iterations while another queue posts short jobs
      - the short jobs complete before the stuck head
+   * - ``fe_flood``
+     - queue 0 keeps four BG2 Zc 64 jobs with E of 16 times N in flight (about
+       1,650 front-end cycles, one iteration), while seven weight-1 queues post
+       BG1 Zc 384 jobs (E 21,120, 8 iterations, about 720 front-end cycles) at
+       a quarter of one engine each, eight jobs per queue
+     - each of the seven gets at least 95% of its demand or weighted share
+       (whichever is smaller) in engine cycles and in front-end cycles, over
+       the jobs that arrived two intervals before the end of the window;
+       front-end cycles are counted as the parser's ``fe_estimate``
    * - ``iteration_cycles``
      - early termination off, two iteration limits, four points of both
        graphs
@@ -302,6 +341,15 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - E above the share, a share overrun on a disabled queue, LLR counts
        below and above E, while another queue runs
      -
+   * - ``pool_full16`` (inline)
+     - 16 queues each post two BG1 Zc 384 rate-1/3 blocks (13 pool pages
+       each), and the doorbells follow back to back. The streams run round
+       robin over the queues, so the first blocks of all queues end within a
+       few beats of each other and are in the pool together (less what the
+       front end has read of the first one dispatched) while the second
+       blocks stream behind them
+     - no completion before every first block has arrived, no beat dropped,
+       all 32 blocks decoded
 
 The make targets are ``top-<variant>-<test>`` with seed 1, plus
 ``random_s1`` to ``random_s4`` (latency 400, 60, 200 and 4 with
@@ -311,6 +359,38 @@ backpressure 0.3 (and latency 200 and 400 in the look-aside build),
 ``vectors`` (``vec/bg2_single.bin`` on two queues with weights 2 and 1,
 written by ``make vectors`` when missing) and ``fair`` (the flood run with
 240 blocks).
+
+Throughput
+~~~~~~~~~~
+
+``make throughput`` runs ``gdr_harness --throughput MIX`` on both builds for
+three job mixes and prints the decoded code blocks per 1,000 cycles and the
+look-aside shortfall. The look-aside build has 400 cycles of latency on both
+masters, and the inline stream offers one beat per cycle. Each queue draws its
+blocks and noise from its own seed, so both builds decode the same jobs.
+Queues keep at most one job per HARQ process in flight and no more jobs than
+fit in their LLR pool share. The rate is taken from the completion times of
+the measured blocks, leaving out the first tenth, and every block must
+complete ``OK`` against the model. The run fails when any mix misses the
+target of 5%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mix
+     - traffic
+   * - ``retx89``
+     - one queue, BG1 Zc 384 rate 8/9 Qm 8 rv0 retransmissions on 16
+       processes, 4 iterations with early termination off, at an SNR where
+       no block decodes, so every job combines with stored soft bits (one
+       warm-up transmission per process is not measured)
+   * - ``rate13``
+     - two queues, BG1 and BG2 at Zc 384, rate 1/3, QPSK, first
+       transmissions, 8 iterations with early termination
+   * - ``mixed``
+     - eight queues of different graphs, lifting sizes (64 to 384), rates
+       (1/3 to 3/4) and Qm, each sending rv0 and then rv2 of every transport
+       block on 12 processes
 
 Not in CI
 ~~~~~~~~~

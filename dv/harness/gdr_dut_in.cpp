@@ -1,10 +1,15 @@
 #include "Vgdr_top_in.h"
+#include "Vgdr_top_in___024root.h"
 #include "gdr_dut.h"
+#include "gdr_probes.h"
 #include "verilated.h"
 
 namespace gdr_tb {
 
 namespace {
+
+GDR_OPTIONAL_NET(read_ahead_pending, gdr_top_in__DOT__u_core__DOT__harq_prefetch_pending)
+GDR_OPTIONAL_NET(read_ahead_pages, gdr_top_in__DOT__u_core__DOT__harq_prefetch_pages)
 
 class DutInline : public Dut {
  public:
@@ -57,6 +62,9 @@ class DutInline : public Dut {
     out.tlast = top_->m_axis_out_tlast_o;
     out.tvalid = top_->m_axis_out_tvalid_o;
     irq = top_->irq_o;
+#define CORE(net) top_->rootp->gdr_top_in__DOT__u_core__DOT__##net
+    GDR_SAMPLE_PROBES(probes);
+#undef CORE
   }
 
   void clock() override {

@@ -1,10 +1,15 @@
 #include "Vgdr_top_la.h"
+#include "Vgdr_top_la___024root.h"
 #include "gdr_dut.h"
+#include "gdr_probes.h"
 #include "verilated.h"
 
 namespace gdr_tb {
 
 namespace {
+
+GDR_OPTIONAL_NET(read_ahead_pending, gdr_top_la__DOT__u_core__DOT__harq_prefetch_pending)
+GDR_OPTIONAL_NET(read_ahead_pages, gdr_top_la__DOT__u_core__DOT__harq_prefetch_pages)
 
 template <class Wide>
 void copy_in(const Beat& beat, Wide& port) {
@@ -111,6 +116,9 @@ class DutLookAside : public Dut {
     GDR_AXI_OUTPUTS(m0, m0_axi);
     GDR_AXI_OUTPUTS(m1, m1_axi);
     irq = top_->irq_o;
+#define CORE(net) top_->rootp->gdr_top_la__DOT__u_core__DOT__##net
+    GDR_SAMPLE_PROBES(probes);
+#undef CORE
   }
 
   void clock() override {

@@ -25,6 +25,7 @@ const char* kUsage =
     "  --vectors FILE                 decode a vector file against the model\n"
     "  --fair                         flood one queue and report shares and latency\n"
     "  --bler --model-only            BLER of the model against the float decoder\n"
+    "  --throughput MIX               code blocks per 1,000 cycles (retx89, rate13, mixed)\n"
     "options:\n"
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
@@ -36,6 +37,7 @@ struct Args {
   std::string mode;
   std::string test;
   std::string vectors;
+  std::string mix;
   Options options;
   int queues = 1;
   std::vector<int> weights;
@@ -70,6 +72,9 @@ bool parse(int argc, char** argv, Args& args) {
     } else if (arg == "--vectors") {
       args.mode = "vectors";
       args.vectors = value();
+    } else if (arg == "--throughput") {
+      args.mode = "throughput";
+      args.mix = value();
     } else if (arg == "--model-only") {
       args.model_only = true;
     } else if (arg == "--seed") {
@@ -266,6 +271,8 @@ int main(int argc, char** argv) {
         return 2;
       }
       status = run_fair(*env, run);
+    } else if (args.mode == "throughput") {
+      status = run_throughput(*env, ThroughputRun{args.mix, args.blocks});
     }
   } catch (const TestFailure& failure) {
     status = 1;

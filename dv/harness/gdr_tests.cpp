@@ -1,7 +1,10 @@
 #include "gdr_tests.h"
 
 #include <algorithm>
+#include <bitset>
 #include <cstdio>
+#include <map>
+#include <set>
 #include <stdexcept>
 
 #include "gdr_regs.h"
@@ -356,6 +359,320 @@ void test_flush(TestBench& bench) {
   require(bench, env.totals(0).flushed >= 1, "the flush caught no job in flight");
 }
 
+// Engine, prefetch and parser activity of the core, followed through its
+// probes. A prefetch is pending from the reservation that grants COMBINE
+// until its last data word has reached the front end.
+class CoreWatch : public Agent {
+ public:
+  static constexpr int kNoHeader = -1;
+
+  explicit CoreWatch(Sim& sim) : sim_(sim) {
+    engine_jid_[0] = engine_jid_[1] = -1;
+    sim.add(this);
+  }
+
+  void sample() override {
+    if (sim_.in_reset()) {
+      return;
+    }
+    const CoreProbes& probes = sim_.dut().probes;
+    if (probes.desc) {
+      accepted[probes.desc_jid >> 5]++;
+    }
+    for (int e = 0; e < 2; e++) {
+      if (probes.done[e]) {
+        if (engine_jid_[e] != static_cast<int>(probes.done_jid[e])) {
+          sim_.fail("engine " + std::to_string(e) + " reports job " + hex(probes.done_jid[e]) +
+                    " done, the probes saw job " + hex(static_cast<uint32_t>(engine_jid_[e])) + " start");
+        }
+        engine_jid_[e] = -1;
+      }
+      if (probes.start[e]) {
+        engine_jid_[e] = static_cast<int>(probes.start_jid[e]);
+      }
+    }
+    if (probes.harq_rsp) {
+      action[probes.harq_jid] = probes.harq_act;
+      if (probes.harq_act == 1) {
+        pending[probes.harq_jid] = kNoHeader;
+      }
+    }
+    if (probes.pf_hdr) {
+      const int words = 64 * static_cast<int>(std::bitset<16>(probes.pf_written).count());
+      header_mask[probes.pf_hdr_jid] = probes.pf_written;
+      header_cycle[probes.pf_hdr_jid] = sim_.cycle();
+      if (words == 0) {
+        pending.erase(probes.pf_hdr_jid);
+      } else {
+        owed_.push_back(std::make_pair(probes.pf_hdr_jid, words));
+        pending[probes.pf_hdr_jid] = words;
+      }
+    }
+    if (probes.pf_data) {
+      if (owed_.empty()) {
+        sim_.fail("prefetch data word without a header that owes it");
+      } else {
+        std::pair<uint32_t, int>& head = owed_.front();
+        pending[head.first] = --head.second;
+        if (head.second == 0) {
+          pending.erase(head.first);
+          owed_.pop_front();
+        }
+      }
+    }
+    for (int q = 0; q < 16; q++) {
+      if (((probes.flush_active >> q) & 1u) && flush_cycle[q] == 0) {
+        flush_cycle[q] = sim_.cycle();
+        flush_engines[q] = decoding(q);
+        flush_pending[q] = pending_of(q);
+        flush_ahead[q] = ((probes.ahead_pending >> q) & 1u) != 0;
+      }
+    }
+  }
+
+  // engines decoding a job of the queue
+  int decoding(int queue) const {
+    int count = 0;
+    for (int e = 0; e < 2; e++) {
+      count += engine_jid_[e] >= 0 && (engine_jid_[e] >> 5) == queue;
+    }
+    return count;
+  }
+
+  std::vector<uint32_t> pending_of(int queue) const {
+    std::vector<uint32_t> jids;
+    for (const auto& entry : pending) {
+      if (static_cast<int>(entry.first >> 5) == queue) {
+        jids.push_back(entry.first);
+      }
+    }
+    return jids;
+  }
+
+  // jid to words still owed, kNoHeader before the header
+  std::map<uint32_t, int> pending;
+  std::map<uint32_t, int> action;
+  std::map<uint32_t, uint32_t> header_mask;
+  std::map<uint32_t, uint64_t> header_cycle;
+  uint64_t accepted[16] = {};
+  uint64_t flush_cycle[16] = {};
+  int flush_engines[16] = {};
+  std::vector<uint32_t> flush_pending[16];
+  bool flush_ahead[16] = {};
+
+ private:
+  Sim& sim_;
+  int engine_jid_[2];
+  std::deque<std::pair<uint32_t, int>> owed_;
+};
+
+uint32_t jid_of(const Job& job) {
+  return static_cast<uint32_t>(job.queue * 32 + job.ring_index % 32);
+}
+
+// a queue flushed while its blocks decode in both engines and one of its HARQ
+// prefetches is pending, with another queue running alongside. Where the core
+// prefetches ahead of dispatch (look-aside), the pending prefetch must be one
+// of those; otherwise it is the prefetch of a dispatched job.
+void test_flush_busy(TestBench& bench) {
+  Env& env = bench.env;
+  env.start();
+  CoreWatch watch(env.sim());
+  env.step(1);
+  const bool ahead = env.sim().dut().probes.has_ahead && env.look_aside();
+  const TransportBlock& large = bench.tb_for_zc(1, 384, 1);
+  const int cb_pages =
+      gdr::geometry_of(bench.make_job(0, large, 0, tx_at(large, 1.0 / 3.0, 2), JobFields()).desc).pages();
+  QueueSetup flushed;
+  flushed.harq_quota = 6 * cb_pages;
+  flushed.pool_share = 128;
+  env.setup_queue(0, flushed);
+  env.setup_queue(1, QueueSetup());
+
+  // stored soft bits, all failing their CRC: processes 1 to 4 of queue 0 and
+  // 0 to 3 of queue 1
+  JobFields store;
+  store.et_en = false;
+  store.iter_limit = 2;
+  std::vector<int> stored;
+  std::vector<const TransportBlock*> q0_tb(16, nullptr);
+  for (int proc = 1; proc <= 4; proc++) {
+    const TransportBlock& tb = bench.tb_for_zc(1, 384, 1);
+    q0_tb[static_cast<size_t>(proc)] = &tb;
+    store.harq_proc = proc;
+    const std::vector<int> ids = bench.post_tb(0, tb, tx_at(tb, 1.0 / 3.0, 2, 0, -4.0), store);
+    stored.insert(stored.end(), ids.begin(), ids.end());
+  }
+  std::vector<const TransportBlock*> q1_tb(16, nullptr);
+  JobFields other;
+  other.iter_limit = 6;
+  for (int proc = 0; proc < 4; proc++) {
+    const TransportBlock& tb = bench.tb_for_zc(2, 128, 1);
+    q1_tb[static_cast<size_t>(proc)] = &tb;
+    other.harq_proc = proc;
+    const std::vector<int> ids = bench.post_tb(1, tb, tx_at(tb, 0.5, 2, 0, -6.0), other);
+    stored.insert(stored.end(), ids.begin(), ids.end());
+  }
+  wait_jobs(bench, stored);
+  for (int id : stored) {
+    require(bench, env.job(id).cpl.harq_stored && !env.job(id).cpl.tb_crc_ok,
+            "a first transmission meant to leave its soft bits stored did not");
+  }
+
+  // two long decodes of queue 0, one per engine, storing on processes 5 and 6
+  JobFields slow;
+  slow.et_en = false;
+  slow.iter_limit = 20;
+  std::vector<int> long_ids;
+  for (int proc = 5; proc <= 6; proc++) {
+    const TransportBlock& tb = bench.tb_for_zc(1, 384, 1);
+    q0_tb[static_cast<size_t>(proc)] = &tb;
+    slow.harq_proc = proc;
+    const std::vector<int> ids = bench.post_tb(0, tb, tx_at(tb, 1.0 / 3.0, 2, 0, -4.0), slow);
+    long_ids.insert(long_ids.end(), ids.begin(), ids.end());
+  }
+  // queue 1 alongside: retransmissions of its stored blocks that fail again,
+  // then new blocks
+  std::vector<int> alongside;
+  for (int proc = 0; proc < 8; proc++) {
+    other.harq_proc = proc;
+    const bool retx = proc < 4;
+    if (!retx) {
+      q1_tb[static_cast<size_t>(proc)] = &bench.tb_for_zc(2, 128, 1);
+    }
+    const TransportBlock& tb = *q1_tb[static_cast<size_t>(proc)];
+    const std::vector<int> ids =
+        bench.post_tb(1, tb, tx_at(tb, 0.5, 2, retx ? 2 : 0, retx ? -6.0 : 2.0), other);
+    alongside.insert(alongside.end(), ids.begin(), ids.end());
+  }
+  env.sim().wait_until([&] { return watch.decoding(0) == 2; }, 200000,
+                       "queue 0 decoding in both engines");
+
+  // retransmissions that combine with processes 1 to 4: the first two take
+  // the queue's spare banks, the other two wait in the scheduler behind them.
+  // Two new blocks wait after those.
+  JobFields combine = store;
+  std::vector<int> late;
+  for (int proc = 1; proc <= 4; proc++) {
+    combine.harq_proc = proc;
+    const TransportBlock& tb = *q0_tb[static_cast<size_t>(proc)];
+    const std::vector<int> ids = bench.post_tb(0, tb, tx_at(tb, 0.9, 2, 2, -4.0), combine);
+    late.insert(late.end(), ids.begin(), ids.end());
+  }
+  for (int proc = 7; proc <= 8; proc++) {
+    combine.harq_proc = proc;
+    const TransportBlock& tb = bench.tb_for_zc(2, 64, 1);
+    const std::vector<int> ids = bench.post_tb(0, tb, tx_at(tb, 0.5, 2, 0, 3.0), combine);
+    late.insert(late.end(), ids.begin(), ids.end());
+  }
+
+  // the state: both engines on queue 0 and a prefetch of queue 0 pending. A
+  // prefetch of a dispatched job must still owe a page, so that it outlasts
+  // the register write of the flush.
+  auto prefetch_pending = [&] {
+    if (ahead) {
+      return (env.sim().dut().probes.ahead_pending & 1u) != 0;
+    }
+    for (uint32_t jid : watch.pending_of(0)) {
+      const int left = watch.pending[jid];
+      if (left == CoreWatch::kNoHeader || left >= 64) {
+        return true;
+      }
+    }
+    return false;
+  };
+  env.sim().wait_until([&] { return watch.decoding(0) == 2 && prefetch_pending(); }, 200000,
+                       std::string("queue 0 decoding in both engines with one of its HARQ prefetches pending") +
+                           (ahead ? " ahead of dispatch" : ""));
+  env.flush(0, 2000000);
+  const uint64_t flushed_at = watch.flush_cycle[0];
+  require(bench, flushed_at != 0, "flush_active of queue 0 never rose");
+  const bool pending_at_flush = ahead ? watch.flush_ahead[0] : !watch.flush_pending[0].empty();
+  std::printf("flush took effect at cycle %llu with %d engines on queue 0 and a prefetch %s%s\n",
+              static_cast<unsigned long long>(flushed_at), watch.flush_engines[0],
+              pending_at_flush ? "pending" : "no longer pending", ahead ? " ahead of dispatch" : "");
+  require(bench, watch.flush_engines[0] == 2 && pending_at_flush,
+          "the state was gone when the flush took effect");
+  if (ahead) {
+    require(bench, (env.sim().dut().probes.ahead_pending & 1u) == 0,
+            "the prefetch ahead of dispatch is still pending after the flush");
+  }
+
+  env.wait_idle(2000000, "queue 1 and the flushed jobs");
+  for (uint32_t jid : watch.flush_pending[0]) {
+    const auto header = watch.header_cycle.find(jid);
+    // a header prepared after the flush carries no pages
+    if (header != watch.header_cycle.end() && header->second > flushed_at + 8) {
+      require(bench, watch.header_mask[jid] == 0,
+              "prefetch header of job " + hex(jid) + " sent after the flush carries pages " +
+                  hex(watch.header_mask[jid]));
+    }
+  }
+  // every job of queue 0 in flight completes FLUSHED; a job whose prefetch was
+  // pending writes back after the flush, so it stores nothing
+  std::vector<int> flushed_jobs = long_ids;
+  flushed_jobs.insert(flushed_jobs.end(), late.begin(), late.end());
+  for (int id : flushed_jobs) {
+    const Job& job = env.job(id);
+    // a descriptor the flush dropped before its fetch has no completion
+    if (!job.done || job.cpl.tag != job.desc.tag) {
+      continue;
+    }
+    require(bench, job.cpl.status == gdr::kStFlushed,
+            "job " + std::to_string(id) + " of the flushed queue completed with status " +
+                std::to_string(job.cpl.status));
+    const std::vector<uint32_t>& pending = watch.flush_pending[0];
+    if (std::find(pending.begin(), pending.end(), jid_of(job)) != pending.end()) {
+      require(bench, !job.cpl.harq_stored,
+              "job " + std::to_string(id) + ", whose prefetch was pending at the flush, reports its soft bits stored");
+    }
+  }
+  for (int id : alongside) {
+    require(bench, env.job(id).done && env.job(id).cpl.status == gdr::kStOk,
+            "a job of the queue running alongside did not complete OK");
+  }
+  if (ahead) {
+    require(bench, env.sim().dut().probes.ahead_pages == 0,
+            std::to_string(env.sim().dut().probes.ahead_pages) +
+                " prefetch buffer pages held with no job in flight");
+  }
+  // pages, statistics and the free count against the model
+  env.check_end();
+
+  // the flushed queue's quota is whole again: six new chains fill it
+  JobFields again;
+  again.et_en = false;
+  again.iter_limit = 2;
+  std::vector<int> refill;
+  for (int proc = 1; proc <= 6; proc++) {
+    again.harq_proc = proc;
+    const TransportBlock& tb = *q0_tb[static_cast<size_t>(proc)];
+    const std::vector<int> ids = bench.post_tb(0, tb, tx_at(tb, 0.9, 2, proc <= 4 ? 2 : 0, -4.0), again);
+    refill.insert(refill.end(), ids.begin(), ids.end());
+  }
+  // queue 1 combines again, so a page shared with queue 0 would show
+  for (int proc = 0; proc < 4; proc++) {
+    other.harq_proc = proc;
+    const TransportBlock& tb = *q1_tb[static_cast<size_t>(proc)];
+    alongside.push_back(bench.post_tb(1, tb, tx_at(tb, 0.5, 2, 3, 1.0), other).front());
+  }
+  bench.finish();
+  for (int id : refill) {
+    const Job& job = env.job(id);
+    require(bench, watch.action[jid_of(job)] == 2 && job.cpl.harq_stored,
+            "job " + std::to_string(id) + " on a process the flush freed was given HARQ action " +
+                std::to_string(watch.action[jid_of(job)]) + " and stored " +
+                std::to_string(job.cpl.harq_stored) + ", expected a new chain");
+  }
+  for (int q = 0; q < 2; q++) {
+    const QueueTotals& totals = env.totals(q);
+    require(bench, watch.accepted[q] == totals.completed,
+            "queue " + std::to_string(q) + ": " + std::to_string(watch.accepted[q]) +
+                " descriptors reached the parser, " + std::to_string(totals.completed) + " completed");
+  }
+  require(bench, env.totals(1).ok == env.totals(1).completed, "queue 1 has completions other than OK");
+}
+
 // reset in mid-traffic, then an access in the first cycle after release
 void test_reset_traffic(TestBench& bench) {
   Env& env = bench.env;
@@ -691,6 +1008,226 @@ void test_iteration_cycles(TestBench& bench) {
   bench.finish();
 }
 
+// inline build: 16 queues each holding a full-size BG1 rate-1/3 block in the
+// LLR pool at once, with the next block of every queue streaming behind it
+void test_pool_full16(TestBench& bench) {
+  Env& env = bench.env;
+  env.start();
+  env.llr()->round_robin = true;
+  env.stream_delay_max = 0;
+  for (int q = 0; q < kQueues; q++) {
+    env.setup_queue(q, QueueSetup());
+  }
+  std::set<int> first;
+  std::set<int> streamed;
+  env.llr()->on_done = [&](const StreamJob& job) { streamed.insert(job.job); };
+
+  // every descriptor is written first and the doorbells follow back to back,
+  // so the streams of all queues start together
+  JobFields fields;
+  int pages = 0;
+  for (int round = 0; round < 2; round++) {
+    for (int q = 0; q < kQueues; q++) {
+      const TransportBlock& tb = bench.tb_for_zc(1, 384, 1);
+      fields.harq_proc = round;
+      const int id = env.submit(bench.make_job(q, tb, 0, tx_at(tb, 1.0 / 3.0, 2, 0, 1.0), fields), false);
+      if (round == 0) {
+        first.insert(id);
+        pages = (env.job(id).desc.e + gdr::kPoolPageLlrs - 1) / gdr::kPoolPageLlrs;
+      }
+    }
+  }
+  require(bench, env.job(*first.begin()).desc.zc == 384 && pages >= 12,
+          "the blocks are not full-size BG1 rate-1/3 blocks");
+  for (int q = 0; q < kQueues; q++) {
+    env.doorbell(q);
+  }
+
+  // the first blocks end within a few beats of each other, long before any
+  // block can be decoded and completed
+  env.sim().wait_until(
+      [&] {
+        for (int id : first) {
+          if (streamed.count(id) == 0) {
+            return false;
+          }
+        }
+        return true;
+      },
+      200000, "the first block of every queue");
+  require(bench, env.completions() == 0, "a block completed before every queue's first block had arrived");
+  std::printf("cycle %llu: the first blocks of all 16 queues are in the pool, %d pages each\n",
+              static_cast<unsigned long long>(env.sim().cycle()), pages);
+  bench.finish();
+  env.llr()->on_done = nullptr;
+  const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT);
+  require(bench, drops == 0, std::to_string(drops) + " input beats were dropped");
+  for (int q = 0; q < kQueues; q++) {
+    require(bench, env.totals(q).ok == 2, "queue " + std::to_string(q) + " did not decode both blocks");
+  }
+}
+
+// one queue floods jobs that are long in the front end and cheap to decode
+// (BG2, E far above Ncb) while seven weight-1 queues offer their share of the
+// engines; each of the seven must get its engine and front-end cycles
+void test_fe_flood(TestBench& bench) {
+  Env& env = bench.env;
+  env.start();
+  if (!env.look_aside()) {
+    env.llr()->round_robin = true;
+  }
+  const int queues = 8;
+  const int flood = 0;
+  const int blocks_each = 8;
+  const int flood_depth = 4;
+
+  const TransportBlock& cheap = bench.tb_for_zc(2, 64, 1);
+  Transmission flood_tx = tx_at(cheap, 0.5, 2, 0, 100.0);
+  flood_tx.e = 16 * cheap.n() / 2 * 2;
+  JobFields flood_fields;
+  flood_fields.harq_en = false;
+  flood_fields.iter_limit = 8;
+  const TransportBlock& heavy = bench.tb_for_zc(1, 384, 1);
+  Transmission share_tx = tx_at(heavy, 0.5, 2, 0, 2.0);
+  share_tx.e = 21120;
+  JobFields share_fields;
+  share_fields.harq_en = false;
+  share_fields.et_en = false;
+  share_fields.iter_limit = 8;
+
+  // front-end cycles of a job as the parser counts them: phase-A beats plus
+  // one cycle per transmitted column
+  auto fe_cycles = [&](const Job& job) {
+    const gdr::CbGeometry geom = gdr::geometry_of(job.desc);
+    const gdr::Recovered fresh = gdr::rate_recover(geom, job.desc.rv, job.desc.qm, job.llrs);
+    return (job.desc.e + kBeatLlrs - 1) / kBeatLlrs + gdr::active_columns(geom, fresh.highest);
+  };
+  const Job flood_job = bench.make_job(flood, cheap, 0, flood_tx, flood_fields);
+  const Job share_job = bench.make_job(1, heavy, 0, share_tx, share_fields);
+  const int flood_fe = fe_cycles(flood_job);
+  const int share_fe = fe_cycles(share_job);
+  const int flood_pages = (flood_tx.e + gdr::kPoolPageLlrs - 1) / gdr::kPoolPageLlrs;
+  for (int q = 0; q < queues; q++) {
+    QueueSetup setup;
+    if (q == flood) {
+      setup.pool_share = flood_depth * flood_pages;
+    }
+    env.setup_queue(q, setup);
+  }
+  const gdr::CbGeometry share_geom = gdr::geometry_of(share_job.desc);
+  const gdr::Recovered share_fresh =
+      gdr::rate_recover(share_geom, 0, share_tx.qm, share_job.llrs);
+  const int share_cycles = share_fields.iter_limit *
+                           Env::iteration_budget(1, gdr::active_layers(share_geom, share_fresh.highest));
+  // one weight-1 queue is owed a quarter of one engine
+  const uint64_t interval = static_cast<uint64_t>(share_cycles) * queues / 2;
+
+  struct Posted {
+    int id;
+    uint64_t arrival;
+  };
+  std::vector<std::vector<Posted>> posted(static_cast<size_t>(queues));
+  std::vector<uint64_t> next_arrival(static_cast<size_t>(queues));
+  std::vector<std::deque<uint64_t>> backlog(static_cast<size_t>(queues));
+  std::vector<int> arrived(static_cast<size_t>(queues), 0);
+  const uint64_t start = env.sim().cycle();
+  for (int q = 1; q < queues; q++) {
+    next_arrival[static_cast<size_t>(q)] = start + static_cast<uint64_t>(bench.rng.uniform(0, static_cast<int>(interval)));
+  }
+  auto in_flight = [&](int q) {
+    int count = 0;
+    for (const Posted& entry : posted[static_cast<size_t>(q)]) {
+      count += !env.job(entry.id).done;
+    }
+    return count;
+  };
+  uint64_t window_end = start;
+  bool arriving = true;
+  while (arriving) {
+    arriving = false;
+    for (int q = 1; q < queues; q++) {
+      const size_t index = static_cast<size_t>(q);
+      if (arrived[index] < blocks_each) {
+        arriving = true;
+        if (env.sim().cycle() >= next_arrival[index]) {
+          backlog[index].push_back(env.sim().cycle());
+          arrived[index]++;
+          next_arrival[index] += interval;
+          window_end = env.sim().cycle();
+        }
+      }
+      while (!backlog[index].empty() && in_flight(q) < 2) {
+        const int id = env.submit(bench.make_job(q, heavy, 0, share_tx, share_fields));
+        posted[index].push_back(Posted{id, backlog[index].front()});
+        backlog[index].pop_front();
+      }
+    }
+    while (arriving && in_flight(flood) < flood_depth) {
+      const int id = env.submit(bench.make_job(flood, cheap, 0, flood_tx, flood_fields));
+      posted[flood].push_back(Posted{id, env.sim().cycle()});
+    }
+    env.step(4);
+  }
+  for (int q = 1; q < queues; q++) {
+    while (!backlog[static_cast<size_t>(q)].empty()) {
+      const size_t index = static_cast<size_t>(q);
+      const int id = env.submit(bench.make_job(q, heavy, 0, share_tx, share_fields));
+      posted[index].push_back(Posted{id, backlog[index].front()});
+      backlog[index].pop_front();
+    }
+  }
+  bench.finish(20000000);
+
+  // a job counts when it arrived at least two intervals before the end of the
+  // window, and is served when it completed inside the window
+  const double span = static_cast<double>(window_end - start);
+  const uint64_t demand_end = window_end - 2 * interval;
+  std::printf("interval %llu cycles, window %.0f cycles, front end %d cycles per flooding job and %d per other job\n",
+              static_cast<unsigned long long>(interval), span, flood_fe, share_fe);
+  std::printf("queue jobs engine_share fe_share engine_served fe_served\n");
+  std::vector<int> missed;
+  for (int q = 0; q < queues; q++) {
+    const int fe = q == flood ? flood_fe : share_fe;
+    double engine_used = 0.0;
+    double fe_used = 0.0;
+    double engine_demand = 0.0;
+    double engine_served = 0.0;
+    double fe_demand = 0.0;
+    double fe_served = 0.0;
+    for (const Posted& entry : posted[static_cast<size_t>(q)]) {
+      const Job& job = env.job(entry.id);
+      const bool inside = job.completed <= window_end;
+      if (inside) {
+        engine_used += job.cpl.cycles;
+        fe_used += fe;
+      }
+      if (entry.arrival < demand_end) {
+        engine_demand += job.cpl.cycles;
+        fe_demand += fe;
+        engine_served += inside ? job.cpl.cycles : 0.0;
+        fe_served += inside ? fe : 0.0;
+      }
+    }
+    const double counted = static_cast<double>(demand_end - start);
+    const double engine_fraction = engine_served / std::min(engine_demand, 2.0 * counted / queues);
+    const double fe_fraction = fe_served / std::min(fe_demand, counted / queues);
+    std::printf("%5d %4zu %12.3f %8.3f %13.3f %9.3f\n", q, posted[static_cast<size_t>(q)].size(),
+                engine_used / (2.0 * span), fe_used / span, engine_fraction, fe_fraction);
+    if (q == flood) {
+      continue;
+    }
+    if (engine_demand <= 0.0 || engine_fraction < 0.95 || fe_fraction < 0.95) {
+      missed.push_back(q);
+    }
+  }
+  std::string queues_missed;
+  for (int q : missed) {
+    queues_missed += " " + std::to_string(q);
+  }
+  require(bench, missed.empty(),
+          "queues" + queues_missed + " got less than 95% of their engine or front-end cycles");
+}
+
 // register map: reset values, error responses, read-only writes
 void test_registers(TestBench& bench) {
   Env& env = bench.env;
@@ -1004,6 +1541,8 @@ std::vector<TestCase> build_registry() {
       {"retx_qm_e", "retransmissions with another Qm and E", true, true, test_retx_qm_e},
       {"malformed", "every descriptor check among good descriptors", true, true, test_malformed},
       {"flush", "a queue flushed with jobs in flight while another queue runs", true, true, test_flush},
+      {"flush_busy", "a flush while the queue decodes in both engines with a HARQ prefetch pending",
+       true, true, test_flush_busy},
       {"reset_traffic", "reset in mid-traffic and an access in the first cycle after it", true, true,
        test_reset_traffic},
       {"cpl_ring_full", "one queue's completion ring left full while another queue runs", true,
@@ -1017,6 +1556,8 @@ std::vector<TestCase> build_registry() {
        test_harq_mid_malformed},
       {"head_stuck", "a queue head at the iteration cap while another queue completes", true, true,
        test_head_stuck},
+      {"fe_flood", "a queue flooding long front-end jobs while seven others take their share", true,
+       true, test_fe_flood},
       {"iteration_cycles", "cycles per iteration with early termination off", true, true,
        test_iteration_cycles},
       {"registers", "reset values, error responses and byte strobes", true, true, test_registers},
@@ -1033,6 +1574,8 @@ std::vector<TestCase> build_registry() {
        test_in_late_beats},
       {"in_share", "E above the share, a share overrun, LLR counts off E", false, true,
        test_in_share},
+      {"pool_full16", "16 queues each holding a full-size BG1 rate-1/3 block in the pool", false,
+       true, test_pool_full16},
   };
   return tests;
 }

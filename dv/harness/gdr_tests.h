@@ -73,4 +73,11 @@ struct FairRun {
 };
 int run_fair(Env& env, const FairRun& run);
 
+// decoded code blocks per 1,000 cycles for one job mix: retx89, rate13 or mixed
+struct ThroughputRun {
+  std::string mix;
+  int blocks = 0;
+};
+int run_throughput(Env& env, const ThroughputRun& run);
+
 }  // namespace gdr_tb

@@ -5,7 +5,8 @@ HARNESS_SEED ?= 1
 HARNESS_RUN_ARGS := +verilator+rand+reset+2
 
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
-  gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_traffic.cpp)
+  gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_traffic.cpp \
+  gdr_throughput.cpp)
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
 HARNESS_MODEL_SRCS := $(wildcard dv/model/*.cpp)
 HARNESS_RTL := $(wildcard rtl/*.sv rtl/*.svh)
@@ -22,11 +23,12 @@ build/%/rtl.f: $(HARNESS_RTL)
 
 define HARNESS_BUILD
 build/$(1)/gdr_harness: $(HARNESS_SRCS) $(HARNESS_DIR)/gdr_dut_$(1).cpp $(HARNESS_HDRS) \
-    $(HARNESS_MODEL_SRCS) $(HARNESS_RTL) $(call harness_filelist,$(1)) $(LINT_WAIVERS)
+    $(HARNESS_MODEL_SRCS) $(HARNESS_RTL) $(call harness_filelist,$(1)) $(LINT_WAIVERS) \
+    $(HARNESS_DIR)/gdr_probes.vlt
 	@mkdir -p build/$(1)
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --assert \
 	  --x-assign unique --x-initial unique -GLANES=$(HARNESS_LANES) \
-	  $(LINT_WAIVERS) -f $(call harness_filelist,$(1)) --top-module $(TOP_$(1)) \
+	  $(LINT_WAIVERS) $(HARNESS_DIR)/gdr_probes.vlt -f $(call harness_filelist,$(1)) --top-module $(TOP_$(1)) \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -pthread \
 	  -Mdir build/$(1)/obj -o ../gdr_harness \
 	  $(abspath $(HARNESS_SRCS) $(HARNESS_DIR)/gdr_dut_$(1).cpp $(HARNESS_MODEL_SRCS))
@@ -65,9 +67,9 @@ endef
 
 HARNESS_COMMON_TESTS := bg2_single bg1_single qm_all rv_all limited_buffer multi_cb harq_rv0rv2 \
   retx_qm_e malformed flush reset_traffic cpl_ring_full weights harq_quota harq_written_pages \
-  harq_mid_malformed head_stuck iteration_cycles registers irq
+  harq_mid_malformed head_stuck iteration_cycles registers irq flush_busy fe_flood
 HARNESS_LA_TESTS := axi_err_desc axi_err_llr axi_err_out axi_err_cpl axi_err_harq
-HARNESS_IN_TESTS := in_interleave in_late_beats in_share
+HARNESS_IN_TESTS := in_interleave in_late_beats in_share pool_full16
 
 $(foreach v,la in,$(foreach t,$(HARNESS_COMMON_TESTS),$(eval $(call HARNESS_TOP_TEST,$(v),$(t),$(t),$(HARNESS_SEED),))))
 $(foreach t,$(HARNESS_LA_TESTS),$(eval $(call HARNESS_TOP_TEST,la,$(t),$(t),$(HARNESS_SEED),)))
@@ -113,3 +115,8 @@ TOP_TESTS_$(1) += top-$(1)-vectors
 endef
 $(eval $(call HARNESS_VECTOR_TEST,la))
 $(eval $(call HARNESS_VECTOR_TEST,in))
+
+# look-aside against inline throughput at 400 cycles of memory latency, outside CI
+.PHONY: throughput
+throughput: build/la/gdr_harness build/in/gdr_harness
+	$(PYTHON) scripts/throughput.py

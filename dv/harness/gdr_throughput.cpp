@@ -1,0 +1,234 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <stdexcept>
+#include <utility>
+
+#include "gdr_tests.h"
+
+namespace gdr_tb {
+
+namespace {
+
+// traffic of one queue: transport blocks on rotating HARQ processes
+struct Flow {
+  int queue = 0;
+  int bg = 1;
+  int zc = 384;
+  double rate = 0.5;
+  int qm = 2;
+  double snr_db = 100.0;
+  std::vector<int> rvs{0};
+  // every transmission after the first of each process is rv0 again on the
+  // same process and new-data indicator, so it combines with stored soft bits
+  bool retransmit = false;
+  int processes = 16;
+  int depth = 16;
+  JobFields fields;
+
+  // state
+  std::unique_ptr<TestBench> bench;
+  int pool_pages = 0;
+  std::vector<const TransportBlock*> tb;
+  std::vector<bool> ndi;
+  std::vector<int> holder;
+  std::vector<int> ids;
+  int sent = 0;
+  int total = 0;
+  int warmup = 0;
+};
+
+std::vector<Flow> mix_flows(const std::string& mix) {
+  std::vector<Flow> flows;
+  if (mix == "retx89") {
+    Flow flow;
+    flow.rate = 8.0 / 9.0;
+    flow.qm = 8;
+    flow.snr_db = -4.0;  // never converges, so the soft bits stay stored
+    flow.retransmit = true;
+    flow.fields.et_en = false;
+    flow.fields.iter_limit = 4;
+    flows.push_back(std::move(flow));
+  } else if (mix == "rate13") {
+    for (int bg = 1; bg <= 2; bg++) {
+      Flow flow;
+      flow.queue = bg - 1;
+      flow.bg = bg;
+      flow.rate = 1.0 / 3.0;
+      flow.snr_db = 1.0;
+      flow.depth = 8;
+      flows.push_back(std::move(flow));
+    }
+  } else if (mix == "mixed") {
+    struct Entry {
+      int bg;
+      int zc;
+      double rate;
+      int qm;
+      double snr_db;
+    };
+    const Entry table[] = {
+        {1, 384, 0.5, 4, 5.0}, {2, 384, 1.0 / 3.0, 2, 0.5}, {1, 192, 2.0 / 3.0, 6, 10.0},
+        {2, 128, 0.5, 4, 4.5}, {1, 384, 0.75, 8, 15.0},     {2, 256, 0.4, 2, 1.0},
+        {1, 96, 1.0 / 3.0, 2, 0.0}, {2, 64, 2.0 / 3.0, 6, 10.0},
+    };
+    for (int q = 0; q < 8; q++) {
+      const Entry& entry = table[q];
+      Flow flow;
+      flow.queue = q;
+      flow.bg = entry.bg;
+      flow.zc = entry.zc;
+      flow.rate = entry.rate;
+      flow.qm = entry.qm;
+      flow.snr_db = entry.snr_db;
+      flow.rvs = {0, 2};
+      flow.processes = 12;
+      flow.depth = 6;
+      flows.push_back(std::move(flow));
+    }
+  } else {
+    throw std::invalid_argument("unknown mix " + mix + " (retx89, rate13 or mixed)");
+  }
+  return flows;
+}
+
+// process and rv of transmission k: rv0 of half the processes, then the next
+// rv of the same half, then the other half
+void schedule_of(const Flow& flow, int k, int& process, int& rv_index) {
+  const int rounds = static_cast<int>(flow.rvs.size());
+  const int group = rounds > 1 ? flow.processes / 2 : flow.processes;
+  const int per_group = group * rounds;
+  const int g = k / per_group;
+  const int within = k % per_group;
+  rv_index = within / group;
+  process = (g * group) % flow.processes + within % group;
+}
+
+}  // namespace
+
+int run_throughput(Env& env, const ThroughputRun& run) {
+  env.start();
+  env.strict_harq = false;
+  env.stream_delay_max = 0;
+  std::vector<Flow> flows = mix_flows(run.mix);
+  const int pool_share = 512 / static_cast<int>(flows.size());
+  const int blocks = run.blocks > 0 ? run.blocks : (run.mix == "mixed" ? 256 : 160);
+  for (Flow& flow : flows) {
+    QueueSetup setup;
+    setup.harq_quota = 1024 / static_cast<int>(flows.size());
+    setup.pool_share = pool_share;
+    setup.slot_limit = 8;
+    env.setup_queue(flow.queue, setup);
+    flow.tb.assign(static_cast<size_t>(flow.processes), nullptr);
+    flow.ndi.assign(static_cast<size_t>(flow.processes), false);
+    flow.holder.assign(static_cast<size_t>(flow.processes), -1);
+    flow.total = blocks / static_cast<int>(flows.size());
+    flow.warmup = flow.retransmit ? flow.processes : 0;
+    // each queue draws its own blocks and noise, so both builds see the same jobs
+    flow.bench.reset(new TestBench(env));
+    flow.bench->rng = Rng(env.options().seed * 104729 + static_cast<uint64_t>(flow.queue));
+    const TransportBlock& sample = flow.bench->tb_for_zc(flow.bg, flow.zc, 1);
+    flow.pool_pages = (e_for_rate(sample, flow.rate, flow.qm) + gdr::kPoolPageLlrs - 1) / gdr::kPoolPageLlrs;
+  }
+
+  auto post_next = [&](Flow& flow) {
+    const int k = flow.sent;
+    int process = 0;
+    int rv_index = 0;
+    if (k < flow.warmup) {
+      process = k;
+    } else {
+      schedule_of(flow, flow.retransmit ? k - flow.warmup : k, process, rv_index);
+    }
+    const size_t p = static_cast<size_t>(process);
+    const int holder = flow.holder[p];
+    if (holder >= 0 && !env.job(holder).done) {
+      return false;
+    }
+    // the pool pages of the jobs in flight stay within the share, so the
+    // inline stream never overruns it
+    int in_flight = 0;
+    for (int id : flow.ids) {
+      in_flight += !env.job(id).done;
+    }
+    if (in_flight >= flow.depth || (in_flight + 1) * flow.pool_pages > pool_share) {
+      return false;
+    }
+    const bool fresh = flow.retransmit ? k < flow.warmup : rv_index == 0;
+    if (fresh) {
+      flow.tb[p] = &flow.bench->tb_for_zc(flow.bg, flow.zc, 1);
+      flow.ndi[p] = !flow.ndi[p];
+    }
+    const TransportBlock& tb = *flow.tb[p];
+    Transmission tx;
+    tx.rv = flow.rvs[static_cast<size_t>(rv_index)];
+    tx.qm = flow.qm;
+    tx.e = e_for_rate(tb, flow.rate, flow.qm);
+    tx.snr_db = flow.snr_db;
+    JobFields fields = flow.fields;
+    fields.harq_proc = process;
+    fields.ndi = flow.ndi[p];
+    const int id = env.submit(flow.bench->make_job(flow.queue, tb, 0, tx, fields));
+    flow.holder[p] = id;
+    flow.ids.push_back(id);
+    flow.sent++;
+    return true;
+  };
+
+  // warm-up transmissions store soft bits and are not measured
+  bool warming = false;
+  for (Flow& flow : flows) {
+    while (flow.sent < flow.warmup) {
+      warming = true;
+      if (!post_next(flow)) {
+        env.step(8);
+      }
+    }
+  }
+  if (warming) {
+    env.wait_idle(20000000, "the warm-up transmissions");
+  }
+
+  size_t first_measured = 0;
+  for (const Flow& flow : flows) {
+    first_measured += flow.ids.size();
+  }
+  std::vector<int> measured;
+  bool left = true;
+  while (left) {
+    left = false;
+    for (Flow& flow : flows) {
+      while (flow.sent < flow.warmup + flow.total && post_next(flow)) {
+        measured.push_back(flow.ids.back());
+      }
+      left = left || flow.sent < flow.warmup + flow.total;
+    }
+    env.step(8);
+  }
+  env.wait_idle(50000000, "every block of the throughput run");
+  env.check_end();
+
+  std::vector<uint64_t> done;
+  int not_ok = 0;
+  for (int id : measured) {
+    const Job& job = env.job(id);
+    done.push_back(job.completed);
+    not_ok += job.cpl.status != gdr::kStOk;
+  }
+  std::sort(done.begin(), done.end());
+  if (done.size() < 20 || not_ok != 0) {
+    env.sim().fail(std::to_string(not_ok) + " of " + std::to_string(done.size()) +
+                   " measured blocks did not decode, so the rate is not measured");
+    return 1;
+  }
+  // the first tenth fills the pipeline and is left out
+  const size_t skip = done.size() / 10;
+  const double span = static_cast<double>(done.back() - done[skip]);
+  const double rate = 1000.0 * static_cast<double>(done.size() - 1 - skip) / span;
+  std::printf("mix %s: %zu queues, %zu blocks after %zu warm-up blocks, %.0f cycles\n", run.mix.c_str(),
+              flows.size(), measured.size(), first_measured, span);
+  std::printf("throughput %s %.4f code blocks per 1000 cycles\n", run.mix.c_str(), rate);
+  return env.sim().failures() == 0 ? 0 : 1;
+}
+
+}  // namespace gdr_tb
