@@ -81,8 +81,9 @@ that test has run on the design as it stands and what it showed.
        and reached about 46% of IN's throughput.
      - target miss
      - LLRs of parsed jobs are fetched into the pool ahead of dispatch.
-     - LA-versus-IN throughput run at 400 cycles of latency
-     - not run
+     - LA-versus-IN throughput run at 400 cycles of latency (``make
+       throughput``)
+     - met in all three mixes, shortfall 0.0% to 1.9%
    * - DR-8
      - BG2 core rows at a hazard distance of 7 take 1.22 times the circulants
        per iteration.
@@ -141,18 +142,18 @@ that test has run on the design as it stands and what it showed.
        Zc 384 rate-1/3 block (792 beats) and the next one.
      - capacity
      - Pool of 512 pages (32,768 beats), default share 32 pages.
-     - a pool test with 16 queues each holding a full-size block and the
-       next one (not written yet)
-     - the pool is sized as stated; the test has not landed
+     - ``top-in-pool_full16`` (16 queues each with a full-size block in the
+       pool and the next one streaming behind it)
+     - passes
    * - R2-4
      - A queue floods jobs that are long in the front end but cheap to decode;
        the engines idle while the others starve.
      - target miss
      - A second deficit per queue in front-end cycles; a job is dispatched
        only when both deficits allow.
-     - ``unit-sched`` (both deficits against the testbench's reference); a
-       front-end-heavy flood test (not written yet)
-     - ``unit-sched`` passes; the flood test has not landed
+     - ``unit-sched`` (both deficits against the testbench's reference),
+       ``top-*-fe_flood``
+     - passes
    * - R2-5
      - E = 3 Ncb: copies 31, 31 and -20 give 11 or 31 depending on arrival
        order when each addition saturates.
@@ -169,5 +170,7 @@ that test has run on the design as it stands and what it showed.
      - Prefetch data goes to a buffer in the front end instead of the bank.
        Starting the prefetch of the next jobs of a busy queue before dispatch
        is not built yet.
-     - LA-versus-IN throughput run with one busy queue
-     - not built yet
+     - LA-versus-IN throughput run with one busy queue (``make throughput``,
+       mix ``retx89``)
+     - not built yet; the run shows no shortfall, because a front-end limit
+       common to both builds sets the rate (README known issues)

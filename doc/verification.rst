@@ -6,8 +6,9 @@ The top-level testbench is a C++ harness around a Verilator model of one top,
 around the block, posts descriptors, checks every completion against the
 reference model in ``dv/model`` and measures the targets. Expected values
 always come from the model. The harness drives and checks the design through
-its ports. One test, ``flush_busy``, also watches a few named nets of
-``gdr_core`` to find the moment it needs (see Probes).
+its ports. The test ``flush_busy`` and the throughput run also watch a few
+named nets of ``gdr_core`` (see Probes), the first to find the moment it
+needs.
 
 The model is driven in submission order per queue. It decodes each job when
 its completion arrives, so a decision that depends on timing in the design
@@ -166,6 +167,8 @@ harness-selftest`` builds and runs the bus-model self-test.
        transmission before it has completed
    * - ``gdr_harness --fair --flood-queue Q --offered X --blocks N``
      - the flood run below
+   * - ``gdr_harness --throughput MIX``
+     - one job mix of the throughput run below, with ``--blocks``
    * - ``gdr_harness --bler --model-only --snr A:STEP:B --blocks N``
      - BLER of the fixed-point model and the floating-point decoder, with
        ``--bg``, ``--zc``, ``--rate`` (0.5 by default), ``--qm``, ``--harq``
@@ -363,15 +366,17 @@ written by ``make vectors`` when missing) and ``fair`` (the flood run with
 Throughput
 ~~~~~~~~~~
 
-``make throughput`` runs ``gdr_harness --throughput MIX`` on both builds for
-three job mixes and prints the decoded code blocks per 1,000 cycles and the
+``make throughput``, which is not part of CI, runs ``gdr_harness --throughput
+MIX`` on both builds for three job mixes and prints the decoded code blocks per 1,000 cycles and the
 look-aside shortfall. The look-aside build has 400 cycles of latency on both
 masters, and the inline stream offers one beat per cycle. Each queue draws its
 blocks and noise from its own seed, so both builds decode the same jobs.
 Queues keep at most one job per HARQ process in flight and no more jobs than
 fit in their LLR pool share. The rate is taken from the completion times of
 the measured blocks, leaving out the first tenth, and every block must
-complete ``OK`` against the model. The run fails when any mix misses the
+complete ``OK`` against the model. In ``retx89`` every measured job must be
+granted COMBINE, counted from the probes. The run also prints how long each
+engine decoded and how long both decoded at once. The run fails when any mix misses the
 target of 5%.
 
 .. list-table::
@@ -381,8 +386,8 @@ target of 5%.
      - traffic
    * - ``retx89``
      - one queue, BG1 Zc 384 rate 8/9 Qm 8 rv0 retransmissions on 16
-       processes, 4 iterations with early termination off, at an SNR where
-       no block decodes, so every job combines with stored soft bits (one
+       processes, 4 iterations with early termination off, at -8 dB so that
+       no block decodes and every job combines with stored soft bits (one
        warm-up transmission per process is not measured)
    * - ``rate13``
      - two queues, BG1 and BG2 at Zc 384, rate 1/3, QPSK, first

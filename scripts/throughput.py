@@ -25,11 +25,13 @@ def measure(build, mix, args):
         command += ['--blocks', str(args.blocks)]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     match = re.search(r'^throughput \S+ ([0-9.]+) code blocks per 1000 cycles', result.stdout, re.M)
-    if result.returncode != 0 or not match:
+    busy = re.search(r'^engines busy (\S+) and (\S+) of', result.stdout, re.M)
+    if result.returncode != 0 or not match or not busy:
         tail = '\n    '.join(result.stdout.strip().splitlines()[-10:])
         print(f'{build} {mix}: no figure (exit {result.returncode})\n    {tail}', flush=True)
         return None
-    return float(match.group(1))
+    return float(match.group(1)), f'{busy.group(1)}/{busy.group(2)}'
+
 
 
 def main():
@@ -44,7 +46,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         figures = dict(zip(runs, pool.map(lambda run: measure(*run, args), runs)))
 
-    print('mix      IN      LA      LA shortfall  (code blocks per 1,000 cycles, target within 5%)')
+    print('code blocks per 1,000 cycles, LA target within 5% of IN')
+    print('mix      IN      LA      shortfall          engines busy IN, LA')
     failed = False
     for mix in args.mixes:
         inline, look_aside = figures[('in', mix)], figures[('la', mix)]
@@ -52,10 +55,11 @@ def main():
             print(f'{mix:8} not measured')
             failed = True
             continue
-        shortfall = 1.0 - look_aside / inline
+        shortfall = 1.0 - look_aside[0] / inline[0]
         verdict = 'met' if shortfall <= TARGET else 'missed'
         failed = failed or shortfall > TARGET
-        print(f'{mix:8} {inline:6.3f}  {look_aside:6.3f}  {100.0 * shortfall:6.1f}%  {verdict}')
+        print(f'{mix:8} {inline[0]:6.3f}  {look_aside[0]:6.3f}  {100.0 * shortfall:6.1f}% {verdict:6}   '
+              f'{inline[1]}, {look_aside[1]}')
     return 1 if failed else 0
 
 

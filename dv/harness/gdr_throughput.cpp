@@ -4,6 +4,7 @@
 #include <stdexcept>
 #include <utility>
 
+#include "gdr_probes.h"
 #include "gdr_tests.h"
 
 namespace gdr_tb {
@@ -44,7 +45,7 @@ std::vector<Flow> mix_flows(const std::string& mix) {
     Flow flow;
     flow.rate = 8.0 / 9.0;
     flow.qm = 8;
-    flow.snr_db = -4.0;  // never converges, so the soft bits stay stored
+    flow.snr_db = -8.0;  // never converges, so the soft bits stay stored
     flow.retransmit = true;
     flow.fields.et_en = false;
     flow.fields.iter_limit = 4;
@@ -110,6 +111,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   env.start();
   env.strict_harq = false;
   env.stream_delay_max = 0;
+  CoreWatch watch(env.sim());
   std::vector<Flow> flows = mix_flows(run.mix);
   const int pool_share = 512 / static_cast<int>(flows.size());
   const int blocks = run.blocks > 0 ? run.blocks : (run.mix == "mixed" ? 256 : 160);
@@ -194,6 +196,10 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     first_measured += flow.ids.size();
   }
   std::vector<int> measured;
+  const uint64_t began = env.sim().cycle();
+  const uint64_t busy_before[2] = {watch.busy_cycles[0], watch.busy_cycles[1]};
+  const uint64_t both_before = watch.both_busy_cycles;
+  std::vector<uint64_t> combines_before(watch.combines, watch.combines + 16);
   bool left = true;
   while (left) {
     left = false;
@@ -206,6 +212,10 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     env.step(8);
   }
   env.wait_idle(50000000, "every block of the throughput run");
+  const double elapsed = static_cast<double>(env.sim().cycle() - began);
+  const double busy[2] = {(watch.busy_cycles[0] - busy_before[0]) / elapsed,
+                          (watch.busy_cycles[1] - busy_before[1]) / elapsed};
+  const double both = (watch.both_busy_cycles - both_before) / elapsed;
   env.check_end();
 
   std::vector<uint64_t> done;
@@ -216,6 +226,18 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     not_ok += job.cpl.status != gdr::kStOk;
   }
   std::sort(done.begin(), done.end());
+  for (const Flow& flow : flows) {
+    if (!flow.retransmit) {
+      continue;
+    }
+    const int combined = static_cast<int>(watch.combines[flow.queue] - combines_before[flow.queue]);
+    std::printf("queue %d: %d of %zu retransmissions combined with stored soft bits\n", flow.queue, combined,
+                flow.ids.size() - static_cast<size_t>(flow.warmup));
+    if (combined != static_cast<int>(flow.ids.size()) - flow.warmup) {
+      env.sim().fail("a retransmission of the mix did not combine, so the mix is not the one specified");
+      return 1;
+    }
+  }
   if (done.size() < 20 || not_ok != 0) {
     env.sim().fail(std::to_string(not_ok) + " of " + std::to_string(done.size()) +
                    " measured blocks did not decode, so the rate is not measured");
@@ -227,6 +249,8 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   const double rate = 1000.0 * static_cast<double>(done.size() - 1 - skip) / span;
   std::printf("mix %s: %zu queues, %zu blocks after %zu warm-up blocks, %.0f cycles\n", run.mix.c_str(),
               flows.size(), measured.size(), first_measured, span);
+  std::printf("engines busy %.1f%% and %.1f%% of the measured run, both at once %.1f%%\n", 100.0 * busy[0],
+              100.0 * busy[1], 100.0 * both);
   std::printf("throughput %s %.4f code blocks per 1000 cycles\n", run.mix.c_str(), rate);
   return env.sim().failures() == 0 ? 0 : 1;
 }

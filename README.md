@@ -106,9 +106,10 @@ build unless stated.
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,197) | missed: 19,325 to 22,143 cycles | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
+| one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
 | BLER at 10%, BG1 Zc 384 rate 1/2, QPSK, 8 iterations, 2,000 blocks per point | fixed point within 0.25 dB of the floating-point decoder | fixed point 0.27 dB better (1.48 dB against 1.75 dB Es/N0) | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 2000 --threads 2` |
 | BLER for BG1 and BG2 at rates 1/3 and 3/4 and rv0+rv2 | as above | not run | |
-| LA throughput against IN at 400 cycles of DRAM latency | within 5% | not run | |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 2.000 / 2.000 / 0.0%, BG1 and BG2 rate 1/3 1.171 / 1.162 / 0.8%, eight mixed queues 1.612 / 1.581 / 1.9% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
@@ -135,11 +136,16 @@ which the test runner reads so they do not fail CI.
    floating-point normalized min-sum reference, which is outside 0.25 dB if
    the target is read as a bound in both directions. BG2, rates 1/3 and 3/4
    and rv0+rv2 combining have not been measured.
-4. LA throughput against IN at 400 cycles of DRAM latency (design review
-   DR-7) has not been measured.
+4. In the rate-8/9 retransmission mix of `make throughput` both builds
+   complete one block per 500 cycles while each engine decodes for 45% of
+   the time and the two engines almost never decode at once. Phase A of
+   these blocks is 273 beats, so a stage ahead of the engines (the front end
+   or the HARQ path, which reads and writes 4 pages per block), not the
+   engines or the input stream, sets the rate, and LA's memory latency stays
+   hidden behind it. The shortfall of LA may grow once that limit is raised.
 5. Starting the HARQ prefetch of a busy queue's next jobs before dispatch
-   (second review, R2-6) is not built. LA may therefore fall short of IN with
-   one busy queue of short retransmissions.
+   (second review, R2-6) is not built. The throughput figures above were
+   measured without it.
 6. `make pnr` (layout of the units at a 96-lane engine and 256 KiB HARQ
    storage, unit by unit from one config and SDC) does not exist yet, and the
    full-size design has not been synthesized as a whole. `make synth`
@@ -165,11 +171,7 @@ which the test runner reads so they do not fail CI.
     generate loop across iterations. Handshake-hold checks inside generate
     loops in `gdr_axi_rd` and `gdr_out_slots` are written as explicit
     registered checks instead of the macro.
-13. Two design-review cases have no test yet: 16 queues each holding a
-    full-size BG1 rate-1/3 block in the LLR pool (R2-3), and a queue that
-    floods long front-end jobs that are cheap to decode (R2-4). See
-    `doc/design_review.rst`.
-14. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
+13. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
