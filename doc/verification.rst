@@ -153,9 +153,10 @@ harness-selftest`` builds and runs the bus-model self-test.
    * - ``gdr_harness --fair --flood-queue Q --offered X --blocks N``
      - the flood run below
    * - ``gdr_harness --bler --model-only --snr A:STEP:B --blocks N``
-     - BLER of the fixed-point model and the floating-point decoder, with
-       ``--bg``, ``--zc``, ``--rate`` (0.5 by default), ``--qm``, ``--harq``
-       (rv0 and rv2 combined) and ``--iterations``
+     - BLER of the fixed-point model and the floating-point reference for
+       every configuration of the target, or for one configuration chosen
+       with ``--bg``, ``--rate`` (0.5 by default), ``--qm`` or ``--harq``
+       (rv0 and rv2 combined), see BLER below
 
 Common options are ``--seed``, ``--latency`` (AXI read and write latency in
 cycles, 20 by default), ``--backpressure`` (0 to below 1), ``--watchdog``,
@@ -164,11 +165,6 @@ every failure instead of stopping at the first). A run prints one PASS or
 FAIL line and a line per queue with its completions and the transport
 blocks compared, and exits with 1 on any failure.
 
-The BLER run prints both error rates per point and the gap at 10% BLER,
-interpolated on a log scale. It fails when the gap is larger than 0.25 dB in
-either direction or when 10% is not crossed inside the sweep. A sweep of
-0.5 to 3.0 dB crosses 10% at the default rate of 0.5. Rates 1/3 and 3/4 and
-``--harq`` need their own SNR ranges.
 
 Flood run
 ~~~~~~~~~

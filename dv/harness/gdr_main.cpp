@@ -17,6 +17,9 @@ using namespace gdr_tb;
 
 namespace {
 
+// the BLER target: fixed point within this of the float reference at 10%
+constexpr double kBlerGap = 0.25;
+
 const char* kUsage =
     "usage: gdr_harness MODE [options]\n"
     "modes:\n"
@@ -24,13 +27,15 @@ const char* kUsage =
     "  --test NAME                    run one test\n"
     "  --vectors FILE                 decode a vector file against the model\n"
     "  --fair                         flood one queue and report shares and latency\n"
-    "  --bler --model-only            BLER of the model against the float decoder\n"
+    "  --bler --model-only            BLER of the model against the float decoder, every\n"
+    "                                 configuration of the target unless --bg, --rate,\n"
+    "                                 --qm or --harq picks one\n"
     "options:\n"
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
     "  --flood-queue Q  --offered X  --blocks N  --iterations N   (--fair)\n"
     "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq\n"
-    "  --iterations N  --threads N                                  (--bler)\n";
+    "  --iterations N  --threads N  --gap-limit DB  --reference-offset LLR   (--bler)\n";
 
 struct Args {
   std::string mode;
@@ -51,6 +56,9 @@ struct Args {
   bool harq = false;
   int iterations = 8;
   int threads = 0;
+  bool bler_single = false;
+  double gap_limit = kBlerGap;
+  double reference_offset = 0.0;
 };
 
 bool parse(int argc, char** argv, Args& args) {
@@ -102,19 +110,27 @@ bool parse(int argc, char** argv, Args& args) {
       args.snr = value();
     } else if (arg == "--bg") {
       args.bg = std::stoi(value());
+      args.bler_single = true;
     } else if (arg == "--zc") {
       args.zc = std::stoi(value());
     } else if (arg == "--rate") {
       args.rate = std::stod(value());
+      args.bler_single = true;
     } else if (arg == "--qm") {
       args.qm = std::stoi(value());
+      args.bler_single = true;
     } else if (arg == "--harq") {
       args.harq = true;
+      args.bler_single = true;
     } else if (arg == "--iterations") {
       args.iterations = std::stoi(value());
       args.fair_iterations_set = true;
     } else if (arg == "--threads") {
       args.threads = std::stoi(value());
+    } else if (arg == "--gap-limit") {
+      args.gap_limit = std::stod(value());
+    } else if (arg == "--reference-offset") {
+      args.reference_offset = std::stod(value());
     } else if (arg.rfind("+verilator", 0) == 0) {
       continue;
     } else {
@@ -131,57 +147,136 @@ bool parse(int argc, char** argv, Args& args) {
   return true;
 }
 
-// SNR where the BLER falls through 10%, interpolated on a log scale
-bool crossing(const std::vector<gdr::BlerPoint>& points, bool fixed, double& snr) {
-  for (size_t i = 1; i < points.size(); i++) {
-    const double a = fixed ? points[i - 1].fixed_bler() : points[i - 1].float_bler();
-    double b = fixed ? points[i].fixed_bler() : points[i].float_bler();
-    if (a >= 0.1 && b < 0.1) {
-      // a point without errors counts as half an error
-      b = std::max(b, 0.5 / std::max(points[i].blocks, 1));
-      const double t = (std::log(a) - std::log(0.1)) / (std::log(a) - std::log(b));
-      snr = points[i - 1].snr_db + t * (points[i].snr_db - points[i - 1].snr_db);
-      return true;
-    }
+struct BlerRow {
+  std::string name;
+  bool measured = false;
+  double fixed = 0.0;
+  double reference = 0.0;
+};
+
+void print_points(const std::vector<gdr::BlerPoint>& points, const char* kind) {
+  for (const gdr::BlerPoint& point : points) {
+    std::printf("%8.2f  %6d  %6d  %6d  %10.5f  %10.5f  %s\n", point.snr_db, point.blocks,
+                point.fixed_errors, point.float_errors, point.fixed_bler(), point.float_bler(),
+                kind);
   }
-  return false;
 }
 
+BlerRow measure(const gdr::BlerConfig& config, const std::string& name, bool search,
+                const gdr::BlerSearch& grid) {
+  std::printf("%s, Zc %d, Qm %d, %d iterations, %d blocks per point\n", name.c_str(), config.zc,
+              config.qm, config.iterations, config.blocks);
+  std::printf("es/n0_db  blocks  fixed   float   fixed_bler  float_bler\n");
+  std::vector<gdr::BlerPoint> points;
+  if (search) {
+    const gdr::BlerCurve curve = gdr::bler_search(config, grid);
+    print_points(curve.pilot, "pilot");
+    print_points(curve.points, "full");
+    points = curve.points;
+  } else {
+    points = gdr::bler_sweep(config);
+    print_points(points, "full");
+  }
+  BlerRow row;
+  row.name = name;
+  row.measured = gdr::bler_crossing(points, true, row.fixed) &&
+                 gdr::bler_crossing(points, false, row.reference);
+  std::fflush(stdout);
+  return row;
+}
+
+std::string rate_name(double rate) {
+  const int fractions[][2] = {{1, 3}, {1, 2}, {2, 3}, {3, 4}, {5, 6}, {8, 9}};
+  for (const auto& fraction : fractions) {
+    if (std::fabs(rate - static_cast<double>(fraction[0]) / fraction[1]) < 1e-6) {
+      return std::to_string(fraction[0]) + "/" + std::to_string(fraction[1]);
+    }
+  }
+  char text[16];
+  std::snprintf(text, sizeof(text), "%.3f", rate);
+  return text;
+}
+
+// The full target run searches along the grid of --snr for each configuration,
+// because the 10% points of rate 1/3, rate 3/4 and combining lie outside any one
+// range. A single configuration runs every point of --snr.
 int run_bler(const Args& args) {
   if (!args.model_only) {
     std::fprintf(stderr, "--bler runs the C++ model only; add --model-only\n");
     return 2;
   }
-  gdr::BlerConfig config;
-  config.bg = args.bg;
-  config.zc = args.zc;
-  config.rate = args.rate;
-  config.qm = args.qm;
-  config.harq = args.harq;
-  config.iterations = args.iterations;
-  config.snr_db = gdr::parse_snr_range(args.snr);
-  config.blocks = args.blocks > 0 ? args.blocks : 1000;
-  config.seed = args.options.seed;
-  config.threads = args.threads;
-  std::printf("BG%d Zc %d rate %.3f Qm %d %s, %d iterations, %d blocks per point\n", config.bg,
-              config.zc, config.rate, config.qm, config.harq ? "rv0+rv2" : "rv0", config.iterations,
-              config.blocks);
-  const std::vector<gdr::BlerPoint> points = gdr::bler_sweep(config);
-  std::printf("es/n0_db  fixed_bler  float_bler\n");
-  for (const gdr::BlerPoint& point : points) {
-    std::printf("%8.2f  %10.5f  %10.5f\n", point.snr_db, point.fixed_bler(), point.float_bler());
+  gdr::BlerConfig base;
+  base.zc = args.zc;
+  base.qm = args.qm;
+  base.iterations = args.iterations;
+  base.snr_db = gdr::parse_snr_range(args.snr);
+  base.blocks = args.blocks > 0 ? args.blocks : 1000;
+  base.seed = args.options.seed;
+  base.threads = args.threads;
+  const bool diagnosis = args.reference_offset > 0.0;
+  if (diagnosis) {
+    base.reference_scale = 1.0;
+    base.reference_offset = args.reference_offset;
   }
-  double fixed = 0.0;
-  double reference = 0.0;
-  if (!crossing(points, true, fixed) || !crossing(points, false, reference)) {
-    std::printf("10%% BLER is not crossed inside the sweep, so the gap cannot be measured\n");
-    return 1;
+
+  struct Item {
+    int bg;
+    double rate;
+    bool harq;
+  };
+  std::vector<Item> items;
+  if (args.bler_single) {
+    items.push_back({args.bg, args.rate, args.harq});
+  } else {
+    items = {{1, 1.0 / 3.0, false}, {1, 3.0 / 4.0, false}, {2, 1.0 / 3.0, false},
+             {2, 3.0 / 4.0, false}, {1, 3.0 / 4.0, true},  {2, 3.0 / 4.0, true},
+             {1, 1.0 / 2.0, false}};
   }
-  const double gap = fixed - reference;
-  const bool met = std::fabs(gap) <= 0.25;
-  std::printf("10%% BLER at %.3f dB (model) and %.3f dB (float): gap %.3f dB, target within 0.25 dB: %s\n",
-              fixed, reference, gap, met ? "met" : "missed");
-  return met ? 0 : 1;
+  gdr::BlerSearch grid;
+  grid.first = base.snr_db.front();
+  grid.step = base.snr_db.size() > 1 ? base.snr_db[1] - base.snr_db[0] : 0.25;
+  grid.pilot_blocks = std::min(200, base.blocks);
+  grid.stop_errors = std::max(1, base.blocks / 10);
+
+  std::vector<BlerRow> rows;
+  for (const Item& item : items) {
+    gdr::BlerConfig config = base;
+    config.bg = item.bg;
+    config.rate = item.rate;
+    config.harq = item.harq;
+    const std::string name = "BG" + std::to_string(item.bg) + " rate " + rate_name(item.rate) +
+                             (item.harq ? " rv0+rv2" : " rv0");
+    rows.push_back(measure(config, name, !args.bler_single, grid));
+    std::printf("\n");
+  }
+
+  if (diagnosis) {
+    std::printf("reference: float offset min-sum, offset %.3f, a diagnosis that is not the target\n",
+                args.reference_offset);
+  } else {
+    std::printf("reference: float layered normalized min-sum 0.75, py3gpp's 'Normalized min-sum'\n");
+  }
+  std::printf("10%% BLER (Es/N0, dB), target: model within %.2f dB of the reference\n", kBlerGap);
+  std::printf("%-22s  %8s  %9s  %7s  %s\n", "configuration", "model", "reference", "gap",
+              "target");
+  const bool judged = !diagnosis && args.gap_limit == kBlerGap;
+  bool pass = true;
+  for (const BlerRow& row : rows) {
+    if (!row.measured) {
+      std::printf("%-22s  10%% BLER not crossed, gap not measured\n", row.name.c_str());
+      pass = false;
+      continue;
+    }
+    const double gap = row.fixed - row.reference;
+    std::printf("%-22s  %8.3f  %9.3f  %+7.3f  %s\n", row.name.c_str(), row.fixed, row.reference,
+                gap, judged ? (std::fabs(gap) <= kBlerGap ? "met" : "missed") : "-");
+    pass = pass && std::fabs(gap) <= args.gap_limit;
+  }
+  if (args.gap_limit != kBlerGap) {
+    std::printf("run checked against a gap limit of %.2f dB, not the target\n", args.gap_limit);
+  }
+  std::printf("%s\n", pass ? "PASS" : "FAIL");
+  return pass ? 0 : 1;
 }
 
 int list_tests(Variant variant) {

@@ -106,7 +106,7 @@ struct BlockOutcome {
 };
 
 BlockOutcome run_block(const BlerConfig& config, double snr_db,
-                       uint64_t seed) {
+                       uint64_t seed, BlerSample* sample = nullptr) {
   CbGeometry geom;
   geom.bg = config.bg;
   geom.zc = config.zc;
@@ -135,6 +135,11 @@ BlockOutcome run_block(const BlerConfig& config, double snr_db,
         rate_match_bits(geom, rvs[t], config.qm, e, codeword);
     const std::vector<double> llr =
         awgn_llrs(bits, config.qm, snr_db, mix(seed + 1 + t));
+    if (sample) {
+      sample->rvs.push_back(rvs[t]);
+      sample->e = e;
+      sample->llrs.push_back(llr);
+    }
 
     std::vector<int8_t> quantized(llr.size());
     for (size_t i = 0; i < llr.size(); i++) {
@@ -157,14 +162,45 @@ BlockOutcome run_block(const BlerConfig& config, double snr_db,
       decode_cb(initial_posterior(geom, combined, config.iterations,
                                   config.et_en));
   const FloatDecodeResult reference =
-      float_decode(geom.bg, geom.zc, float_llr, config.iterations);
+      float_decode(geom.bg, geom.zc, float_llr, config.iterations,
+                   config.reference_scale, false, config.reference_offset);
 
   BlockOutcome outcome{false, false};
   for (int i = 0; i < geom.kprime(); i++) {
     outcome.fixed_error |= fixed.hard[i] != info[i];
     outcome.float_error |= reference.hard[i] != info[i];
   }
+  if (sample) {
+    sample->info.assign(info.begin(), info.begin() + geom.kprime());
+    sample->reference_hard.assign(reference.hard.begin(),
+                                  reference.hard.begin() + geom.kprime());
+    sample->fixed_error = outcome.fixed_error;
+    sample->float_error = outcome.float_error;
+  }
   return outcome;
+}
+
+uint64_t block_seed(const BlerConfig& config, double snr_db, int block) {
+  const int64_t key = std::llround(snr_db * 1000.0);
+  return mix(mix(config.seed) ^ mix(static_cast<uint64_t>(key)) ^
+             static_cast<uint64_t>(block));
+}
+
+int thread_count(const BlerConfig& config) {
+  if (config.threads > 0) {
+    return config.threads;
+  }
+  return static_cast<int>(std::max(1u, std::thread::hardware_concurrency()));
+}
+
+void check_config(const BlerConfig& config) {
+  if (lifting_set_index(config.zc) < 0) {
+    throw std::invalid_argument("zc is not a lifting size");
+  }
+  base_graph(config.bg);
+  if (config.blocks < 1) {
+    throw std::invalid_argument("blocks must be positive");
+  }
 }
 
 }  // namespace
@@ -230,27 +266,21 @@ int bler_e(const BlerConfig& config) {
   return config.qm * static_cast<int>(std::ceil(target / config.qm - 1e-9));
 }
 
-std::vector<BlerPoint> bler_sweep(const BlerConfig& config) {
-  if (lifting_set_index(config.zc) < 0) {
-    throw std::invalid_argument("zc is not a lifting size");
-  }
-  base_graph(config.bg);
-  int threads = config.threads;
-  if (threads <= 0) {
-    threads = std::max(1u, std::thread::hardware_concurrency());
-  }
-
-  std::vector<BlerPoint> points;
-  for (size_t p = 0; p < config.snr_db.size(); p++) {
-    const double snr = config.snr_db[p];
-    std::atomic<int> next(0);
+BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
+                     int stop_errors) {
+  const int threads = thread_count(config);
+  BlerPoint point;
+  point.snr_db = snr_db;
+  while (point.blocks < blocks) {
+    const int first = point.blocks;
+    const int last = std::min(blocks, first + kBlerChunk);
+    std::atomic<int> next(first);
     std::atomic<int> fixed_errors(0);
     std::atomic<int> float_errors(0);
     auto worker = [&]() {
-      for (int block = next++; block < config.blocks; block = next++) {
-        const uint64_t seed = mix(mix(config.seed) ^ mix(p * 1000003ull) ^
-                                  static_cast<uint64_t>(block));
-        const BlockOutcome outcome = run_block(config, snr, seed);
+      for (int block = next++; block < last; block = next++) {
+        const BlockOutcome outcome =
+            run_block(config, snr_db, block_seed(config, snr_db, block));
         fixed_errors += outcome.fixed_error ? 1 : 0;
         float_errors += outcome.float_error ? 1 : 0;
       }
@@ -262,14 +292,102 @@ std::vector<BlerPoint> bler_sweep(const BlerConfig& config) {
     for (std::thread& thread : pool) {
       thread.join();
     }
-    BlerPoint point;
-    point.snr_db = snr;
-    point.blocks = config.blocks;
-    point.fixed_errors = fixed_errors;
-    point.float_errors = float_errors;
-    points.push_back(point);
+    point.blocks = last;
+    point.fixed_errors += fixed_errors;
+    point.float_errors += float_errors;
+    if (stop_errors > 0 && point.fixed_errors >= stop_errors &&
+        point.float_errors >= stop_errors) {
+      break;
+    }
+  }
+  return point;
+}
+
+std::vector<BlerPoint> bler_sweep(const BlerConfig& config) {
+  check_config(config);
+  std::vector<BlerPoint> points;
+  for (double snr : config.snr_db) {
+    points.push_back(bler_point(config, snr, config.blocks, 0));
   }
   return points;
+}
+
+BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
+  check_config(config);
+  if (search.step <= 0.0 || search.pilot_blocks < 1 || search.limit < 2) {
+    throw std::invalid_argument("bad search grid");
+  }
+  BlerCurve curve;
+  auto snr_at = [&](int i) { return search.first + i * search.step; };
+  auto both_high = [](const BlerPoint& point) {
+    return point.fixed_bler() >= 0.5 && point.float_bler() >= 0.5;
+  };
+  auto pilot = [&](int i) {
+    curve.pilot.push_back(
+        bler_point(config, snr_at(i), search.pilot_blocks, 0));
+    return curve.pilot.back();
+  };
+
+  // pilot: highest grid point with both decoders at 50% or more
+  int low = 0;
+  if (both_high(pilot(0))) {
+    while (low < search.limit && both_high(pilot(low + 1))) {
+      low++;
+    }
+  } else {
+    bool found = false;
+    while (!found && -low < search.limit) {
+      low--;
+      found = both_high(pilot(low));
+    }
+    if (!found) {
+      return curve;
+    }
+  }
+  std::sort(curve.pilot.begin(), curve.pilot.end(),
+            [](const BlerPoint& a, const BlerPoint& b) {
+              return a.snr_db < b.snr_db;
+            });
+
+  // full points until both are below 10%
+  for (int i = low; i < low + search.limit; i++) {
+    curve.points.push_back(
+        bler_point(config, snr_at(i), config.blocks, search.stop_errors));
+    const BlerPoint& point = curve.points.back();
+    if (point.fixed_bler() < 0.1 && point.float_bler() < 0.1) {
+      double snr = 0.0;
+      curve.bracketed = bler_crossing(curve.points, true, snr) &&
+                        bler_crossing(curve.points, false, snr);
+      break;
+    }
+  }
+  return curve;
+}
+
+bool bler_crossing(const std::vector<BlerPoint>& points, bool fixed,
+                   double& snr_db) {
+  for (size_t i = 1; i < points.size(); i++) {
+    const double a =
+        fixed ? points[i - 1].fixed_bler() : points[i - 1].float_bler();
+    double b = fixed ? points[i].fixed_bler() : points[i].float_bler();
+    if (a >= 0.1 && b < 0.1) {
+      b = std::max(b, 0.5 / std::max(points[i].blocks, 1));
+      const double t =
+          (std::log(a) - std::log(0.1)) / (std::log(a) - std::log(b));
+      snr_db = points[i - 1].snr_db +
+               t * (points[i].snr_db - points[i - 1].snr_db);
+      return true;
+    }
+  }
+  return false;
+}
+
+BlerSample bler_sample(const BlerConfig& config, double snr_db,
+                       uint64_t seed) {
+  check_config(config);
+  BlerSample sample;
+  run_block(config, snr_db, seed, &sample);
+  return sample;
 }
 
 std::vector<double> parse_snr_range(const std::string& text) {

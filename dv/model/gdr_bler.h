@@ -29,6 +29,8 @@ struct BlerConfig {
   int iterations = 8;       // iteration limit of both decoders
   bool et_en = true;        // fixed-point model only, see below
   double llr_scale = kInputLlrScale;
+  double reference_scale = 0.75;   // py3gpp 'Normalized min-sum'
+  double reference_offset = 0.0;   // nonzero only to explain a gap
   std::vector<double> snr_db;
   int blocks = 1000;
   uint64_t seed = 1;
@@ -51,6 +53,54 @@ int bler_e(const BlerConfig& config);
 // early termination by default because, with it off, the 8-bit posterior
 // saturates after convergence at high SNR and decoding can diverge.
 std::vector<BlerPoint> bler_sweep(const BlerConfig& config);
+
+// One point of blocks decoded in chunks of kBlerChunk, stopping after the
+// first chunk at which both decoders have counted stop_errors block errors
+// (0 never stops early). The result does not depend on the thread count.
+constexpr int kBlerChunk = 1000;
+BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
+                     int stop_errors);
+
+// Search along the grid first + i step, for any whole i. A pilot of
+// pilot_blocks finds the highest point where both decoders are at or above
+// 50% BLER. From there, points of config.blocks (or stop_errors) run upward
+// until both decoders are below 10%. limit bounds the points in each search.
+struct BlerSearch {
+  double first = 0.5;
+  double step = 0.25;
+  int pilot_blocks = 200;
+  int stop_errors = 2000;
+  int limit = 40;
+};
+
+struct BlerCurve {
+  std::vector<BlerPoint> pilot;
+  std::vector<BlerPoint> points;
+  bool bracketed = false;
+};
+
+BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search);
+
+// SNR where the BLER falls through 10%, interpolated on a log scale between
+// the two points around it. A point without errors counts as half an error.
+bool bler_crossing(const std::vector<BlerPoint>& points, bool fixed,
+                   double& snr_db);
+
+// One block as the float reference sees it, for the comparison with
+// py3gpp: the channel LLRs of every transmission in transmission order and
+// the reference's K' hard decisions.
+struct BlerSample {
+  std::vector<int> rvs;
+  int e = 0;
+  std::vector<std::vector<double>> llrs;
+  std::vector<uint8_t> info;
+  std::vector<uint8_t> reference_hard;
+  bool fixed_error = false;
+  bool float_error = false;
+};
+
+BlerSample bler_sample(const BlerConfig& config, double snr_db,
+                       uint64_t seed);
 
 // SNR list "first:step:last"
 std::vector<double> parse_snr_range(const std::string& text);

@@ -12,7 +12,7 @@ namespace gdr {
 
 FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
                                int iterations, double scale,
-                               bool py3gpp_roll_quirk) {
+                               bool py3gpp_roll_quirk, double offset) {
   const BaseGraph& graph = base_graph(bg);
   const int ils = lifting_set_index(zc);
   if (ils < 0) {
@@ -72,8 +72,8 @@ FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
           }
           sign *= value >= 0 ? 1.0 : -1.0;
         }
-        min1[l] = best * scale;
-        min2[l] = second * scale;
+        min1[l] = std::max(best * scale - offset, 0.0);
+        min2[l] = std::max(second * scale - offset, 0.0);
         position[l] = best_t;
         parity[l] = sign;
       }

@@ -20,9 +20,13 @@ struct FloatDecodeResult {
 // returns zeros for a shift of -1, so an edge whose table value is exactly
 // Zc + 1 never passes a message. py3gpp_roll_quirk reproduces that for the
 // comparison with py3gpp itself. The BLER reference leaves it off.
+// A nonzero offset turns the decoder into offset min-sum (magnitudes times
+// scale, less offset, at least zero), which py3gpp does not offer. It serves
+// only to explain a BLER gap.
 FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
                                int iterations, double scale = 0.75,
-                               bool py3gpp_roll_quirk = false);
+                               bool py3gpp_roll_quirk = false,
+                               double offset = 0.0);
 
 // Full-buffer rate recovery as py3gpp's nrRateRecoverLDPC does it: copies
 // are summed in double precision and filler positions are +infinity.

@@ -36,3 +36,32 @@ $(MODEL_CASES)/done: $(wildcard $(MODEL_DIR)/selftest/*.py) scripts/gen_vectors.
 
 unit-model: $(MODEL_SELFTEST) $(MODEL_CASES)/done
 	$(MODEL_SELFTEST) --cases $(MODEL_CASES) --layer-doc doc/layer_order.rst
+
+# BLER of the model against the float reference for every configuration of
+# the target, outside CI (hours at 20,000 blocks per point on two threads)
+BLER_BLOCKS ?= 20000
+BLER_THREADS ?= 2
+BLER_SAMPLES := $(MODEL_BUILD)/gdr_bler_samples
+
+.PHONY: bler bler-smoke bler-reference
+
+bler: build/la/gdr_harness
+	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks $(BLER_BLOCKS) \
+	  --threads $(BLER_THREADS)
+
+# the same search at Zc 64 and 100 blocks per point; every configuration must
+# cross 10% with the two decoders within 1 dB, which is a sanity bound and not
+# the target
+bler-smoke: build/la/gdr_harness
+	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 100 --zc 64 \
+	  --threads 2 --gap-limit 1.0
+
+# the float reference against py3gpp's nrRateRecoverLDPC and nrLDPCDecode
+$(BLER_SAMPLES): $(MODEL_DIR)/selftest/gdr_bler_samples.cpp $(MODEL_LIB) $(MODEL_HDRS)
+	$(CXX) $(MODEL_CXXFLAGS) -I$(MODEL_DIR) $< $(MODEL_LIB) -o $@
+
+bler-reference: $(BLER_SAMPLES)
+	$(BLER_SAMPLES) $(MODEL_BUILD)/bler_samples.txt 2
+	$(PYTHON) -B $(MODEL_DIR)/selftest/check_reference.py $(MODEL_BUILD)/bler_samples.txt
+
+UNIT_TESTS += bler-reference

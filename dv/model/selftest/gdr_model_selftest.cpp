@@ -511,6 +511,36 @@ void test_bler() {
   check(points.size() == 2 && points[1].fixed_errors == 0 &&
             points[1].float_errors == 0,
         "bler sweep decodes every block far above threshold");
+  std::vector<gdr::BlerPoint> synthetic(2);
+  synthetic[0].snr_db = 1.0;
+  synthetic[0].blocks = 100;
+  synthetic[0].fixed_errors = 50;
+  synthetic[1].snr_db = 1.25;
+  synthetic[1].blocks = 100;
+  synthetic[1].fixed_errors = 1;
+  double crossing = 0.0;
+  check(gdr::bler_crossing(synthetic, true, crossing) &&
+            std::fabs(crossing - (1.0 + 0.25 * std::log(5.0) / std::log(50.0))) < 1e-9,
+        "bler crossing interpolates on a log scale");
+  check(!gdr::bler_crossing(synthetic, false, crossing),
+        "bler crossing needs a point at or above 10%");
+
+  // the search starts far above threshold and walks down to it
+  config.harq = false;
+  config.blocks = 60;
+  gdr::BlerSearch grid;
+  grid.first = 8.0;
+  grid.step = 1.0;
+  grid.pilot_blocks = 30;
+  grid.stop_errors = 20;
+  const gdr::BlerCurve curve = gdr::bler_search(config, grid);
+  check(curve.bracketed && curve.points.size() >= 2 &&
+            curve.points.front().fixed_bler() >= 0.1 &&
+            curve.points.back().fixed_bler() < 0.1 &&
+            curve.points.back().float_bler() < 0.1 &&
+            curve.points.front().snr_db < grid.first,
+        "bler search brackets 10% below its first grid point");
+
   const std::vector<double> range = gdr::parse_snr_range("0.5:0.25:3.0");
   check(range.size() == 11 && std::fabs(range.back() - 3.0) < 1e-9,
         "snr range parse");

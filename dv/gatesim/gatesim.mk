@@ -1,0 +1,76 @@
+GATESIM_BUILD ?= build/gatesim
+GATESIM_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATESIM_CELLS = $(GATESIM_BUILD)/cells/asap7_rvt.v
+GATESIM_JOBS ?= 2
+
+GATESIM_UNITS := circ_shifter crc out_packer
+
+GATESIM_TOP_circ_shifter := gdr_circ_shifter
+GATESIM_PARAMS_circ_shifter := LANES=96 WIDTH=8 STAGES=3
+GATESIM_FILES_circ_shifter := rtl/gdr_circ_shifter.sv
+GATESIM_TB_circ_shifter := dv/unit/circ_shifter/tb.cpp
+GATESIM_DEFINES_circ_shifter := -DTB_LANES=96 -DTB_WIDTH=8 -DTB_STAGES=3
+
+GATESIM_TOP_crc := gdr_crc_tb
+GATESIM_PARAMS_crc :=
+GATESIM_FILES_crc := dv/unit/crc/gdr_crc_tb.sv
+GATESIM_TB_crc := dv/unit/crc/tb.cpp
+GATESIM_DEFINES_crc :=
+
+GATESIM_TOP_out_packer := gdr_out_packer_tb
+GATESIM_PARAMS_out_packer := LANES=96 INLINE=0
+GATESIM_FILES_out_packer := dv/unit/out_packer/gdr_out_packer_tb.sv
+GATESIM_TB_out_packer := dv/unit/out_packer/tb.cpp
+GATESIM_DEFINES_out_packer := -DTB_LANES=96 -DTB_INLINE=0
+
+.PHONY: gatesim $(addprefix gatesim-,$(GATESIM_UNITS))
+
+gatesim: $(addprefix gatesim-,$(GATESIM_UNITS))
+
+$(GATESIM_CELLS): dv/gatesim/cell_models.py
+	@test -d "$(GATESIM_CELL_DIR)" || { echo "FLOW_HOME does not hold the ASAP7 cell models"; exit 1; }
+	@mkdir -p $(@D)
+	$(PYTHON) dv/gatesim/cell_models.py $@ $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v) \
+	  $(GATESIM_CELL_DIR)/empty.v
+
+# netlist, its Verilator build with the unit's own testbench, and the run
+define GATESIM_UNIT
+$(GATESIM_BUILD)/$(1)/netlist.v: $(wildcard rtl/*.sv rtl/*.svh) $(GATESIM_FILES_$(1)) \
+    dv/gatesim/synth_gate.tcl
+	@mkdir -p $$(@D)
+	GDR_TOP=$(GATESIM_TOP_$(1)) GDR_PARAMS="$(GATESIM_PARAMS_$(1))" GDR_FILES="$(GATESIM_FILES_$(1))" \
+	  GDR_OUT=$$(@D) $$(YOSYS) -q -l $$(@D)/yosys.log -c dv/gatesim/synth_gate.tcl
+	cp $$(@D)/$(GATESIM_TOP_$(1)).v $$@
+
+$(GATESIM_BUILD)/$(1)/V$(GATESIM_TOP_$(1)): $(GATESIM_BUILD)/$(1)/netlist.v $(GATESIM_CELLS) \
+    dv/gatesim/gdr_fakeregfile.v $(GATESIM_TB_$(1))
+	$$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module $(GATESIM_TOP_$(1)) \
+	  -CFLAGS "-O1 $(GATESIM_DEFINES_$(1))" --Mdir $(GATESIM_BUILD)/$(1)/obj \
+	  -o ../V$(GATESIM_TOP_$(1)) $$< $(GATESIM_CELLS) dv/gatesim/gdr_fakeregfile.v \
+	  $(abspath $(GATESIM_TB_$(1))) > $(GATESIM_BUILD)/$(1)/verilator.log
+
+gatesim-$(1): $(GATESIM_BUILD)/$(1)/V$(GATESIM_TOP_$(1))
+	@awk '$$$$3 == "cells" { print "gatesim-$(1): " $$$$1 " cells"; exit }' $(GATESIM_BUILD)/$(1)/stat.txt
+	$(GATESIM_BUILD)/$(1)/V$(GATESIM_TOP_$(1)) +verilator+rand+reset+2
+endef
+$(foreach unit,$(GATESIM_UNITS),$(eval $(call GATESIM_UNIT,$(unit))))
+
+# the CRC netlist with its first XOR2 cell turned into an XNOR2 must fail its
+# unit test, which shows that the cell models and the testbench are in play
+GATESIM_FAULT := $(GATESIM_BUILD)/crc_fault
+
+.PHONY: gatesim-fault
+gatesim-fault: $(GATESIM_BUILD)/crc/netlist.v $(GATESIM_CELLS)
+	@mkdir -p $(GATESIM_FAULT)
+	sed '0,/^  XOR2x2_ASAP7_75t_R /s//  XNOR2x2_ASAP7_75t_R /' $< > $(GATESIM_FAULT)/netlist.v
+	@! cmp -s $< $(GATESIM_FAULT)/netlist.v || { echo "no XOR2 cell to change"; exit 1; }
+	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module $(GATESIM_TOP_crc) -CFLAGS -O1 \
+	  --Mdir $(GATESIM_FAULT)/obj -o ../V$(GATESIM_TOP_crc) $(GATESIM_FAULT)/netlist.v \
+	  $(GATESIM_CELLS) $(abspath $(GATESIM_TB_crc)) > $(GATESIM_FAULT)/verilator.log
+	@if $(GATESIM_FAULT)/V$(GATESIM_TOP_crc) +verilator+rand+reset+2 > $(GATESIM_FAULT)/run.log; then \
+	  echo "gatesim-fault: the changed netlist passed its unit test"; exit 1; \
+	else \
+	  tail -1 $(GATESIM_FAULT)/run.log; echo "gatesim-fault: the changed netlist fails, as it must"; \
+	fi

@@ -1,0 +1,45 @@
+# yosys -c dv/gatesim/synth_gate.tcl from the repository root, with GDR_TOP,
+# GDR_PARAMS, GDR_FILES (sources read after the packages) and GDR_OUT set.
+# The mapping is the one of syn/synth_unit.tcl.
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set top $::env(GDR_TOP)
+set out $::env(GDR_OUT)
+set period 1876
+file mkdir $out
+
+set std_libs [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib.gz]
+set seq_lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+set macros {fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64}
+set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7*}
+
+set params {}
+foreach param $::env(GDR_PARAMS) {
+  lappend params -G $param
+}
+foreach macro $macros {
+  yosys read_liberty -lib $lib_dir/$macro.lib
+}
+yosys read_slang -D GDR_ASAP7_MACROS -D SYNTHESIS -I rtl {*}$params --top $top \
+  rtl/gdr_pkg.sv {*}[glob rtl/gdr_*_pkg.sv] {*}$::env(GDR_FILES) -y rtl --libext .sv
+yosys synth -top $top -flatten
+yosys rename -wire -suffix _reg {t:$_*DFF*}
+yosys dfflibmap -liberty $seq_lib {*}$dont_use
+
+set script [open $out/abc.script w]
+puts $script "&get -n\n&st\n&dch\n&nf\n&put\nbuffer -c\ntopo\nstime -c\nupsize -c\ndnsize -c"
+close $script
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898"
+close $constr
+set abc_libs {}
+foreach lib [concat $std_libs [list $seq_lib]] {
+  lappend abc_libs -liberty $lib
+}
+yosys abc -D $period -script $out/abc.script -constr $out/abc.constr {*}$abc_libs {*}$dont_use
+
+yosys setundef -zero
+yosys hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys opt_clean -purge
+yosys tee -o $out/stat.txt stat {*}$abc_libs
+yosys write_verilog -noattr -noexpr $out/$top.v
