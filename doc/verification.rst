@@ -313,6 +313,254 @@ Not in CI
 
 Every build uses 384 lanes. A 96-lane build is not used, because code blocks
 of more than one segment need a lifting size of at least 208. The flood run
-with 2,000 blocks, the other vector files and the BLER sweep are run by hand
-with the commands above. Coverage, formal proofs and mutants are not part of
-the harness.
+with 2,000 blocks and the other vector files are run by hand with the
+commands above, and the BLER matrix and the gate-level runs by the make
+targets below. Coverage, formal proofs and mutants are not part of the
+harness.
+
+BLER
+----
+
+The BLER run decodes the same noisy code blocks with the fixed-point decoder
+of the model and with a floating-point reference, at the same iteration limit
+of 8, and compares the SNR at which each reaches 10% BLER. A block is one code
+block of Zc 384 without fillers, with random information bits, encoded by the
+model and rate matched from the full circular buffer (Ncb = N). Its bits are
+mapped to QPSK at unit symbol energy (TS 38.211 section 5.1), pass an AWGN
+channel at the given Es/N0 and are demapped to max-log LLRs. With ``--harq``
+the block is sent as rv0 and then as rv2 with fresh noise, and the two are
+combined before decoding. A block error is any wrong bit among the K'
+information bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - decoder
+     - input
+     - decoding
+   * - fixed-point model
+     - LLRs scaled and rounded as in the vectors chapter, then rate recovery,
+       HARQ combining and bank load of the front end
+     - layered offset min-sum of the engine (``decode_cb``) over the active
+       layers in the constant layer order, early termination on
+   * - floating-point reference
+     - unquantized LLRs, rate recovery as py3gpp's ``nrRateRecoverLDPC``
+       (copies summed, fillers at infinity), rv0 and rv2 summed
+     - layered normalized min-sum with scaling 0.75 (``float_decode``) over
+       every row of the base graph in row order, no early termination
+
+The reference follows py3gpp 0.6.0 ``nrLDPCDecode`` with ``Algorithm`` set to
+``'Normalized min-sum'`` and ``ScalingFactor`` 0.75. In that release the
+default ``'Layered belief propagation'`` and ``'Offset min-sum'`` both run
+plain min-sum, because the offset is never applied, so the normalized setting
+is py3gpp's strongest decoder and the one the target is read against. The C++
+decoder departs from py3gpp at one point. py3gpp drops the message of an edge
+whose table value is exactly Zc + 1, and the reference passes it. No table
+value equals 385, so at Zc 384 both make the same decisions.
+
+``make bler-reference`` shows this on sampled blocks. It writes two blocks of
+each configuration of the target (the results table below without BG1 rate
+1/2), near the SNR where the reference fails about half of them
+(``dv/model/selftest/gdr_bler_samples.cpp``). It decodes their channel LLRs
+with py3gpp's own ``nrRateRecoverLDPC`` and ``nrLDPCDecode``
+(``dv/model/selftest/check_reference.py``) and fails unless every one of the
+K' decisions equals the reference's. A run with four blocks per configuration
+decoded 24 blocks, of which 20 were decoded with bit errors, and every
+decision agreed. The CI run decoded 12 blocks, 10 of them with bit errors,
+with the same result. The model self-test also checks the reference against
+``nrLDPCDecode`` on six small blocks with py3gpp's Zc + 1 behaviour switched
+on.
+
+Search
+~~~~~~
+
+The 10% points of rate 1/3, rate 3/4 and rv0+rv2 combining lie more than
+5 dB apart, so no one SNR range serves them all. Without ``--bg``, ``--rate``,
+``--qm`` or ``--harq`` the run covers the seven configurations of the results
+table and searches for each along the grid of ``--snr`` (its first point and
+its step, extended in either direction):
+
+1. A pilot of one twentieth of ``--blocks`` per point (at most 200) finds the
+   highest grid point at which both decoders are at or above 50% BLER.
+2. From there upward, each point runs ``--blocks`` blocks in chunks of 1,000
+   and stops early once both decoders have counted a tenth of ``--blocks``
+   block errors. The search ends after the first point at which both decoders
+   are below 10%.
+
+The SNR at 10% BLER is interpolated on a log scale between the two points
+around it, and a point without errors counts as half an error. The gap is the
+model's SNR minus the reference's, so a negative gap means that the model
+needs less SNR. The run exits with 1 when 10% is not crossed or a gap exceeds
+0.25 dB in either direction. One configuration chosen with ``--bg``,
+``--rate``, ``--qm`` or ``--harq`` runs every point of ``--snr`` instead.
+``--reference-offset X`` replaces the reference with floating-point offset
+min-sum (offset X, no scaling), which py3gpp does not offer. It serves to
+explain a gap and does not measure the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+     - in CI
+   * - ``make bler``
+     - the customer's command, ``--snr 0.5:0.25:3.0`` with ``BLER_BLOCKS``
+       blocks per point (20,000 by default) on ``BLER_THREADS`` threads (2)
+     - no
+   * - ``make bler-smoke``
+     - the same search at Zc 64 with 100 blocks per point. Every configuration
+       must cross 10% with a gap below 1 dB. This bound only catches a broken
+       decoder or search and is not the target.
+     - yes
+   * - ``make bler-reference``
+     - the comparison with py3gpp above, 12 blocks
+     - yes
+
+Results
+~~~~~~~
+
+Seven configurations at Zc 384, QPSK and 8 iterations, measured with
+``make bler BLER_BLOCKS=2000`` (2,000 blocks per point instead of the 20,000
+of the customer's command, to fit the shared machine). The full 20,000-block
+run has not been made. A run of the first configuration at 5,000 blocks per
+point gave the same gap to 0.01 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - E (bits)
+     - model, Es/N0 at 10% (dB)
+     - reference (dB)
+     - gap (dB)
+     - target 0.25 dB
+   * - BG1 rate 1/3 rv0
+     - 25,344
+     - -0.769
+     - -0.448
+     - -0.321
+     - missed
+   * - BG1 rate 3/4 rv0
+     - 11,264
+     - 4.404
+     - 4.519
+     - -0.115
+     - met
+   * - BG2 rate 1/3 rv0
+     - 11,520
+     - -0.616
+     - -0.381
+     - -0.235
+     - met
+   * - BG2 rate 3/4 rv0
+     - 5,120
+     - 4.563
+     - 4.624
+     - -0.061
+     - met
+   * - BG1 rate 3/4 rv0+rv2
+     - 2 x 11,264
+     - -0.211
+     - 0.025
+     - -0.236
+     - met
+   * - BG2 rate 3/4 rv0+rv2
+     - 2 x 5,120
+     - 0.071
+     - 0.155
+     - -0.085
+     - met
+   * - BG1 rate 1/2 rv0
+     - 16,896
+     - 1.499
+     - 1.750
+     - -0.251
+     - missed
+
+Every gap is negative, so the model decodes at a lower SNR than py3gpp's
+decoder, and the two misses are in its favour. The cause is the decoding
+algorithm. With the reference switched to floating-point offset min-sum at
+the model's offset of half a natural-log unit, the gap shrinks to -0.064 dB
+(BG1 rate 1/3) and -0.063 dB (BG1 rate 1/2), measured with the commands below
+at 1,000 blocks per point. In these two configurations quantization and the
+layer order therefore cost the model about 0.06 dB, and the rest is the
+advantage of offset min-sum over normalized min-sum with a scaling of 0.75.
+The gap grows as the rate falls, from 0.06 to 0.12 dB for one transmission at
+rate 3/4 to 0.24 to 0.32 dB at rates 1/2 and 1/3. The target names py3gpp's
+decoder, so both configurations remain misses.
+
+.. code-block:: text
+
+   gdr_harness --bler --model-only --bg 1 --rate 0.3333333333333333 \
+     --snr -1.0:0.25:-0.25 --blocks 1000 --threads 1 --reference-offset 0.5
+   gdr_harness --bler --model-only --bg 1 --rate 0.5 \
+     --snr 1.25:0.25:2.0 --blocks 1000 --threads 1 --reference-offset 0.5
+
+The curves at Zc 384 fall from about 90% to about 1% within one 0.25 dB step,
+so the interpolated 10% points carry an error of a few hundredths of a dB.
+The three gaps within 0.02 dB of the limit (BG2 rate 1/3, BG1 rate 3/4
+rv0+rv2 and BG1 rate 1/2) could fall on either side of it in a finer sweep.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` synthesizes three units with Yosys for ASAP7 and runs each
+netlist under its own unit testbench, unchanged. ``dv/gatesim/synth_gate.tcl``
+maps as the unit synthesis does (``syn/synth_unit.tcl``): RVT cells, ABC on
+the slow-corner libraries at 1,876 ps, and the register-file macros kept as
+black boxes. Verilator compiles the netlist with the cell models and the C++
+testbench of the unit, and the model starts from random state.
+
+The combinational cells are the platform's own RVT models
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and
+``empty.v``). The flip-flops are not. Verilator 5.052 evaluates the
+edge-sensitive UDP tables of the platform's flip-flop models one instance
+after another, so in a chain of two ``DFFASRHQNx1`` cells the second took the
+first one's new value at the same edge. With those models the circulant
+shifter netlist failed 1,450 of its 2,656 checks, and with the models below
+it passes. The flip-flops used by the netlists are therefore replaced by behavioural models of the same
+cells in ``dv/gatesim/gdr_seq_cells.v``, as the platform's ``dff.v`` does for
+Verilator. A sequential cell without a model fails elaboration. The
+register-file macros are simulated by behavioural models
+(``dv/gatesim/gdr_fakeregfile.v``) that return the old word when a read and a
+write meet on one address, as ``gdr_ram_1r1w`` assumes. Netlists stay in
+``build/gatesim`` and are never committed.
+
+``make gatesim-fault`` changes the first XOR2 cell of the CRC netlist into an
+XNOR2 and passes only if the unit test then fails, so a netlist that differs
+from its RTL cannot pass unnoticed.
+
+The simulation has zero delay and two-state values. It checks the logic of
+the netlist, not its timing, and an unknown value starts at a random level
+instead of X. Icarus with the platform's models ran the CRC netlist at about
+200 evaluations per second, too slow for the unit tests (the CRC test makes
+1.2 million), and was not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - netlist (top, parameters)
+     - cells
+     - unit test
+     - result
+   * - ``make gatesim-circ_shifter``
+     - ``gdr_circ_shifter``, LANES 96, WIDTH 8, STAGES 3
+     - 24,564
+     - 1,290 rotations over every lifting size up to 96, a reset in
+       mid-traffic
+     - 2,818 checks, no mismatch
+   * - ``make gatesim-crc``
+     - ``gdr_crc_tb`` (CRC24A, CRC24B and CRC16 units)
+     - 5,416
+     - every length from 1 to 8,448 bits, remainder save and restore
+     - 244,181 checks, no mismatch
+   * - ``make gatesim-out_packer``
+     - ``gdr_out_packer_tb``, LANES 96, look-aside (INLINE 0)
+     - 89,290 and 24 ``fakeregfile_128x64``
+     - 100 jobs on several queues, 16 transport blocks failing their CRC,
+       a reset in mid-traffic
+     - 20,097 checks, no mismatch
+
+Only these configurations were simulated at gate level. The 384-lane
+shifter, the inline build of the packer and the other units were not.

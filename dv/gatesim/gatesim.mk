@@ -1,7 +1,11 @@
 GATESIM_BUILD ?= build/gatesim
 GATESIM_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATESIM_CELLS = $(GATESIM_BUILD)/cells/asap7_rvt.v
+
+# the platform's RVT models, with flip-flops from gdr_seq_cells.v
+GATESIM_CELLS = $(foreach file,$(wildcard $(GATESIM_CELL_DIR)/*RVT*.v),$(if $(findstring _SEQ_,$(file)),,$(file))) \
+  $(GATESIM_CELL_DIR)/empty.v dv/gatesim/gdr_seq_cells.v
 GATESIM_JOBS ?= 2
+GATESIM_OPT ?= -O0
 
 GATESIM_UNITS := circ_shifter crc out_packer
 
@@ -27,11 +31,9 @@ GATESIM_DEFINES_out_packer := -DTB_LANES=96 -DTB_INLINE=0
 
 gatesim: $(addprefix gatesim-,$(GATESIM_UNITS))
 
-$(GATESIM_CELLS): dv/gatesim/cell_models.py
-	@test -d "$(GATESIM_CELL_DIR)" || { echo "FLOW_HOME does not hold the ASAP7 cell models"; exit 1; }
-	@mkdir -p $(@D)
-	$(PYTHON) dv/gatesim/cell_models.py $@ $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v) \
-	  $(GATESIM_CELL_DIR)/empty.v
+$(GATESIM_CELL_DIR)/empty.v:
+	@echo "FLOW_HOME does not hold the ASAP7 cell models"
+	@exit 1
 
 # netlist, its Verilator build with the unit's own testbench, and the run
 define GATESIM_UNIT
@@ -46,7 +48,7 @@ $(GATESIM_BUILD)/$(1)/V$(GATESIM_TOP_$(1)): $(GATESIM_BUILD)/$(1)/netlist.v $(GA
     dv/gatesim/gdr_fakeregfile.v $(GATESIM_TB_$(1))
 	$$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module $(GATESIM_TOP_$(1)) \
-	  -CFLAGS "-O1 $(GATESIM_DEFINES_$(1))" --Mdir $(GATESIM_BUILD)/$(1)/obj \
+	  -CFLAGS "$(GATESIM_OPT) $(GATESIM_DEFINES_$(1))" --Mdir $(GATESIM_BUILD)/$(1)/obj \
 	  -o ../V$(GATESIM_TOP_$(1)) $$< $(GATESIM_CELLS) dv/gatesim/gdr_fakeregfile.v \
 	  $(abspath $(GATESIM_TB_$(1))) > $(GATESIM_BUILD)/$(1)/verilator.log
 
@@ -66,7 +68,7 @@ gatesim-fault: $(GATESIM_BUILD)/crc/netlist.v $(GATESIM_CELLS)
 	sed '0,/^  XOR2x2_ASAP7_75t_R /s//  XNOR2x2_ASAP7_75t_R /' $< > $(GATESIM_FAULT)/netlist.v
 	@! cmp -s $< $(GATESIM_FAULT)/netlist.v || { echo "no XOR2 cell to change"; exit 1; }
 	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module $(GATESIM_TOP_crc) -CFLAGS -O1 \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module $(GATESIM_TOP_crc) -CFLAGS $(GATESIM_OPT) \
 	  --Mdir $(GATESIM_FAULT)/obj -o ../V$(GATESIM_TOP_crc) $(GATESIM_FAULT)/netlist.v \
 	  $(GATESIM_CELLS) $(abspath $(GATESIM_TB_crc)) > $(GATESIM_FAULT)/verilator.log
 	@if $(GATESIM_FAULT)/V$(GATESIM_TOP_crc) +verilator+rand+reset+2 > $(GATESIM_FAULT)/run.log; then \

@@ -235,7 +235,7 @@ int run_bler(const Args& args) {
   gdr::BlerSearch grid;
   grid.first = base.snr_db.front();
   grid.step = base.snr_db.size() > 1 ? base.snr_db[1] - base.snr_db[0] : 0.25;
-  grid.pilot_blocks = std::min(200, base.blocks);
+  grid.pilot_blocks = std::max(1, std::min(200, base.blocks / 20));
   grid.stop_errors = std::max(1, base.blocks / 10);
 
   std::vector<BlerRow> rows;

@@ -71,7 +71,9 @@ Every unit has its own testbench, listed by `make test-list`.
 ## Build and test
 
 Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with
-py3gpp 0.6.0 (`pip install py3gpp==0.6.0`) are needed.
+py3gpp 0.6.0 (`pip install py3gpp==0.6.0`) are needed. `make synth` and
+`make gatesim` also need the ASAP7 platform of the OpenROAD flow under
+`$FLOW_HOME`.
 
 ```
 make ci                      # the CI test command: lint, elab, unit tests and both top-level suites
@@ -82,6 +84,8 @@ make vectors                 # py3gpp-encoded vectors into vec/
 make cycles                  # engine cycles per iteration against 1.15 times the circulants
 make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
+make bler                    # BLER of the model against the float reference, every target configuration (hours)
+make gatesim                 # unit netlists for ASAP7 under their unit tests
 ```
 
 The harness commands:
@@ -106,8 +110,9 @@ build unless stated.
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,197) | missed: 19,325 to 22,143 cycles | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
-| BLER at 10%, BG1 Zc 384 rate 1/2, QPSK, 8 iterations, 2,000 blocks per point | fixed point within 0.25 dB of the floating-point decoder | fixed point 0.27 dB better (1.48 dB against 1.75 dB Es/N0) | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 2000 --threads 2` |
-| BLER for BG1 and BG2 at rates 1/3 and 3/4 and rv0+rv2 | as above | not run | |
+| BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.25 dB), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
+| float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
+| gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | LA throughput against IN at 400 cycles of DRAM latency | within 5% | not run | |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
@@ -130,11 +135,12 @@ which the test runner reads so they do not fail CI.
    99th-percentile latency target (19,325 to 22,143 cycles against 7,125).
    The weight-1 queues get their share of engine cycles, so the loss is in
    latency only. With the flooding queue idle, their p99 is 6.8k cycles.
-3. The BLER comparison was run for one configuration (BG1 rate 1/2, QPSK,
-   2,000 blocks per point). The fixed-point model is 0.27 dB better than the
-   floating-point normalized min-sum reference, which is outside 0.25 dB if
-   the target is read as a bound in both directions. BG2, rates 1/3 and 3/4
-   and rv0+rv2 combining have not been measured.
+3. `make bler` misses the BLER target for BG1 rate 1/3 (gap -0.32 dB) and
+   BG1 rate 1/2 (-0.25 dB). The fixed-point model reaches 10% BLER at a lower
+   SNR than py3gpp's normalized min-sum. Against a floating-point offset
+   min-sum the gap is -0.06 dB, so the difference lies in the algorithm.
+   The matrix was run at 2,000 blocks per point, not at the 20,000 of the
+   customer's command.
 4. LA throughput against IN at 400 cycles of DRAM latency (design review
    DR-7) has not been measured.
 5. Starting the HARQ prefetch of a busy queue's next jobs before dispatch
@@ -148,8 +154,10 @@ which the test runner reads so they do not fail CI.
    `gdr_axi_wr`, `gdr_llr_fetch`) and the HARQ card-memory back end are not in
    it yet. The tightest unit margins are the LLR pool (+40 ps) and the HARQ
    manager (+81 ps).
-7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
-   synthesized netlist are not run.
+7. Coverage and formal proofs (SymbiYosys) are not run. The gate-level
+   check covers three unit netlists only (`make gatesim`), with behavioural
+   flip-flop models because Verilator evaluates the platform's flip-flop
+   tables out of order.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
    cycles plus the HARQ reservation per dispatch, 5 per retirement), and the
    HARQ manager serializes its table operations. Neither limits the measured
