@@ -498,8 +498,19 @@ decoder, so both configurations remain misses.
 
 The curves at Zc 384 fall from about 90% to about 1% within one 0.25 dB step,
 so the interpolated 10% points carry an error of a few hundredths of a dB.
-The three gaps within 0.02 dB of the limit (BG2 rate 1/3, BG1 rate 3/4
-rv0+rv2 and BG1 rate 1/2) could fall on either side of it in a finer sweep.
+The three configurations within 0.02 dB of the limit were swept again at
+0.125 dB steps with 2,000 blocks per point by the commands below. BG1 rate
+1/2 gave -0.250 dB again (-0.2504, a miss by less than 0.001 dB), BG2 rate
+1/3 gave -0.240 dB and BG1 rate 3/4 rv0+rv2 gave -0.220 dB, both met.
+
+.. code-block:: text
+
+   gdr_harness --bler --model-only --bg 1 --rate 0.5 \
+     --snr 1.25:0.125:2.0 --blocks 2000 --threads 2
+   gdr_harness --bler --model-only --bg 2 --rate 0.3333333333333333 \
+     --snr -0.875:0.125:-0.25 --blocks 2000 --threads 2
+   gdr_harness --bler --model-only --bg 1 --rate 0.75 --harq \
+     --snr -0.5:0.125:0.25 --blocks 2000 --threads 2
 
 Gate-level simulation
 ---------------------

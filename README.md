@@ -110,7 +110,7 @@ build unless stated.
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,197) | missed: 19,325 to 22,143 cycles | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
-| BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.25 dB), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
+| BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | LA throughput against IN at 400 cycles of DRAM latency | within 5% | not run | |
@@ -136,7 +136,7 @@ which the test runner reads so they do not fail CI.
    The weight-1 queues get their share of engine cycles, so the loss is in
    latency only. With the flooding queue idle, their p99 is 6.8k cycles.
 3. `make bler` misses the BLER target for BG1 rate 1/3 (gap -0.32 dB) and
-   BG1 rate 1/2 (-0.25 dB). The fixed-point model reaches 10% BLER at a lower
+   BG1 rate 1/2 (-0.2504 dB). The fixed-point model reaches 10% BLER at a lower
    SNR than py3gpp's normalized min-sum. Against a floating-point offset
    min-sum the gap is -0.06 dB, so the difference lies in the algorithm.
    The matrix was run at 2,000 blocks per point, not at the 20,000 of the
