@@ -83,9 +83,23 @@ HARQ decision
    and stored columns for the dispatch record.
 
 The engine is chosen among the engines where the queue may take a free bank.
-When both qualify, the one with less queued work is taken, counted as the sum
-of the estimates of its reserved, loaded and decoding banks (engine 0 on a
-tie).
+When both qualify, the job goes to the engine where it would start first
+under the start choice (see `Start choice`_). For each engine the scheduler
+keeps the remaining estimate of the running decode, which is loaded with the
+job's ``estimate`` when the decode starts, falls by one per cycle to zero, and
+is cleared when the engine reports the job done. The start time of a job on
+an engine is that remaining estimate plus the estimates of the reserved and
+loaded banks of that engine that would start ahead of it: the sparse ones for
+a sparse job, all of them for any other job. The engine with the smaller start
+time is taken, and engine 0 on a tie.
+
+When only one engine has a bank the queue may take, the job is placed there
+only if its start time on that engine is no later than on the other engine.
+Otherwise the queue is not ready and its job waits for a bank on the other
+engine. A job is therefore never committed behind a decode that will end
+later than the other engine's work, such as a decode at the iteration cap.
+The start times are formed from registers and reach the admission decision
+three cycles after the bank states they are computed from.
 
 After the HARQ response the same ``gdr_dispatch_t`` is presented on
 ``dispatch_*`` to the front end and on ``register_*`` to the output packer.
@@ -123,7 +137,7 @@ The rules are applied at every decision:
 #. When at least one ready queue is entitled, the first such queue after the
    queue served last is dispatched, counting upward and wrapping from 15 to 0.
 #. When queues are ready but none is entitled, a round is added. Every
-   eligible queue, ready or not, sets De to min(De, 0) + Ce and Df to
+   queue, whether it is waiting or not, sets De to min(De, 0) + Ce and Df to
    min(Df, 0) + Cf, so a debt is reduced by one credit and a positive balance
    is replaced by exactly one credit. One round is added per cycle until a
    ready queue is entitled.
@@ -135,21 +149,48 @@ The rules are applied at every decision:
    one cycle are applied in consecutive cycles, engine 0 first, and each
    reaches the deficit one cycle after it is presented.
 #. A queue that is not waiting has a positive De or Df set to zero. A debt is
-   kept.
+   kept and is repaid by the rounds that pass while the queue is idle.
 
-A queue that floods the shared front end with long jobs that decode quickly
-is held back by Df even while its De allows dispatch.
+A queue that is idle therefore pays off its debt at the pace of a queue that
+is always waiting, and never saves credit for later. A queue that offers no
+more than its share usually finds its debt repaid when its next job arrives,
+while a queue that offers more stays in debt. A queue that floods the shared
+front end with long jobs that decode quickly is held back by Df even while its
+De allows dispatch.
+
+A job is marked sparse at dispatch when its queue holds no other job in the
+scheduler: no other job is stored for the queue, and no bank of either engine
+is reserved, loaded or decoding for it. The mark is kept with the bank until
+the decode starts. A queue that offers no more than its share usually
+dispatches sparse jobs, and a queue with a backlog never does. The mark
+changes the start order and the engine choice only. Every job is still
+charged, so the shares are set by the deficits alone.
 
 Start choice
 ------------
 
 When an engine signals ``start_ready_i`` and has loaded banks, the scheduler
-chooses the loaded bank whose queue has the largest De, and on a tie the bank
-that was loaded first. The choice is made in the cycle ``start_ready_i`` is
-seen, is presented on ``start_*`` from the next cycle with the
-``gdr_eng_job_t`` received on ``loaded_*``, and is held until accepted. A bank
-loaded in the cycle of the choice is not considered. When the engine reports
-``done_*`` the bank is in readout until ``bank_free_*``.
+starts a loaded bank that holds a sparse job if there is one, and otherwise
+any loaded bank. Among the candidates the bank that was loaded first is taken.
+The choice is made in the cycle ``start_ready_i`` is seen, is presented on
+``start_*`` from the next cycle with the ``gdr_eng_job_t`` received on
+``loaded_*``, and is held until accepted. A bank loaded in the cycle of the
+choice is not considered. When the engine reports ``done_*`` the bank is in
+readout until ``bank_free_*``.
+
+A sparse job of a queue within its share therefore starts at the next swap of
+its engine, ahead of loaded jobs of a queue with a backlog, and the engine
+choice sends it to the engine that swaps first. Its added latency under a
+flood is at most the remaining decode of that engine, plus the decodes of
+sparse jobs of other queues loaded there before it.
+
+A loaded job that has not started stays in its bank. It is never moved to the
+other engine or given back, because its LLRs have left the pool and its HARQ
+decision is taken. A job that is not sparse can be passed over only by sparse
+jobs, and it starts at the first swap of its engine where no sparse job is
+loaded. Sparse jobs are limited by their queues' deficits at dispatch, and a
+queue whose loaded job waits keeps its spare bank on that engine, so the wait
+is bounded.
 
 Look-aside prefetch
 -------------------
@@ -180,8 +221,14 @@ Requests that meet
    * - several queues ready at one decision
      - round robin after the queue served last
    * - ``done`` on both engines in one cycle
-     - both banks enter readout, and the charge corrections are applied
-       engine 0 first, one per cycle
+     - both banks enter readout, both remaining estimates are cleared, and
+       the charge corrections are applied engine 0 first, one per cycle
+   * - equal start times on both engines
+     - engine 0
+   * - a sparse and an older job loaded on one engine at a swap
+     - the sparse job starts
+   * - ``flush_active`` rises while a queue has loaded banks
+     - the loaded jobs start in their turn and run to the end
    * - ``slot_free`` and a slot reservation in one cycle
      - both take effect; the returned slot counts from the next decision
    * - ``loaded`` in the cycle a start is chosen
