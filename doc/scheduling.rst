@@ -87,19 +87,29 @@ When both qualify, the job goes to the engine where it would start first
 under the start choice (see `Start choice`_). For each engine the scheduler
 keeps the remaining estimate of the running decode, which is loaded with the
 job's ``estimate`` when the decode starts, falls by one per cycle to zero, and
-is cleared when the engine reports the job done. The start time of a job on
-an engine is that remaining estimate plus the estimates of the reserved and
-loaded banks of that engine that would start ahead of it: the sparse ones for
-a sparse job, all of them for any other job. The engine with the smaller start
-time is taken, and engine 0 on a tie.
+is cleared when the engine reports the job done. The base time of an engine
+is that remaining estimate plus the estimates of its reserved and loaded
+banks that would start ahead of the job: the sparse ones for a sparse job,
+all of them for any other job.
+
+The job can start only once it is loaded. Its load time is the sum of the
+``fe_estimate`` of all reserved banks (the loads ahead of it in the front end)
+plus its own ``fe_estimate``. A sparse job whose base time on an engine is
+below its load time misses that swap, so a job of another queue loaded there
+starts first, and its start time on that engine is the base time for any
+other job. Otherwise the start time is the base time. A start time below the
+load time counts as the load time. The engine with the smaller start time is
+taken, and engine 0 on a tie.
 
 When only one engine has a bank the queue may take, the job is placed there
 only if its start time on that engine is no later than on the other engine.
 Otherwise the queue is not ready and its job waits for a bank on the other
 engine. A job is therefore never committed behind a decode that will end
 later than the other engine's work, such as a decode at the iteration cap.
-The start times are formed from registers and reach the admission decision
-three cycles after the bank states they are computed from.
+The start times are formed in registers and reach the admission decision
+four cycles after the bank states they are computed from. A queue whose head
+has changed is therefore not ready until its head has been present for three
+cycles, so its own ``fe_estimate`` has reached the decision.
 
 After the HARQ response the same ``gdr_dispatch_t`` is presented on
 ``dispatch_*`` to the front end and on ``register_*`` to the output packer.
@@ -170,27 +180,30 @@ Start choice
 ------------
 
 When an engine signals ``start_ready_i`` and has loaded banks, the scheduler
-starts a loaded bank that holds a sparse job if there is one, and otherwise
-any loaded bank. Among the candidates the bank that was loaded first is taken.
+starts the loaded bank that holds a sparse job, the one loaded first if there
+are several. When no sparse job is loaded, it starts the loaded bank whose
+queue has the largest De, and on a tie the bank that was loaded first. The
+deficit is not compared for sparse jobs, because a sparse job's queue has just
+been charged its estimate.
+
 The choice is made in the cycle ``start_ready_i`` is seen, is presented on
 ``start_*`` from the next cycle with the ``gdr_eng_job_t`` received on
 ``loaded_*``, and is held until accepted. A bank loaded in the cycle of the
 choice is not considered. When the engine reports ``done_*`` the bank is in
 readout until ``bank_free_*``.
 
-A sparse job of a queue within its share therefore starts at the next swap of
-its engine, ahead of loaded jobs of a queue with a backlog, and the engine
-choice sends it to the engine that swaps first. Its added latency under a
-flood is at most the remaining decode of that engine, plus the decodes of
-sparse jobs of other queues loaded there before it.
+A sparse job of a queue within its share therefore starts at the first swap
+of either engine after it is loaded, ahead of loaded jobs of a queue with a
+backlog. Its added latency under a flood is at most the remaining decode of
+that engine, plus the decodes of sparse jobs of other queues loaded there
+before it.
 
 A loaded job that has not started stays in its bank. It is never moved to the
 other engine or given back, because its LLRs have left the pool and its HARQ
 decision is taken. A job that is not sparse can be passed over only by sparse
 jobs, and it starts at the first swap of its engine where no sparse job is
-loaded. Sparse jobs are limited by their queues' deficits at dispatch, and a
-queue whose loaded job waits keeps its spare bank on that engine, so the wait
-is bounded.
+loaded. Sparse jobs are limited by their queues' deficits at dispatch, so the
+wait is bounded.
 
 Look-aside prefetch
 -------------------

@@ -79,6 +79,7 @@ module gdr_sched
   logic             [  NUM_QUEUES-1:0] head_busy_q;
   gdr_head_t                           head_q             [NUM_QUEUES];
   logic             [     CYCLE_W-1:0] head_estimate_q    [NUM_QUEUES];
+  logic             [     CYCLE_W-1:0] head_fe_estimate_q [NUM_QUEUES];
   logic             [        JOBS-1:0] llr_done_q;
   logic             [  NUM_QUEUES-1:0] eligible_q;
   logic             [  NUM_QUEUES-1:0] retire_q;
@@ -134,11 +135,13 @@ module gdr_sched
   logic             [ JOB_PAGES_W-1:0] release_pages;
 
   // admission
+  logic             [  NUM_QUEUES-1:0] stored_one;
+  logic             [  NUM_QUEUES-1:0] sparse;
   logic             [  NUM_QUEUES-1:0] admit_ok;
+  logic signed      [   DEFICIT_W-1:0] deficit            [NUM_QUEUES];
   logic             [    ENGINE_W-1:0] admit_engine       [NUM_QUEUES];
   logic             [      BANK_W-1:0] admit_bank         [NUM_QUEUES];
   logic             [  OUT_SLOT_W-1:0] admit_slot;
-  logic signed      [   DEFICIT_W-1:0] deficit            [NUM_QUEUES];
   logic                                correct_valid;
   logic             [     QUEUE_W-1:0] correct_queue;
   logic signed      [CORRECTION_W-1:0] correct_cycles;
@@ -239,6 +242,7 @@ module gdr_sched
         count_q[q] <= '0;
         head_q[q] <= '0;
         head_estimate_q[q] <= '0;
+        head_fe_estimate_q[q] <= '0;
       end
     end else begin
       if (refresh) begin
@@ -252,6 +256,7 @@ module gdr_sched
         head_q[rf_queue_q].beats <= job_rd_data.beats;
         head_q[rf_queue_q].generation <= job_rd_data.generation;
         head_estimate_q[rf_queue_q] <= job_rd_data.estimate;
+        head_fe_estimate_q[rf_queue_q] <= job_rd_data.fe_estimate;
         head_q[rf_queue_q].llr_done <= llr_done_q[rf_jid_q] || rf_byp_valid_q;
         head_q[rf_queue_q].llr_error <= rf_byp_valid_q ? rf_byp_q.error : llr_rd_data.error;
         head_q[rf_queue_q].llr_count <= rf_byp_valid_q ? rf_byp_q.count : llr_rd_data.count;
@@ -324,6 +329,7 @@ module gdr_sched
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       backlog[q] = (count_q[q] != '0);
+      stored_one[q] = (count_q[q] == QUEUE_JOBS_W'(1));
     end
   end
 
@@ -352,7 +358,6 @@ module gdr_sched
       .quantum_i         (quantum_i),
       .fe_quantum_i      (fe_quantum_i),
       .backlog_i         (backlog),
-      .eligible_i        (eligible_q),
       .ready_i           (eligible_q & admit_ok),
       .pick_i            (pick),
       .grant_valid_o     (grant_valid),
@@ -371,6 +376,10 @@ module gdr_sched
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .queue_cfg_i          (queue_cfg_i),
+      .head_valid_i         (head_valid_q),
+      .stored_one_i         (stored_one),
+      .head_fe_estimate_i   (head_fe_estimate_q),
+      .sparse_o             (sparse),
       .admit_ok_o           (admit_ok),
       .admit_engine_o       (admit_engine),
       .admit_bank_o         (admit_bank),
@@ -381,7 +390,9 @@ module gdr_sched
       .reserve_bank_i       (admit_bank[take_queue]),
       .reserve_slot_i       (admit_slot),
       .reserve_estimate_i   (head_estimate_q[take_queue]),
+      .reserve_fe_estimate_i(head_fe_estimate_q[take_queue]),
       .reserve_pages_i      (INLINE ? '0 : beats_to_pages(head_q[take_queue].beats)),
+      .reserve_sparse_i     (sparse[take_queue]),
       .unreserve_valid_i    (unreserve),
       .loaded_valid_i       (loaded_valid_i),
       .loaded_engine_i      (loaded_engine_i),

@@ -12,9 +12,13 @@ module gdr_sched_admit
     input gdr_queue_cfg_t queue_cfg_i[NUM_QUEUES],
 
     // admission per queue, one cycle behind the state
+    input  logic [NUM_QUEUES-1:0] head_valid_i,
+    input  logic [NUM_QUEUES-1:0] stored_one_i,
+    input  logic [   CYCLE_W-1:0] head_fe_estimate_i[NUM_QUEUES],
+    output logic [NUM_QUEUES-1:0] sparse_o,
     output logic [NUM_QUEUES-1:0] admit_ok_o,
-    output logic [  ENGINE_W-1:0] admit_engine_o[NUM_QUEUES],
-    output logic [    BANK_W-1:0] admit_bank_o  [NUM_QUEUES],
+    output logic [  ENGINE_W-1:0] admit_engine_o    [NUM_QUEUES],
+    output logic [    BANK_W-1:0] admit_bank_o      [NUM_QUEUES],
     output logic [OUT_SLOT_W-1:0] admit_slot_o,
 
     // reservation at dispatch, and its return after a HARQ geometry error
@@ -24,7 +28,9 @@ module gdr_sched_admit
     input logic [     BANK_W-1:0] reserve_bank_i,
     input logic [ OUT_SLOT_W-1:0] reserve_slot_i,
     input logic [    CYCLE_W-1:0] reserve_estimate_i,
+    input logic [    CYCLE_W-1:0] reserve_fe_estimate_i,
     input logic [JOB_PAGES_W-1:0] reserve_pages_i,
+    input logic                   reserve_sparse_i,
     input logic                   unreserve_valid_i,
 
     // front end and engines
@@ -59,15 +65,26 @@ module gdr_sched_admit
 
   localparam int unsigned BANKS = BANKS_PER_ENGINE;
   localparam int unsigned HELD_W = OUT_SLOT_W + 1;
-  localparam int unsigned WORK_W = CYCLE_W + 2;
+  localparam int unsigned WAIT_W = CYCLE_W + 2;
 
-  gdr_bank_state_e                    bank_st_q         [NUM_ENGINES] [BANKS];
-  logic            [     QUEUE_W-1:0] bank_owner_q      [NUM_ENGINES] [BANKS];
-  logic            [     CYCLE_W-1:0] bank_estimate_q   [NUM_ENGINES] [BANKS];
-  logic            [ JOB_PAGES_W-1:0] bank_pages_q      [NUM_ENGINES] [BANKS];
-  gdr_eng_job_t                       bank_job_q        [NUM_ENGINES] [BANKS];
-  logic            [       BANKS-1:0] older_q           [NUM_ENGINES] [BANKS];
-  logic            [      WORK_W-1:0] work_q            [NUM_ENGINES];
+  gdr_bank_state_e                    bank_st_q         [NUM_ENGINES] [      BANKS];
+  logic            [     QUEUE_W-1:0] bank_owner_q      [NUM_ENGINES] [      BANKS];
+  logic            [     CYCLE_W-1:0] bank_estimate_q   [NUM_ENGINES] [      BANKS];
+  logic            [     CYCLE_W-1:0] bank_fe_estimate_q[NUM_ENGINES] [      BANKS];
+  logic            [ JOB_PAGES_W-1:0] bank_pages_q      [NUM_ENGINES] [      BANKS];
+  gdr_eng_job_t                       bank_job_q        [NUM_ENGINES] [      BANKS];
+  logic            [       BANKS-1:0] bank_sparse_q     [NUM_ENGINES];
+  logic            [       BANKS-1:0] older_q           [NUM_ENGINES] [      BANKS];
+  logic            [     CYCLE_W-1:0] remain_q          [NUM_ENGINES];
+  logic            [      WAIT_W-1:0] wait_all_q        [NUM_ENGINES];
+  logic            [      WAIT_W-1:0] wait_sparse_q     [NUM_ENGINES];
+  logic            [      WAIT_W-1:0] backlog_q;
+  logic            [      WAIT_W-1:0] ready_at_q        [ NUM_QUEUES];
+  logic            [      WAIT_W-1:0] start_sparse_q    [ NUM_QUEUES] [NUM_ENGINES];
+  logic            [      WAIT_W-1:0] start_all_q       [ NUM_QUEUES] [NUM_ENGINES];
+  logic            [  NUM_QUEUES-1:0] settle_q          [          3];
+  logic            [  NUM_QUEUES-1:0] sooner_q;
+  logic            [  NUM_QUEUES-1:0] no_later_q;
 
   logic            [   OUT_SLOTS-1:0] slot_free_q;
   logic            [     QUEUE_W-1:0] slot_owner_q      [  OUT_SLOTS];
@@ -87,6 +104,8 @@ module gdr_sched_admit
 
   logic            [       BANKS-1:0] bank_free_mask    [NUM_ENGINES];
   logic            [      BANK_W-1:0] first_free_bank   [NUM_ENGINES];
+  logic            [       BANKS-1:0] loaded_mask       [NUM_ENGINES];
+  logic            [       BANKS-1:0] start_cand        [NUM_ENGINES];
   logic                               start_pick        [NUM_ENGINES];
   logic            [      BANK_W-1:0] start_best        [NUM_ENGINES];
   logic                               start_take        [NUM_ENGINES];
@@ -129,6 +148,7 @@ module gdr_sched_admit
   // admission per queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sparse_o     <= '0;
       admit_ok_o   <= '0;
       admit_slot_o <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -140,14 +160,22 @@ module gdr_sched_admit
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [NUM_ENGINES-1:0] can;
         logic slot_ok;
+        logic active;
+        logic place_ok;
         logic [ENGINE_W-1:0] engine_pick;
+        active = 1'b0;
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           logic spare;
           spare = 1'b0;
           for (int bank = 0; bank < BANKS; bank++) begin
-            if (((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED))
-                && (bank_owner_q[engine][bank] == QUEUE_W'(q))) begin
-              spare = 1'b1;
+            if (bank_owner_q[engine][bank] == QUEUE_W'(q)) begin
+              if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) begin
+                spare  = 1'b1;
+                active = 1'b1;
+              end
+              if (bank_st_q[engine][bank] == BK_DECODE) begin
+                active = 1'b1;
+              end
             end
           end
           can[engine] = (bank_free_mask[engine] != '0) && !spare;
@@ -157,33 +185,53 @@ module gdr_sched_admit
         slot_ok = (held_q[q] < HELD_W'(queue_cfg_i[q].slot_limit))
                   && ((QUEUE_W + 2)'(free_slots) > ((QUEUE_W + 2)'(needy_count) - (QUEUE_W + 2)'(needy[q])));
 
+        // The job goes where it would start first. When only the later engine has a bank for
+        // it, the job waits instead, so it is never committed behind a long decode.
         if (can[0] && can[1]) begin
-          engine_pick = (work_q[1] < work_q[0]) ? ENGINE_W'(1) : ENGINE_W'(0);
+          engine_pick = ENGINE_W'(sooner_q[q]);
+          place_ok = 1'b1;
+        end else if (can[1]) begin
+          engine_pick = ENGINE_W'(1);
+          place_ok = no_later_q[q];
         end else begin
-          engine_pick = can[1] ? ENGINE_W'(1) : ENGINE_W'(0);
+          engine_pick = ENGINE_W'(0);
+          place_ok = !sooner_q[q];
         end
-        admit_ok_o[q] <= slot_ok && (can != '0);
+        sparse_o[q] <= stored_one_i[q] && !active;
+        admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
         admit_engine_o[q] <= engine_pick;
         admit_bank_o[q] <= first_free_bank[engine_pick];
       end
     end
   end
 
-  // start choice by deficit, then by load order
+  // Start choice: the oldest sparse job, otherwise the queue with the largest deficit and then
+  // the oldest load. Sparse jobs ignore the deficit, which already holds their own charge.
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      logic any_sparse;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        loaded_mask[engine][bank] = (bank_st_q[engine][bank] == BK_LOADED);
+      end
+      any_sparse = (loaded_mask[engine] & bank_sparse_q[engine]) != '0;
+      start_cand[engine] = any_sparse ? (loaded_mask[engine] & bank_sparse_q[engine]) : loaded_mask[engine];
+
       start_pick[engine] = 1'b0;
       start_best[engine] = '0;
       for (int bank = 0; bank < BANKS; bank++) begin
         logic wins;
         logic signed [DEFICIT_W-1:0] mine;
-        wins = (bank_st_q[engine][bank] == BK_LOADED);
+        wins = start_cand[engine][bank];
         mine = deficit_i[bank_owner_q[engine][bank]];
         for (int other = 0; other < BANKS; other++) begin
           logic signed [DEFICIT_W-1:0] theirs;
+          logic ahead;
           theirs = deficit_i[bank_owner_q[engine][other]];
-          if ((other != bank) && (bank_st_q[engine][other] == BK_LOADED)
-              && ((theirs > mine) || ((theirs == mine) && older_q[engine][other][bank]))) begin
+          ahead  = older_q[engine][other][bank];
+          if (!any_sparse) begin
+            ahead = (theirs > mine) || ((theirs == mine) && older_q[engine][other][bank]);
+          end
+          if ((other != bank) && start_cand[engine][other] && ahead) begin
             wins = 1'b0;
           end
         end
@@ -250,16 +298,20 @@ module gdr_sched_admit
           bank_st_q[engine][bank] <= BK_FREE;
           bank_owner_q[engine][bank] <= '0;
           bank_estimate_q[engine][bank] <= '0;
+          bank_fe_estimate_q[engine][bank] <= '0;
           bank_pages_q[engine][bank] <= '0;
           bank_job_q[engine][bank] <= '0;
           older_q[engine][bank] <= '0;
         end
+        bank_sparse_q[engine] <= '0;
       end
     end else begin
       if (reserve_valid_i) begin
         bank_st_q[reserve_engine_i][reserve_bank_i] <= BK_RESV;
+        bank_sparse_q[reserve_engine_i][reserve_bank_i] <= reserve_sparse_i;
         bank_owner_q[reserve_engine_i][reserve_bank_i] <= reserve_queue_i;
         bank_estimate_q[reserve_engine_i][reserve_bank_i] <= reserve_estimate_i;
+        bank_fe_estimate_q[reserve_engine_i][reserve_bank_i] <= reserve_fe_estimate_i;
         bank_pages_q[reserve_engine_i][reserve_bank_i] <= reserve_pages_i;
       end
       if (unreserve_valid_i) begin
@@ -289,23 +341,121 @@ module gdr_sched_admit
     end
   end
 
-  // work queued per engine, for the engine choice
+  // Remaining estimate of the running decode. A done clears it, so an early termination is
+  // seen at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        work_q[engine] <= '0;
+        remain_q[engine] <= '0;
       end
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        logic [WORK_W-1:0] work;
-        work = '0;
+        if (start_take[engine]) begin
+          remain_q[engine] <= bank_estimate_q[engine][start_bank_q[engine]];
+        end else if (done_valid_i[engine]) begin
+          remain_q[engine] <= '0;
+        end else if (remain_q[engine] != '0) begin
+          remain_q[engine] <= remain_q[engine] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // start time of a new job on each engine, for a sparse job and for any other job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        wait_all_q[engine] <= '0;
+        wait_sparse_q[engine] <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        logic [WAIT_W-1:0] wait_all;
+        logic [WAIT_W-1:0] wait_sparse;
+        wait_all = WAIT_W'(remain_q[engine]);
+        wait_sparse = WAIT_W'(remain_q[engine]);
         for (int bank = 0; bank < BANKS; bank++) begin
-          if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)
-              || (bank_st_q[engine][bank] == BK_DECODE)) begin
-            work = work + WORK_W'(bank_estimate_q[engine][bank]);
+          if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) begin
+            wait_all = wait_all + WAIT_W'(bank_estimate_q[engine][bank]);
+            if (bank_sparse_q[engine][bank]) begin
+              wait_sparse = wait_sparse + WAIT_W'(bank_estimate_q[engine][bank]);
+            end
           end
         end
-        work_q[engine] <= work;
+        wait_all_q[engine] <= wait_all;
+        wait_sparse_q[engine] <= wait_sparse;
+      end
+    end
+  end
+
+  // front-end work ahead of a new job: the loads of reserved banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+    end else begin
+      logic [WAIT_W-1:0] backlog;
+      backlog = '0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (bank_st_q[engine][bank] == BK_RESV) begin
+            backlog = backlog + WAIT_W'(bank_fe_estimate_q[engine][bank]);
+          end
+        end
+      end
+      backlog_q <= backlog;
+    end
+  end
+
+  // A sparse job that is not loaded by the next swap misses it, and a job of another queue
+  // loaded there starts first, so that job's decode is added.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        ready_at_q[q] <= '0;
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          start_sparse_q[q][engine] <= '0;
+          start_all_q[q][engine] <= '0;
+        end
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        ready_at_q[q] <= backlog_q + WAIT_W'(head_fe_estimate_i[q]);
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          start_sparse_q[q][engine] <= (wait_sparse_q[engine] < ready_at_q[q]) ? wait_all_q[engine]
+                                                                                : wait_sparse_q[engine];
+          start_all_q[q][engine] <= wait_all_q[engine];
+        end
+      end
+    end
+  end
+
+  // A new head is admitted once its front-end estimate has passed the start-time stages.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < 3; stage++) begin
+        settle_q[stage] <= '0;
+      end
+    end else begin
+      settle_q[0] <= head_valid_i;
+      settle_q[1] <= settle_q[0] & head_valid_i;
+      settle_q[2] <= settle_q[1] & head_valid_i;
+    end
+  end
+
+  // Engine 1 starts the job sooner, or no later, than engine 0. A start time below the time
+  // the job is loaded counts as that time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sooner_q   <= '0;
+      no_later_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [WAIT_W-1:0] time0;
+        logic [WAIT_W-1:0] time1;
+        time0 = sparse_o[q] ? start_sparse_q[q][0] : start_all_q[q][0];
+        time1 = sparse_o[q] ? start_sparse_q[q][1] : start_all_q[q][1];
+        sooner_q[q]   <= (time1 < time0) && (ready_at_q[q] < time0);
+        no_later_q[q] <= (time1 <= time0) || (time1 <= ready_at_q[q]);
       end
     end
   end

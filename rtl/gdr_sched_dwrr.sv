@@ -15,7 +15,6 @@ module gdr_sched_dwrr
 
     // queue status
     input logic [NUM_QUEUES-1:0] backlog_i,
-    input logic [NUM_QUEUES-1:0] eligible_i,
     input logic [NUM_QUEUES-1:0] ready_i,
 
     // choice
@@ -172,12 +171,13 @@ module gdr_sched_dwrr
       if (charge_valid_i && (charge_queue_i == QUEUE_W'(q))) begin
         engine_next[q] = engine_charged;
         fe_next[q] = fe_charged;
-      end else if (round && eligible_i[q]) begin
+      end else if (round) begin
         engine_next[q] = engine_round;
         fe_next[q] = fe_round;
       end
 
-      // a queue with nothing waiting keeps its debt but drops its credit
+      // An idle queue drops its credit but its debt is repaid by every round, so a queue that
+      // offers no more than its share comes back from idle with its debt paid.
       if (!backlog_i[q]) begin
         if (!engine_next[q][DEFICIT_W-1]) begin
           engine_next[q] = '0;

@@ -28,7 +28,7 @@ const char* kUsage =
     "options:\n"
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
-    "  --flood-queue Q  --offered X  --blocks N  --iterations N   (--fair)\n"
+    "  --flood-queue Q  --offered X  --blocks N  --iterations N  --no-flood   (--fair)\n"
     "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq\n"
     "  --iterations N  --threads N                                  (--bler)\n";
 
@@ -94,6 +94,8 @@ bool parse(int argc, char** argv, Args& args) {
       }
     } else if (arg == "--flood-queue") {
       args.fair.flood_queue = std::stoi(value());
+    } else if (arg == "--no-flood") {
+      args.fair.flood_off = true;
     } else if (arg == "--offered") {
       args.fair.offered = std::stod(value());
     } else if (arg == "--blocks") {

@@ -70,6 +70,7 @@ struct FairRun {
   int blocks = 2000;
   int queues = 8;
   int iterations = 8;
+  bool flood_off = false;  // the flooding queue posts nothing
 };
 int run_fair(Env& env, const FairRun& run);
 

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <map>
 
+#include "gdr_latency.h"
 #include "gdr_regs.h"
 #include "gdr_tests.h"
 
@@ -185,6 +186,9 @@ struct FairBlock {
 int run_fair(Env& env, const FairRun& run) {
   TestBench bench(env);
   env.start();
+  LatencyLog& latency_log = LatencyLog::instance();
+  latency_log.attach(&env.sim());
+  latency_log.clear();
   env.strict_harq = false;
   if (!env.look_aside()) {
     // the demapper serves the queues in turn
@@ -283,12 +287,36 @@ int run_fair(Env& env, const FairRun& run) {
   }
   const double alone_p99 = percentile(alone_latency, 0.99);
 
+  // latency parts of every job, from the events of the scheduler probe
+  int unsplit = 0;
+  auto collect = [&](const std::vector<std::pair<int, uint64_t>>& jobs,
+                     std::vector<std::vector<uint64_t>>& into) {
+    into.assign(kLatencyParts, std::vector<uint64_t>());
+    for (const auto& posted : jobs) {
+      const Job& job = env.job(posted.first);
+      LatencyMarks marks;
+      uint64_t parts[kLatencyParts];
+      if (!latency_log.take(job.queue, job.ring_index, marks) ||
+          !LatencyLog::split(marks, posted.second, job.completed, parts)) {
+        unsplit++;
+        continue;
+      }
+      for (int part = 0; part < kLatencyParts; part++) {
+        into[static_cast<size_t>(part)].push_back(parts[part]);
+      }
+    }
+  };
+  std::vector<std::vector<std::vector<uint64_t>>> alone_parts(1);
+  collect(alone, alone_parts[0]);
+
   // flood
   for (int q = 0; q < queues; q++) {
     FairQueue& entry = fair[static_cast<size_t>(q)];
     const double share = 2.0 * entry.weight / weight_total * entry.offered;
     entry.interval = share > 0.0 ? static_cast<uint64_t>(block_cycles(q) / share) : 0;
-    entry.blocks = static_cast<int>(std::lround(run.blocks * entry.offered / offered_total));
+    entry.blocks = q == flood && run.flood_off
+                       ? 0
+                       : static_cast<int>(std::lround(run.blocks * entry.offered / offered_total));
     entry.next_arrival =
         env.sim().cycle() + static_cast<uint64_t>(env.rng().uniform(0, static_cast<int>(entry.interval)));
   }
@@ -342,8 +370,24 @@ int run_fair(Env& env, const FairRun& run) {
   const uint64_t demand_end = window_end > start + budget ? window_end - budget : start;
   std::printf("engine cycles of a maximum BG1 decode at %d iterations: %d\n", iterations, max_decode);
   std::printf("queue %d alone: p99 latency %.0f cycles over %d blocks\n", probe, alone_p99, alone_blocks);
+  std::vector<int> split_queues;
+  std::vector<std::vector<std::vector<uint64_t>>> split_parts;
+  for (int q = 0; q < queues; q++) {
+    if (fair[static_cast<size_t>(q)].posted.empty()) {
+      continue;
+    }
+    split_queues.push_back(q);
+    split_parts.push_back(std::vector<std::vector<uint64_t>>());
+    collect(fair[static_cast<size_t>(q)].posted, split_parts.back());
+  }
+  print_latency_split("alone", std::vector<int>(1, probe), alone_parts);
+  print_latency_split(run.flood_off ? "flood off" : "flood", split_queues, split_parts);
   std::printf("queue weight offered blocks  share  served  p50_latency  p99_latency\n");
   int failures = 0;
+  if (unsplit != 0) {
+    std::printf("  %d jobs have no complete set of scheduling events\n", unsplit);
+    failures++;
+  }
   for (int q = 0; q < queues; q++) {
     const FairQueue& entry = fair[static_cast<size_t>(q)];
     double served = 0.0;

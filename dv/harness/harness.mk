@@ -5,7 +5,10 @@ HARNESS_SEED ?= 1
 HARNESS_RUN_ARGS := +verilator+rand+reset+2
 
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
-  gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_traffic.cpp)
+  gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_traffic.cpp \
+  gdr_latency.cpp)
+# scheduler events for the latency split, bound into gdr_sched
+HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
 HARNESS_MODEL_SRCS := $(wildcard dv/model/*.cpp)
 HARNESS_RTL := $(wildcard rtl/*.sv rtl/*.svh)
@@ -22,11 +25,11 @@ build/%/rtl.f: $(HARNESS_RTL)
 
 define HARNESS_BUILD
 build/$(1)/gdr_harness: $(HARNESS_SRCS) $(HARNESS_DIR)/gdr_dut_$(1).cpp $(HARNESS_HDRS) \
-    $(HARNESS_MODEL_SRCS) $(HARNESS_RTL) $(call harness_filelist,$(1)) $(LINT_WAIVERS)
+    $(HARNESS_MODEL_SRCS) $(HARNESS_RTL) $(HARNESS_PROBES) $(call harness_filelist,$(1)) $(LINT_WAIVERS)
 	@mkdir -p build/$(1)
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --assert \
 	  --x-assign unique --x-initial unique -GLANES=$(HARNESS_LANES) \
-	  $(LINT_WAIVERS) -f $(call harness_filelist,$(1)) --top-module $(TOP_$(1)) \
+	  $(LINT_WAIVERS) -f $(call harness_filelist,$(1)) $(HARNESS_PROBES) --top-module $(TOP_$(1)) \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -pthread \
 	  -Mdir build/$(1)/obj -o ../gdr_harness \
 	  $(abspath $(HARNESS_SRCS) $(HARNESS_DIR)/gdr_dut_$(1).cpp $(HARNESS_MODEL_SRCS))

@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "Vgdr_sched_tb.h"
@@ -61,6 +62,7 @@ struct JobSpec {
   Llr llr = Llr::kGood;
   bool geom = false;
   int llr_delay = 0;
+  uint64_t not_before = 0;  // earliest cycle the parser presents the job
   int jid() const { return queue * kSlots + (seq % kSlots); }
   int beats() const { return (e + 31) / 32; }
 };
@@ -95,8 +97,8 @@ struct DwrrReference {
           return q;
         }
       }
+      // a round credits every queue, waiting or not
       for (int q = 0; q < kQueues; ++q) {
-        if (!eligible[q]) continue;
         long w = std::max(1, weight[q]);
         engine[q] = std::min(0L, engine[q]) + w * quantum;
         fe[q] = std::min(0L, fe[q]) + w * fe_quantum;
@@ -128,6 +130,28 @@ class Bench {
   long fe_quantum = 1024;
   uint32_t flush_mask = 0;
   int ready_percent = 80;
+  int decode_divisor = 8;
+  bool paired_done = false;  // a finished decode waits for the other engine so both end in one cycle
+  bool model_checks = false;
+  bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
+  uint64_t model_starts = 0;
+  uint64_t model_engines = 0;
+  std::map<int, uint64_t> done_at;
+  std::vector<uint64_t> light_waits;  // load to start of jobs of queues other than 0
+
+  int loaded_banks(int q) const {
+    int count = 0;
+    for (int e = 0; e < kEngines; ++e)
+      for (int b = 0; b < kBanks; ++b) count += bank_[e][b] == Bank::kLoaded && bank_owner_[e][b] == q;
+    return count;
+  }
+  int stored(int q) const { return int(next_submit[q]) - int(registered[q].size()); }
+
+  void flush(uint32_t mask) {
+    flush_mask = mask;
+    flush_expected = true;
+    flush_cycle_ = cycle_;
+  }
 
   std::vector<JobSpec> jobs[kQueues];
   size_t next_submit[kQueues] = {};
@@ -232,6 +256,216 @@ class Bench {
   }
 
  private:
+  static constexpr uint64_t kNever = ~uint64_t(0);
+
+  // one dispatch as the rules see it, with the cycles of its bank events
+  struct Placed {
+    int jid = 0;
+    int queue = 0;
+    int engine = 0;
+    int bank = 0;
+    long estimate = 0;
+    long fe_estimate = 0;
+    int sparse = -1;  // expected mark, -1 where the decision cycle leaves it open
+    uint64_t take = 0;
+    uint64_t loaded = kNever;
+    uint64_t start = kNever;
+    uint64_t done = kNever;
+    uint64_t freed = kNever;
+  };
+
+  Placed* placed_of(int jid) {
+    for (auto it = placed_.rbegin(); it != placed_.rend(); ++it)
+      if (it->jid == jid) return &*it;
+    return nullptr;
+  }
+  void placed_loaded(int jid, uint64_t at) {
+    if (Placed* p = placed_of(jid)) p->loaded = at;
+  }
+  void placed_started(int jid, uint64_t at) {
+    if (Placed* p = placed_of(jid)) p->start = at;
+  }
+  void placed_done(int jid, uint64_t at) {
+    if (Placed* p = placed_of(jid)) p->done = at;
+  }
+  void placed_freed(int jid, uint64_t at) {
+    if (Placed* p = placed_of(jid)) p->freed = at;
+  }
+
+  // States as the scheduler holds them during cycle c. Events seen by the testbench in
+  // cycle x take effect in the scheduler from cycle x + 1.
+  static bool spare_at(const Placed& p, uint64_t c) { return p.take < c && (p.start == kNever || c <= p.start); }
+  static bool active_at(const Placed& p, uint64_t c) { return p.take < c && (p.done == kNever || c <= p.done); }
+  static bool held_at(const Placed& p, uint64_t c) { return p.take < c && (p.freed == kNever || c <= p.freed); }
+  static bool loaded_at_cycle(const Placed& p, uint64_t c) {
+    return p.loaded != kNever && p.loaded < c && (p.start == kNever || c <= p.start);
+  }
+
+  long remain_at(int engine, uint64_t c) const {
+    for (const Placed& p : placed_) {
+      if (p.engine != engine || p.start == kNever || c <= p.start) continue;
+      if (p.done != kNever && c > p.done) continue;
+      long elapsed = long(c - p.start - 1);
+      return std::max(0L, p.estimate - elapsed);
+    }
+    return 0;
+  }
+
+  // start time of a new job on the engine; -1 when a mark it depends on is open
+  long start_time(int engine, uint64_t c, bool sparse) const {
+    long total = remain_at(engine, c);
+    for (const Placed& p : placed_) {
+      if (p.engine != engine || !spare_at(p, c)) continue;
+      if (sparse && p.sparse < 0) return -1;
+      if (!sparse || p.sparse == 1) total += p.estimate;
+    }
+    return total;
+  }
+
+  // the sparse mark the rules give a decision of queue q taken in cycle t; -1 when open
+  int sparse_at(int q, size_t index, uint64_t t) const {
+    int mark = -2;
+    for (uint64_t c = t - 3; c <= t - 1; ++c) {
+      long stored = 0;
+      for (uint64_t at : accepted_at_[q]) stored += at < c;
+      stored -= long(index);
+      bool active = false;
+      for (const Placed& p : placed_)
+        if (p.queue == q && active_at(p, c)) active = true;
+      int now = stored == 1 && !active;
+      if (mark == -2) mark = now;
+      if (mark != now) return -1;
+    }
+    return mark;
+  }
+
+  // front-end work ahead of a new job: the loads of reserved banks
+  long backlog_at(uint64_t c) const {
+    long total = 0;
+    for (const Placed& p : placed_)
+      if (p.take < c && (p.loaded == kNever || c <= p.loaded)) total += p.fe_estimate;
+    return total;
+  }
+
+  bool can_take(int q, int engine, uint64_t c) const {
+    int used = 0;
+    for (const Placed& p : placed_) {
+      if (p.engine != engine) continue;
+      if (held_at(p, c)) ++used;
+      if (p.queue == q && spare_at(p, c)) return false;
+    }
+    return used < kBanks;
+  }
+
+  int lowest_free_bank(int engine, uint64_t c) const {
+    bool held[kBanks] = {};
+    for (const Placed& p : placed_)
+      if (p.engine == engine && held_at(p, c)) held[p.bank] = true;
+    for (int b = 0; b < kBanks; ++b)
+      if (!held[b]) return b;
+    return -1;
+  }
+
+  // engine and bank of a dispatch against the rules, evaluated over the cycles the
+  // pipelined choice may have seen
+  void check_placement(const Record& record, int q, int index) {
+    auto found = take_cycle_.find(record.jid);
+    if (found == take_cycle_.end()) return;
+    uint64_t t = found->second;
+    Placed placed;
+    placed.jid = record.jid;
+    placed.queue = q;
+    placed.engine = record.engine;
+    placed.bank = record.bank;
+    placed.estimate = jobs[q][size_t(index)].estimate;
+    placed.fe_estimate = jobs[q][size_t(index)].fe_estimate;
+    placed.take = t;
+    placed.sparse = sparse_at(q, size_t(index), t);
+    int want = -2;
+    bool open = placed.sparse < 0;
+    for (uint64_t c = t - 4; c <= t - 1 && !open; ++c) {
+      bool can0 = can_take(q, 0, c);
+      bool can1 = can_take(q, 1, c);
+      // -1: the rules hold the job back
+      int pick = -1;
+      // a sparse job that misses the next swap waits for the job of another queue loaded there
+      long ready = backlog_at(c - 4) + placed.fe_estimate;
+      long time[2];
+      for (int e = 0; e < kEngines; ++e) {
+        long all = start_time(e, c - 3, false);
+        long sparse = start_time(e, c - 3, true);
+        if (sparse < 0) {
+          open = true;
+          break;
+        }
+        time[e] = placed.sparse == 1 && sparse >= ready ? sparse : all;
+      }
+      if (open) break;
+      bool sooner = time[1] < time[0] && ready < time[0];
+      bool no_later = time[1] <= time[0] || time[1] <= ready;
+      if (can0 && can1) {
+        pick = sooner ? 1 : 0;
+      } else if (can1) {
+        pick = no_later ? 1 : -1;
+      } else if (can0) {
+        pick = sooner ? -1 : 0;
+      }
+      if (c > t - 4 && want != pick) {
+        open = true;
+        break;
+      }
+      want = pick;
+    }
+    if (!open) {
+      ++model_engines;
+      stats.expect(want >= 0, cycle_, "dispatch to the engine where the job starts later", record.engine);
+    }
+    if (!open && want >= 0 && record.engine != want && getenv("TB_DEBUG")) {
+      std::printf("debug jid %d take %llu sparse %d fe %ld\n", record.jid, (unsigned long long)t, placed.sparse,
+                  placed.fe_estimate);
+      for (uint64_t c = t - 8; c <= t; ++c)
+        std::printf("  c %llu can %d %d all %ld %ld sparse %ld %ld backlog %ld\n", (unsigned long long)c,
+                    can_take(q, 0, c), can_take(q, 1, c), start_time(0, c, false), start_time(1, c, false),
+                    start_time(0, c, true), start_time(1, c, true), backlog_at(c));
+      for (const Placed& p : placed_)
+        std::printf("  placed jid %d e %d est %ld take %llu loaded %llu start %llu\n", p.jid, p.engine, p.estimate,
+                    (unsigned long long)p.take, (unsigned long long)p.loaded, (unsigned long long)p.start);
+    }
+    if (!open && want >= 0) {
+      stats.expect(record.engine == want, cycle_, "engine where the job would start first", record.engine, want);
+      stats.expect(record.bank == lowest_free_bank(want, t - 1), cycle_, "lowest free bank", record.bank,
+                   lowest_free_bank(want, t - 1));
+    }
+    placed_.push_back(placed);
+  }
+
+  // the bank started at a swap: the oldest sparse job first; among the others the deficits,
+  // which this testbench does not model, decide, so only a loaded bank is required
+  void check_start(int engine, int jid) {
+    uint64_t c = cycle_ - 1;
+    std::vector<const Placed*> loaded;
+    for (const Placed& p : placed_)
+      if (p.engine == engine && loaded_at_cycle(p, c)) loaded.push_back(&p);
+    int chosen[2] = {-1, -1};
+    for (int guess = 0; guess < 2; ++guess) {
+      const Placed* best = nullptr;
+      bool any_sparse = false;
+      for (const Placed* p : loaded) any_sparse |= (p->sparse < 0 ? guess : p->sparse) == 1;
+      for (const Placed* p : loaded) {
+        bool sparse = (p->sparse < 0 ? guess : p->sparse) == 1;
+        if (any_sparse && !sparse) continue;
+        if (best == nullptr || p->loaded < best->loaded) best = p;
+      }
+      chosen[guess] = best == nullptr ? -1 : best->jid;
+    }
+    if (chosen[0] != chosen[1] || chosen[0] < 0) return;
+    bool sparse_chosen = false;
+    for (const Placed* p : loaded) sparse_chosen |= p->jid == chosen[0] && p->sparse == 1;
+    if (!sparse_chosen) return;
+    ++model_starts;
+    stats.expect(jid == chosen[0], cycle_, "start choice: the oldest sparse job first", jid, chosen[0]);
+  }
+
   struct Timed {
     uint64_t at;
     int jid;
@@ -274,8 +508,18 @@ class Bench {
     // parser: next job of a random queue, never more than one ring of jobs in flight
     if (!job_valid_) {
       int q = std::uniform_int_distribution<int>(0, kQueues - 1)(rng_);
+      if (parser_fill) {
+        // keep every queue backlogged: the queue with the fewest stored jobs goes next
+        int best = -1;
+        for (int other = 0; other < kQueues; ++other) {
+          if (next_submit[other] >= jobs[other].size()) continue;
+          if (best < 0 || stored(other) < stored(best)) best = other;
+        }
+        if (best >= 0) q = best;
+      }
       size_t n = next_submit[q];
-      if (n < jobs[q].size() && n < registered[q].size() + kSlots && percent() < 60 && slot_clear(q, n)) {
+      if (n < jobs[q].size() && n < registered[q].size() + kSlots && percent() < 60 && slot_clear(q, n) &&
+          jobs[q][n].not_before <= cycle_) {
         job_valid_ = true;
         job_queue_ = q;
         present_at_ = cycle_ + uint64_t(std::uniform_int_distribution<int>(0, 30)(rng_));
@@ -337,6 +581,7 @@ class Bench {
       dut_->loaded_jid_i = jid;
       stats.expect(bank_[record.engine][record.bank] == Bank::kResv, cycle_, "loaded bank was reserved");
       bank_[record.engine][record.bank] = Bank::kLoaded;
+      placed_loaded(jid, cycle_);
       release_la_pages(jid);
       loaded_at_[jid] = cycle_;
       front_end_.pop_front();
@@ -355,9 +600,13 @@ class Bench {
     uint32_t free_valid = 0;
     uint32_t free_bank = 0;
     uint32_t done_cycles[2] = {};
+    if (paired_done && decode_left_[0] == 1 && decode_left_[1] > 1) ++decode_left_[0];
+    if (paired_done && decode_left_[1] == 1 && decode_left_[0] > 1) ++decode_left_[1];
     for (int e = 0; e < kEngines; ++e) {
       if (decode_left_[e] > 0) {
         if (--decode_left_[e] == 0) {
+          done_at[decode_jid_[e]] = cycle_;
+          placed_done(decode_jid_[e], cycle_);
           done_valid |= 1u << e;
           done_bank |= uint32_t(decode_bank_[e]) << (2 * e);
           done_cycles[e] = uint32_t(decode_cycles_[e]);
@@ -370,6 +619,7 @@ class Bench {
         free_valid |= 1u << e;
         free_bank |= uint32_t(readouts_[e].front().jid_bank) << (2 * e);
         bank_[e][readouts_[e].front().jid_bank] = Bank::kFree;
+        placed_freed(readouts_[e].front().jid, cycle_);
         slot_free_queue_.push_back({cycle_ + uint64_t(percent() % 30), dispatched_[readouts_[e].front().jid].slot});
         readouts_[e].pop_front();
       }
@@ -411,6 +661,7 @@ class Bench {
   void observe() {
     if (!dut_->rst_ni) return;
     if (dut_->job_valid_i && dut_->job_ready_o) {
+      accepted_at_[job_queue_].push_back(cycle_);
       stats.expect(jobs[job_queue_][next_submit[job_queue_]].seq == int(next_submit[job_queue_]), cycle_, "parser order");
       ++next_submit[job_queue_];
       job_valid_ = false;
@@ -458,6 +709,9 @@ class Bench {
       size_t n = registered[q].size();
       harq_geom_ = n < jobs[q].size() && jobs[q][n].geom;
       stats.expect(n < jobs[q].size() && jobs[q][n].jid() == jid, cycle_, "harq request for the queue head", jid);
+      // with every ready high the decision was taken three cycles before the request
+      take_cycle_[jid] = cycle_ - 3;
+
     }
 
     if (dut_->register_valid_o && dut_->register_ready_i) {
@@ -469,13 +723,18 @@ class Bench {
       stats.expect(n == int(registered[q].size()), cycle_, "strict submission order", n, long(registered[q].size()));
       if (n < int(jobs[q].size())) {
         JobSpec& spec = jobs[q][n];
-        int want = flush_expected && (flush_mask >> q & 1) ? kFlushed : expected_status(spec);
+        bool decided_early = take_cycle_.count(record.jid) && take_cycle_[record.jid] <= flush_cycle_ &&
+                             record.status != kFlushed;
+        int want = flush_expected && (flush_mask >> q & 1) && !decided_early
+                       ? kFlushed
+                       : expected_status(spec);
         stats.expect(record.status == want, cycle_, "completion status", record.status, want);
         bool was_freed = freed_.erase(record.jid) != 0;
         stats.expect(was_freed == (record.status != kOk), cycle_, "pool release exactly for retired jobs",
                      was_freed, record.status);
         if (record.status == kOk) {
           check_rules_for(record, q);
+          if (model_checks) check_placement(record, q, n);
           bank_[record.engine][record.bank] = Bank::kResv;
           bank_owner_[record.engine][record.bank] = q;
           slot_owner_[record.slot] = q;
@@ -493,6 +752,7 @@ class Bench {
         }
       }
       registered[q].push_back(record);
+      take_cycle_.erase(record.jid);
     }
 
     if (dut_->dispatch_valid_o && dut_->dispatch_ready_i) {
@@ -516,11 +776,14 @@ class Bench {
         stats.expect(bank_[e][bank] == Bank::kLoaded, cycle_, "start of a bank that is not loaded", e, bank);
         stats.expect(dispatched_.count(jid) && dispatched_[jid].bank == bank && dispatched_[jid].engine == e, cycle_,
                      "start names the job loaded in the bank", jid);
+        if (model_checks) check_start(e, jid);
+        if (jid / kSlots != 0 && loaded_at_.count(jid)) light_waits.push_back(cycle_ - loaded_at_[jid]);
+        placed_started(jid, cycle_);
         bank_[e][bank] = Bank::kDecode;
         decode_bank_[e] = bank;
         decode_jid_[e] = jid;
         decode_cycles_[e] = job_for(jid).actual;
-        decode_left_[e] = std::max(1, decode_cycles_[e] / 8);
+        decode_left_[e] = std::max(1, decode_cycles_[e] / decode_divisor);
         start_order[e].push_back(jid);
         started_at[jid] = cycle_;
       }
@@ -572,6 +835,10 @@ class Bench {
   std::deque<Event> readouts_[kEngines];
   std::deque<Event> slot_free_queue_;
   size_t fetched_[kQueues] = {};
+  std::vector<uint64_t> accepted_at_[kQueues];
+  std::map<int, uint64_t> take_cycle_;
+  std::vector<Placed> placed_;
+  uint64_t flush_cycle_ = kNever;
   int la_pages_[kQueues] = {};
   std::map<int, int> la_job_pages_;
 };
@@ -587,33 +854,54 @@ JobSpec plain(std::mt19937& rng, int queue) {
   return spec;
 }
 
+enum class Mix { kEngine, kFrontEnd, kPairedDone, kEarlyStop, kWide };
+
 // engine-cycle shares follow the weights as the reference round robin predicts
-void test_weights(uint32_t seed, Stats& total, bool fe_bound) {
+void test_weights(uint32_t seed, Stats& total, Mix mix, bool check_shares = true) {
   auto context = std::make_unique<VerilatedContext>();
   context->fatalOnError(false);
   context->randReset(2);
   Bench bench(seed, context.get());
-  const int weights[8] = {4, 1, 1, 1, 2, 1, 3, 1};
+  const bool fe_bound = mix == Mix::kFrontEnd;
+  const int active = mix == Mix::kWide ? kQueues : 8;
+  int weights[kQueues] = {4, 1, 1, 1, 2, 1, 3, 1};
+  if (mix == Mix::kWide) {
+    // weights 1 to 255 across the 16 queues
+    for (int q = 0; q < kQueues; ++q) weights[q] = 1 + q * 254 / (kQueues - 1);
+  }
+  int weight_sum = 0;
+  for (int q = 0; q < active; ++q) weight_sum += weights[q];
   for (int q = 0; q < kQueues; ++q) {
-    bench.weight[q] = q < 8 ? weights[q] : 1;
-    bench.enable[q] = q < 8;
+    bench.weight[q] = q < active ? weights[q] : 1;
+    bench.enable[q] = q < active;
     bench.slot_limit[q] = 32;
   }
   bench.ready_percent = 100;
+  bench.model_checks = true;
+  bench.paired_done = mix == Mix::kPairedDone;
+  bench.parser_fill = true;
+  if (mix == Mix::kEarlyStop) bench.decode_divisor = 1;
   if (fe_bound) {
     bench.quantum = 60000;
     bench.fe_quantum = 256;
   }
-  for (int q = 0; q < 8; ++q) {
-    for (int i = 0; i < 160 * weights[q]; ++i) {
+  if (mix == Mix::kWide) {
+    // a round must be far below one job of the heaviest queue, or the window sees a single round
+    bench.quantum = 8;
+    bench.fe_quantum = 8;
+  }
+  const size_t window = 900;
+  for (int q = 0; q < active; ++q) {
+    int count = mix == Mix::kWide ? std::max(24, int(3 * window * weights[q] / weight_sum)) : 160 * weights[q];
+    for (int i = 0; i < count; ++i) {
       JobSpec spec = plain(bench.rng(), q);
       spec.llr_delay = 0;
       if (fe_bound) spec.fe_estimate = std::uniform_int_distribution<int>(100, 1500)(bench.rng());
+      if (mix == Mix::kEarlyStop) spec.actual = std::max(1, spec.estimate / 20);
       bench.add_job(spec);
     }
   }
   bench.reset();
-  const size_t window = 900;
   while (bench.dispatch_order.size() < window && bench.cycle() < 3000000) bench.step();
   bench.stats.expect(bench.dispatch_order.size() >= window, bench.cycle(), "weights run dispatched the window");
 
@@ -627,7 +915,7 @@ void test_weights(uint32_t seed, Stats& total, bool fe_bound) {
   for (size_t i = 0; i < window; ++i) {
     std::vector<bool> eligible(kQueues, false);
     std::vector<JobSpec*> head(kQueues, nullptr);
-    for (int q = 0; q < 8; ++q) {
+    for (int q = 0; q < active; ++q) {
       if (used[q] < bench.jobs[q].size()) {
         eligible[q] = true;
         head[q] = &bench.jobs[q][used[q]];
@@ -648,14 +936,18 @@ void test_weights(uint32_t seed, Stats& total, bool fe_bound) {
     rtl_share[q] += cost;
     rtl_total += cost;
   }
-  for (int q = 0; q < 8; ++q) {
+  for (int q = 0; q < active; ++q) {
     double want = reference_share[q] / reference_total;
     double got = rtl_share[q] / rtl_total;
     std::printf("  %s share of queue %d (weight %d): reference %.3f, rtl %.3f\n", fe_bound ? "front-end" : "engine", q,
                 weights[q], want, got);
-    bench.stats.expect(std::fabs(got - want) <= 0.03, bench.cycle(), "share against the reference",
-                       long(got * 1000), long(want * 1000));
+    if (check_shares)
+      bench.stats.expect(std::fabs(got - want) <= 0.03, bench.cycle(), "share against the reference",
+                         long(got * 1000), long(want * 1000));
   }
+  std::printf("  rule checks: %llu engine choices, %llu starts\n", (unsigned long long)bench.model_engines,
+              (unsigned long long)bench.model_starts);
+  bench.stats.expect(bench.model_starts > 0 && bench.model_engines > 0, bench.cycle(), "rule checks ran");
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the weights run");
   total.checks += bench.stats.checks;
   total.mismatches += bench.stats.mismatches;
@@ -766,15 +1058,161 @@ void test_start_choice(uint32_t seed, Stats& total) {
   total.mismatches += bench.stats.mismatches;
 }
 
+// queue 0 floods with long jobs while seven queues post single jobs at their share
+void test_flood(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.ready_percent = 100;
+  bench.model_checks = true;
+  bench.decode_divisor = 1;
+  for (int q = 0; q < 8; ++q) bench.slot_limit[q] = 8;
+  const int flood_estimate = 2928;
+  const int light_estimate = 2200;
+  for (int i = 0; i < 90; ++i) {
+    JobSpec spec = plain(bench.rng(), 0);
+    spec.estimate = flood_estimate;
+    spec.actual = flood_estimate;
+    spec.fe_estimate = 800;
+    spec.llr_delay = 0;
+    bench.add_job(spec);
+  }
+  // one job per queue every eight light decodes over two engines, at a random phase
+  const uint64_t interval = uint64_t(light_estimate) * 8 / 2;
+  for (int q = 1; q < 8; ++q) {
+    uint64_t phase = uint64_t(std::uniform_int_distribution<int>(0, int(interval))(bench.rng()));
+    for (int i = 0; i < 10; ++i) {
+      JobSpec spec = plain(bench.rng(), q);
+      spec.estimate = light_estimate;
+      spec.actual = light_estimate;
+      spec.fe_estimate = 700;
+      spec.llr_delay = 0;
+      spec.not_before = 2000 + phase + uint64_t(i) * interval;
+      bench.add_job(spec);
+    }
+  }
+  bench.reset();
+  bench.run_until_done(2000000);
+
+  // a light job waits at most the rest of one flood decode and one earlier light decode
+  uint64_t worst = 0;
+  for (const auto& entry : bench.light_waits) worst = std::max(worst, entry);
+  std::printf("  flood: longest wait of a light job from load to start %llu cycles\n", (unsigned long long)worst);
+  bench.stats.expect(!bench.light_waits.empty(), bench.cycle(), "light jobs measured");
+  bench.stats.expect(worst <= uint64_t(flood_estimate + light_estimate), bench.cycle(),
+                     "light job waited beyond one flood decode and one light decode", long(worst));
+  bench.stats.expect(bench.model_starts > 0, bench.cycle(), "flood start checks ran");
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the flood run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// a head at the iteration cap keeps its engine, and another queue's jobs use the other one
+void test_head_cap(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.ready_percent = 100;
+  bench.model_checks = true;
+  bench.decode_divisor = 1;
+  for (int i = 0; i < 6; ++i) {
+    JobSpec spec = plain(bench.rng(), 0);
+    spec.estimate = i == 0 ? 31 * 366 : 8 * 366;
+    spec.actual = i == 0 ? spec.estimate : 2 * 366;
+    spec.llr_delay = 0;
+    bench.add_job(spec);
+  }
+  for (int i = 0; i < 12; ++i) {
+    JobSpec spec = plain(bench.rng(), 1);
+    spec.estimate = 8 * 60;
+    spec.actual = 3 * 60;
+    spec.llr_delay = 0;
+    spec.not_before = 200;
+    bench.add_job(spec);
+  }
+  bench.reset();
+  bench.run_until_done(400000);
+  int head = bench.jobs[0][0].jid();
+  uint64_t head_done = bench.done_at.count(head) ? bench.done_at[head] : 0;
+  for (const JobSpec& spec : bench.jobs[1]) {
+    uint64_t done = bench.done_at.count(spec.jid()) ? bench.done_at[spec.jid()] : ~uint64_t(0);
+    bench.stats.expect(done < head_done, bench.cycle(), "queue 1 finished behind the head at the iteration cap",
+                       long(done), long(head_done));
+  }
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the head run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// a queue flushed while it holds loaded banks: those jobs run, the stored ones retire
+void test_flush_loaded(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.ready_percent = 100;
+  bench.model_checks = true;
+  bench.decode_divisor = 1;
+  for (int q : {2, 4}) {
+    for (int i = 0; i < 10; ++i) {
+      JobSpec spec = plain(bench.rng(), q);
+      spec.estimate = 3000;
+      spec.actual = 2500;
+      spec.llr_delay = 0;
+      bench.add_job(spec);
+    }
+  }
+  bench.reset();
+  uint64_t limit = bench.cycle() + 200000;
+  while (bench.cycle() < limit && !(bench.loaded_banks(2) > 0 && bench.stored(2) > 0)) bench.step();
+  bench.stats.expect(bench.loaded_banks(2) > 0, bench.cycle(), "queue 2 holds a loaded bank before the flush");
+  int loaded_before = bench.loaded_banks(2);
+  bench.flush(1u << 2);
+  bench.run_until_done(400000);
+  int ok = 0;
+  int flushed = 0;
+  for (const Record& record : bench.registered[2]) {
+    ok += record.status == kOk;
+    flushed += record.status == kFlushed;
+    if (record.status == kOk)
+      bench.stats.expect(bench.done_at.count(record.jid) != 0, bench.cycle(), "dispatched job of the flushed queue ran");
+  }
+  std::printf("  flush with %d loaded banks: %d jobs ran, %d retired\n", loaded_before, ok, flushed);
+  bench.stats.expect(flushed > 0 && ok >= loaded_before, bench.cycle(), "flush split", ok, flushed);
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the flush-loaded run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IONBF, 0);
   uint32_t seed = 1;
-  for (int i = 1; i < argc; ++i) std::sscanf(argv[i], "+seed=%u", &seed);
+  bool early_stop_shares = false;
+  for (int i = 1; i < argc; ++i) {
+    std::sscanf(argv[i], "+seed=%u", &seed);
+    if (std::string(argv[i]) == "+early_stop_shares") early_stop_shares = true;
+  }
   Stats total;
-  test_weights(seed, total, false);
-  test_weights(seed + 1, total, true);
+  if (early_stop_shares) {
+    // shares with decodes far below their estimates, a known deviation kept as its own target
+    test_weights(seed + 6, total, Mix::kEarlyStop);
+    std::printf("unit-sched early-stop shares%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+                (unsigned long long)total.checks, (unsigned long long)total.mismatches);
+    return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
+  }
+  test_weights(seed, total, Mix::kEngine);
+  test_weights(seed + 1, total, Mix::kFrontEnd);
+  test_weights(seed + 5, total, Mix::kPairedDone);
+  // the rules with decodes far below their estimates; the shares are checked by the next target
+  test_weights(seed + 6, total, Mix::kEarlyStop, false);
+  test_weights(seed + 7, total, Mix::kWide);
+  test_flood(seed + 8, total);
+  test_head_cap(seed + 9, total);
+  test_flush_loaded(seed + 10, total);
   test_mixed(seed + 2, total);
   test_flush(seed + 3, total);
   test_start_choice(seed + 4, total);

@@ -10,15 +10,19 @@ SCHED_VLT := dv/unit/sched/waivers.vlt
 # one build per variant: in (inline) and la (look-aside, with the llr prefetch)
 SCHED_BINS := $(SCHED_BUILD)/in/Vgdr_sched_tb $(SCHED_BUILD)/la/Vgdr_sched_tb
 
-UNIT_TESTS += unit-sched
+UNIT_TESTS += unit-sched unit-sched-early_stop
 
-.PHONY: unit-sched
+.PHONY: unit-sched unit-sched-early_stop
 unit-sched: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) || exit 1; done
 
+# engine shares of weighted queues whose decodes end far below their estimates
+unit-sched-early_stop: $(SCHED_BINS)
+	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +early_stop_shares || exit 1; done
+
 $(SCHED_BUILD)/%/Vgdr_sched_tb: $(SCHED_RTL) $(SCHED_TB) $(SCHED_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique -Irtl \
+	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique -Irtl \
 	  --top-module gdr_sched_tb -GINLINE=$(if $(filter in,$*),1,0) \
 	  -CFLAGS "$(SCHED_OPT) -DTB_INLINE=$(if $(filter in,$*),1,0)" \
 	  --Mdir $(@D) -o Vgdr_sched_tb \
