@@ -106,6 +106,11 @@ only if its start time on that engine is no later than on the other engine.
 Otherwise the queue is not ready and its job waits for a bank on the other
 engine. A job is therefore never committed behind a decode that will end
 later than the other engine's work, such as a decode at the iteration cap.
+The remaining estimate assumes that every decode runs to its iteration
+limit. When early termination ends the other engine's decodes far sooner,
+that engine looks busier than it is, and a job can still be placed behind a
+decode at the iteration cap.
+
 The start times are formed in registers and reach the admission decision
 four cycles after the bank states they are computed from. A queue whose head
 has changed is therefore not ready until its head has been present for three
@@ -168,9 +173,10 @@ while a queue that offers more stays in debt. A queue that floods the shared
 front end with long jobs that decode quickly is held back by Df even while its
 De allows dispatch.
 
-A job is marked sparse at dispatch when its queue holds no other job in the
-scheduler: no other job is stored for the queue, and no bank of either engine
-is reserved, loaded or decoding for it. The mark is kept with the bank until
+A job is marked sparse at dispatch when its queue has no other job waiting:
+no other job is stored for the queue, and no bank of either engine is
+reserved or loaded for it. A job of the queue that is decoding does not
+count, because it no longer competes for a start. The mark is kept with the bank until
 the decode starts. A queue that offers no more than its share usually
 dispatches sparse jobs, and a queue with a backlog never does. The mark
 changes the start order and the engine choice only. Every job is still
@@ -218,6 +224,77 @@ its ``pool_share``. Those pages are counted until the job is loaded into its
 bank or released. Queues are served round robin, one request at a time, so a
 queue at its share never holds back another queue. The inline build issues no
 requests.
+
+Measured latency under a flood
+------------------------------
+
+The flood run (``gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks
+2000``) splits the latency of every job at the scheduler's events. The table
+gives the range over the seven weight-1 queues of p50 / p99 of each part, in
+cycles, with the first rules and with the rules above. Arrival to dispatch is
+split into the time until the job is eligible (posting, descriptor fetch,
+parsing and the LLRs) and the time an eligible job waits for credit. Bank wait
+counts the cycles an eligible job found no bank or output slot, or was held
+for the other engine. Decode is the same in every run (2,386 cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - IN, first rules
+     - IN, these rules
+     - LA, first rules
+     - LA, these rules
+   * - arrival to eligible
+     - 6,838 to 9,389 / 12,799 to 13,705 (with the credit wait)
+     - 784 to 2,573 / 2,629 to 8,538
+     - 6,628 to 9,846 / 11,980 to 15,696 (with the credit wait)
+     - 773 to 3,312 / 2,068 to 7,992
+   * - credit wait
+     - see above
+     - 0 / 0 to 17
+     - see above
+     - 0 / 0 to 943
+   * - bank wait
+     - 0 / 12
+     - 0 / 0
+     - 0 / 12
+     - 0 / 0
+   * - load
+     - 889 / 1,790 to 2,370
+     - 889 to 1,224 / 1,944 to 2,598
+     - 889 / 1,580 to 2,704
+     - 889 to 1,440 / 1,638 to 2,817
+   * - loaded to start
+     - 3,839 to 4,183 / 8,614 to 11,343
+     - 615 to 1,210 / 1,570 to 8,114
+     - 3,839 to 4,170 / 8,944 to 11,342
+     - 595 to 1,083 / 2,102 to 10,704
+   * - readout to completion
+     - 118 / 163 to 197
+     - 118 / 138 to 188
+     - 160 / 184 to 201
+     - 160 / 160 to 181
+   * - total p99
+     - 19,325 to 22,143
+     - 8,672 to 19,807
+     - 19,951 to 22,676
+     - 6,956 to 21,707
+
+The target is the latency alone (4,198 cycles in IN, 4,213 in LA, at the 99th
+percentile) plus one maximum BG1 decode (2,928 cycles), and it is still
+missed. The waits that the scheduler controls are now short: no eligible
+weight-1 job waits for credit or for a bank, and most wait less than one
+decode from load to start. The remaining tail is in the time until a job is
+eligible and in the front-end queue. The weight-1 queues arrive at fixed
+intervals, so queues whose phases are close collide on every arrival, and a
+job whose queue still has an earlier job waiting is not sparse and can be
+passed over for several decodes (the 8,114 and 10,704 cycle waits of queue
+7). With the flooding queue idle, the first rules measured a p99 of 4,200 to
+6,806 cycles in IN and 4,213 to 8,171 cycles in LA, so collisions among the
+weight-1 queues alone already exceed the target in LA. Every weight-1 queue
+got its weighted share of engine cycles in every run (0.994 to 1.000 of the
+demand).
 
 Requests that meet
 ------------------

@@ -48,10 +48,10 @@ buffering.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 81,598
-     - 172
-     - ``u_dwrr.engine_q``
-     - ``u_dwrr.engine_q``
+     - 96,986
+     - 33
+     - ``u_dwrr.fe_q``
+     - ``u_dwrr.fe_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 188,677

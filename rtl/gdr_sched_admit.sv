@@ -160,22 +160,18 @@ module gdr_sched_admit
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [NUM_ENGINES-1:0] can;
         logic slot_ok;
-        logic active;
+        logic waiting;
         logic place_ok;
         logic [ENGINE_W-1:0] engine_pick;
-        active = 1'b0;
+        waiting = 1'b0;
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           logic spare;
           spare = 1'b0;
           for (int bank = 0; bank < BANKS; bank++) begin
-            if (bank_owner_q[engine][bank] == QUEUE_W'(q)) begin
-              if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) begin
-                spare  = 1'b1;
-                active = 1'b1;
-              end
-              if (bank_st_q[engine][bank] == BK_DECODE) begin
-                active = 1'b1;
-              end
+            if ((bank_owner_q[engine][bank] == QUEUE_W'(q))
+                && ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED))) begin
+              spare   = 1'b1;
+              waiting = 1'b1;
             end
           end
           can[engine] = (bank_free_mask[engine] != '0) && !spare;
@@ -197,7 +193,7 @@ module gdr_sched_admit
           engine_pick = ENGINE_W'(0);
           place_ok = !sooner_q[q];
         end
-        sparse_o[q] <= stored_one_i[q] && !active;
+        sparse_o[q] <= stored_one_i[q] && !waiting;
         admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
         admit_engine_o[q] <= engine_pick;
         admit_bank_o[q] <= first_free_bank[engine_pick];

@@ -27,7 +27,7 @@ uint64_t percentile(std::vector<uint64_t> values, double fraction) {
 }  // namespace
 
 const char* latency_part_name(int part) {
-  static const char* const names[kLatencyParts] = {"to_dispatch", "bank_wait", "load",
+  static const char* const names[kLatencyParts] = {"to_eligible", "credit_wait", "bank_wait", "load",
                                                    "loaded_start", "decode", "readout"};
   return names[part];
 }
@@ -134,9 +134,13 @@ bool LatencyLog::split(const LatencyMarks& marks, uint64_t arrival, uint64_t com
         marks.start <= marks.done && marks.done <= completed)) {
     return false;
   }
-  const uint64_t to_dispatch = marks.dispatch - arrival;
-  const uint64_t blocked = std::min(marks.blocked, to_dispatch);
-  parts[kToDispatch] = to_dispatch - blocked;
+  // a job whose eligibility went unseen counts as eligible at dispatch
+  const uint64_t eligible = marks.eligible >= arrival && marks.eligible <= marks.dispatch ? marks.eligible
+                                                                                        : marks.dispatch;
+  const uint64_t waited = marks.dispatch - eligible;
+  const uint64_t blocked = std::min(marks.blocked, waited);
+  parts[kToEligible] = eligible - arrival;
+  parts[kCreditWait] = waited - blocked;
   parts[kBankWait] = blocked;
   parts[kLoad] = marks.loaded - marks.dispatch;
   parts[kLoadedToStart] = marks.start - marks.loaded;

@@ -27,7 +27,8 @@ struct LatencyMarks {
 
 // The parts of one job's latency, arrival to completion
 enum LatencyPart {
-  kToDispatch,
+  kToEligible,
+  kCreditWait,
   kBankWait,
   kLoad,
   kLoadedToStart,

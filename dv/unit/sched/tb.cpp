@@ -295,7 +295,6 @@ class Bench {
   // States as the scheduler holds them during cycle c. Events seen by the testbench in
   // cycle x take effect in the scheduler from cycle x + 1.
   static bool spare_at(const Placed& p, uint64_t c) { return p.take < c && (p.start == kNever || c <= p.start); }
-  static bool active_at(const Placed& p, uint64_t c) { return p.take < c && (p.done == kNever || c <= p.done); }
   static bool held_at(const Placed& p, uint64_t c) { return p.take < c && (p.freed == kNever || c <= p.freed); }
   static bool loaded_at_cycle(const Placed& p, uint64_t c) {
     return p.loaded != kNever && p.loaded < c && (p.start == kNever || c <= p.start);
@@ -329,10 +328,10 @@ class Bench {
       long stored = 0;
       for (uint64_t at : accepted_at_[q]) stored += at < c;
       stored -= long(index);
-      bool active = false;
+      bool waiting = false;
       for (const Placed& p : placed_)
-        if (p.queue == q && active_at(p, c)) active = true;
-      int now = stored == 1 && !active;
+        if (p.queue == q && spare_at(p, c)) waiting = true;
+      int now = stored == 1 && !waiting;
       if (mark == -2) mark = now;
       if (mark != now) return -1;
     }

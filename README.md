@@ -103,8 +103,8 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps | +300 ps worst slack, 241,424 cells, 118 register-file macros | `yosys -c syn/synth_engine.tcl`, `sta syn/sta_engine.tcl` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
-| fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
-| same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,197) | missed: 19,325 to 22,143 cycles | same command |
+| fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
+| same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
 | BLER at 10%, BG1 Zc 384 rate 1/2, QPSK, 8 iterations, 2,000 blocks per point | fixed point within 0.25 dB of the floating-point decoder | fixed point 0.27 dB better (1.48 dB against 1.75 dB Es/N0) | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 2000 --threads 2` |
 | BLER for BG1 and BG2 at rates 1/3 and 3/4 and rv0+rv2 | as above | not run | |
@@ -120,16 +120,20 @@ build unless stated.
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which the test runner reads so they do not fail CI.
 
-1. `top-la-head_stuck`, `top-in-head_stuck` fail. Queue 0's head decodes at
-   the iteration cap on engine 0 while queue 1 posts short blocks. One of
-   queue 1's blocks is loaded into engine 0's spare bank, waits for the long
-   decode, and holds back queue 1's later completions (submission order), so
-   queue 1 finishes after queue 0's head. No queue hangs, but the engine
-   choice does not avoid an engine that is busy with a long decode.
+1. `top-la-head_stuck` fails (`top-in-head_stuck` passes). A job goes to the
+   engine where it would start first, from the remaining estimate of the
+   running decode. Queue 0's other blocks also carry estimates at the
+   iteration cap but terminate early, so engine 1 looks busier than it is,
+   and one of queue 1's blocks is placed behind the capped decode on engine
+   0. No queue hangs.
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
-   99th-percentile latency target (19,325 to 22,143 cycles against 7,125).
-   The weight-1 queues get their share of engine cycles, so the loss is in
-   latency only. With the flooding queue idle, their p99 is 6.8k cycles.
+   99th-percentile latency target: 8,672 to 19,807 cycles (IN) and 6,956 to
+   21,707 (LA) against about 7,130, down from 19,325 to 22,676. The waits the
+   scheduler controls are short (no credit or bank wait, loaded to start
+   mostly below one decode); the tail is in the time until a job is
+   eligible, in the front-end queue, and in weight-1 jobs that are not
+   sparse because an earlier job of their queue still waits. With the
+   flooding queue idle, LA already measures 8,171 cycles for one queue.
 3. The BLER comparison was run for one configuration (BG1 rate 1/2, QPSK,
    2,000 blocks per point). The fixed-point model is 0.27 dB better than the
    floating-point normalized min-sum reference, which is outside 0.25 dB if
@@ -151,7 +155,8 @@ which the test runner reads so they do not fail CI.
 7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
    synthesized netlist are not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
-   cycles plus the HARQ reservation per dispatch, 5 per retirement), and the
+   cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
+   queue whose head has changed is admitted only three cycles later. The
    HARQ manager serializes its table operations. Neither limits the measured
    runs, but a burst of malformed descriptors retires at one per 5 cycles.
 9. The output packer releases one code block at a time, at Zc bits per cycle
@@ -173,3 +178,7 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
+15. `unit-sched-early_stop` fails. When decodes end far below their
+    estimates, the charge at dispatch keeps a heavy queue in debt until its
+    decodes finish, and the engine shares drift from the weights (weight-4
+    queue 0.239 in IN and 0.243 in LA against 0.274 of the reference).
