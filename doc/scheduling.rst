@@ -176,8 +176,8 @@ De allows dispatch.
 A job is marked sparse at dispatch when its queue has no other job waiting:
 no other job is stored for the queue, and no bank of either engine is
 reserved or loaded for it. A job of the queue that is decoding does not
-count, because it no longer competes for a start. The mark is kept with the bank until
-the decode starts. A queue that offers no more than its share usually
+count, because it no longer competes for a start. The mark is kept with the
+bank until the decode starts. A queue that offers no more than its share usually
 dispatches sparse jobs, and a queue with a backlog never does. The mark
 changes the start order and the engine choice only. Every job is still
 charged, so the shares are set by the deficits alone.

@@ -48,8 +48,8 @@ buffering.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 96,986
-     - 33
+     - 97,197
+     - 109
      - ``u_dwrr.fe_q``
      - ``u_dwrr.fe_q``
    * - ``gdr_llr_pool``
