@@ -290,11 +290,12 @@ eligible and in the front-end queue. The weight-1 queues arrive at fixed
 intervals, so queues whose phases are close collide on every arrival, and a
 job whose queue still has an earlier job waiting is not sparse and can be
 passed over for several decodes (the 8,114 and 10,704 cycle waits of queue
-7). With the flooding queue idle, the first rules measured a p99 of 4,200 to
-6,806 cycles in IN and 4,213 to 8,171 cycles in LA, so collisions among the
-weight-1 queues alone already exceed the target in LA. Every weight-1 queue
-got its weighted share of engine cycles in every run (0.994 to 1.000 of the
-demand).
+7). With the flooding queue idle (``--no-flood``), the first rules measured a
+p99 of 4,200 to 6,806 cycles in IN and 4,213 to 8,171 in LA, where collisions
+among the weight-1 queues alone exceeded the target, and these rules measure
+4,197 to 6,502 in IN and 4,210 to 7,139 in LA, within the target. Every
+weight-1 queue got its weighted share of engine cycles in every run (0.994 to
+1.000 of the demand).
 
 Requests that meet
 ------------------

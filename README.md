@@ -133,7 +133,8 @@ which the test runner reads so they do not fail CI.
    mostly below one decode); the tail is in the time until a job is
    eligible, in the front-end queue, and in weight-1 jobs that are not
    sparse because an earlier job of their queue still waits. With the
-   flooding queue idle, LA already measures 8,171 cycles for one queue.
+   flooding queue idle (`--no-flood`) every queue meets the target (at most
+   6,502 cycles in IN and 7,139 in LA).
 3. The BLER comparison was run for one configuration (BG1 rate 1/2, QPSK,
    2,000 blocks per point). The fixed-point model is 0.27 dB better than the
    floating-point normalized min-sum reference, which is outside 0.25 dB if
