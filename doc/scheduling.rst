@@ -83,9 +83,38 @@ HARQ decision
    and stored columns for the dispatch record.
 
 The engine is chosen among the engines where the queue may take a free bank.
-When both qualify, the one with less queued work is taken, counted as the sum
-of the estimates of its reserved, loaded and decoding banks (engine 0 on a
-tie).
+When both qualify, the job goes to the engine where it would start first
+under the start choice (see `Start choice`_). For each engine the scheduler
+keeps the remaining estimate of the running decode, which is loaded with the
+job's ``estimate`` when the decode starts, falls by one per cycle to zero, and
+is cleared when the engine reports the job done. The base time of an engine
+is that remaining estimate plus the estimates of its reserved and loaded
+banks that would start ahead of the job: the sparse ones for a sparse job,
+all of them for any other job.
+
+The job can start only once it is loaded. Its load time is the sum of the
+``fe_estimate`` of all reserved banks (the loads ahead of it in the front end)
+plus its own ``fe_estimate``. A sparse job whose base time on an engine is
+below its load time misses that swap, so a job of another queue loaded there
+starts first, and its start time on that engine is the base time for any
+other job. Otherwise the start time is the base time. A start time below the
+load time counts as the load time. The engine with the smaller start time is
+taken, and engine 0 on a tie.
+
+When only one engine has a bank the queue may take, the job is placed there
+only if its start time on that engine is no later than on the other engine.
+Otherwise the queue is not ready and its job waits for a bank on the other
+engine. A job is therefore never committed behind a decode that will end
+later than the other engine's work, such as a decode at the iteration cap.
+The remaining estimate assumes that every decode runs to its iteration
+limit. When early termination ends the other engine's decodes far sooner,
+that engine looks busier than it is, and a job can still be placed behind a
+decode at the iteration cap.
+
+The start times are formed in registers and reach the admission decision
+four cycles after the bank states they are computed from. A queue whose head
+has changed is therefore not ready until its head has been present for three
+cycles, so its own ``fe_estimate`` has reached the decision.
 
 After the HARQ response the same ``gdr_dispatch_t`` is presented on
 ``dispatch_*`` to the front end and on ``register_*`` to the output packer.
@@ -123,7 +152,7 @@ The rules are applied at every decision:
 #. When at least one ready queue is entitled, the first such queue after the
    queue served last is dispatched, counting upward and wrapping from 15 to 0.
 #. When queues are ready but none is entitled, a round is added. Every
-   eligible queue, ready or not, sets De to min(De, 0) + Ce and Df to
+   queue, whether it is waiting or not, sets De to min(De, 0) + Ce and Df to
    min(Df, 0) + Cf, so a debt is reduced by one credit and a positive balance
    is replaced by exactly one credit. One round is added per cycle until a
    ready queue is entitled.
@@ -135,21 +164,52 @@ The rules are applied at every decision:
    one cycle are applied in consecutive cycles, engine 0 first, and each
    reaches the deficit one cycle after it is presented.
 #. A queue that is not waiting has a positive De or Df set to zero. A debt is
-   kept.
+   kept and is repaid by the rounds that pass while the queue is idle.
 
-A queue that floods the shared front end with long jobs that decode quickly
-is held back by Df even while its De allows dispatch.
+A queue that is idle therefore pays off its debt at the pace of a queue that
+is always waiting, and never saves credit for later. A queue that offers no
+more than its share usually finds its debt repaid when its next job arrives,
+while a queue that offers more stays in debt. A queue that floods the shared
+front end with long jobs that decode quickly is held back by Df even while its
+De allows dispatch.
+
+A job is marked sparse at dispatch when its queue has no other job waiting:
+no other job is stored for the queue, and no bank of either engine is
+reserved or loaded for it. A job of the queue that is decoding does not
+count, because it no longer competes for a start. The mark is kept with the
+bank until the decode starts. A queue that offers no more than its share usually
+dispatches sparse jobs, and a queue with a backlog never does. The mark
+changes the start order and the engine choice only. Every job is still
+charged, so the shares are set by the deficits alone.
 
 Start choice
 ------------
 
 When an engine signals ``start_ready_i`` and has loaded banks, the scheduler
-chooses the loaded bank whose queue has the largest De, and on a tie the bank
-that was loaded first. The choice is made in the cycle ``start_ready_i`` is
-seen, is presented on ``start_*`` from the next cycle with the
-``gdr_eng_job_t`` received on ``loaded_*``, and is held until accepted. A bank
-loaded in the cycle of the choice is not considered. When the engine reports
-``done_*`` the bank is in readout until ``bank_free_*``.
+starts the loaded bank that holds a sparse job, the one loaded first if there
+are several. When no sparse job is loaded, it starts the loaded bank whose
+queue has the largest De, and on a tie the bank that was loaded first. The
+deficit is not compared for sparse jobs, because a sparse job's queue has just
+been charged its estimate.
+
+The choice is made in the cycle ``start_ready_i`` is seen, is presented on
+``start_*`` from the next cycle with the ``gdr_eng_job_t`` received on
+``loaded_*``, and is held until accepted. A bank loaded in the cycle of the
+choice is not considered. When the engine reports ``done_*`` the bank is in
+readout until ``bank_free_*``.
+
+A sparse job of a queue within its share therefore starts at the first swap
+of either engine after it is loaded, ahead of loaded jobs of a queue with a
+backlog. Its added latency under a flood is at most the remaining decode of
+that engine, plus the decodes of sparse jobs of other queues loaded there
+before it.
+
+A loaded job that has not started stays in its bank. It is never moved to the
+other engine or given back, because its LLRs have left the pool and its HARQ
+decision is taken. A job that is not sparse can be passed over only by sparse
+jobs, and it starts at the first swap of its engine where no sparse job is
+loaded. Sparse jobs are limited by their queues' deficits at dispatch, so the
+wait is bounded.
 
 Look-aside prefetch
 -------------------
@@ -164,6 +224,78 @@ its ``pool_share``. Those pages are counted until the job is loaded into its
 bank or released. Queues are served round robin, one request at a time, so a
 queue at its share never holds back another queue. The inline build issues no
 requests.
+
+Measured latency under a flood
+------------------------------
+
+The flood run (``gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks
+2000``) splits the latency of every job at the scheduler's events. The table
+gives the range over the seven weight-1 queues of p50 / p99 of each part, in
+cycles, with the first rules and with the rules above. Arrival to dispatch is
+split into the time until the job is eligible (posting, descriptor fetch,
+parsing and the LLRs) and the time an eligible job waits for credit. Bank wait
+counts the cycles an eligible job found no bank or output slot, or was held
+for the other engine. Decode is the same in every run (2,386 cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - IN, first rules
+     - IN, these rules
+     - LA, first rules
+     - LA, these rules
+   * - arrival to eligible
+     - 6,838 to 9,389 / 12,799 to 13,705 (with the credit wait)
+     - 784 to 2,573 / 2,629 to 8,538
+     - 6,628 to 9,846 / 11,980 to 15,696 (with the credit wait)
+     - 773 to 3,312 / 2,068 to 7,992
+   * - credit wait
+     - see above
+     - 0 / 0 to 17
+     - see above
+     - 0 / 0 to 943
+   * - bank wait
+     - 0 / 12
+     - 0 / 0
+     - 0 / 12
+     - 0 / 0
+   * - load
+     - 889 / 1,790 to 2,370
+     - 889 to 1,224 / 1,944 to 2,598
+     - 889 / 1,580 to 2,704
+     - 889 to 1,440 / 1,638 to 2,817
+   * - loaded to start
+     - 3,839 to 4,183 / 8,614 to 11,343
+     - 615 to 1,210 / 1,570 to 8,114
+     - 3,839 to 4,170 / 8,944 to 11,342
+     - 595 to 1,083 / 2,102 to 10,704
+   * - readout to completion
+     - 118 / 163 to 197
+     - 118 / 138 to 188
+     - 160 / 184 to 201
+     - 160 / 160 to 181
+   * - total p99
+     - 19,325 to 22,143
+     - 8,672 to 19,807
+     - 19,951 to 22,676
+     - 6,956 to 21,707
+
+The target is the latency alone (4,198 cycles in IN, 4,213 in LA, at the 99th
+percentile) plus one maximum BG1 decode (2,928 cycles), and it is still
+missed. The waits that the scheduler controls are now short: no eligible
+weight-1 job waits for credit or for a bank, and most wait less than one
+decode from load to start. The remaining tail is in the time until a job is
+eligible and in the front-end queue. The weight-1 queues arrive at fixed
+intervals, so queues whose phases are close collide on every arrival, and a
+job whose queue still has an earlier job waiting is not sparse and can be
+passed over for several decodes (the 8,114 and 10,704 cycle waits of queue
+7). With the flooding queue idle (``--no-flood``), the first rules measured a
+p99 of 4,200 to 6,806 cycles in IN and 4,213 to 8,171 in LA, where collisions
+among the weight-1 queues alone exceeded the target, and these rules measure
+4,197 to 6,502 in IN and 4,210 to 7,139 in LA, within the target. Every
+weight-1 queue got its weighted share of engine cycles in every run (0.994 to
+1.000 of the demand).
 
 Requests that meet
 ------------------
@@ -180,8 +312,14 @@ Requests that meet
    * - several queues ready at one decision
      - round robin after the queue served last
    * - ``done`` on both engines in one cycle
-     - both banks enter readout, and the charge corrections are applied
-       engine 0 first, one per cycle
+     - both banks enter readout, both remaining estimates are cleared, and
+       the charge corrections are applied engine 0 first, one per cycle
+   * - equal start times on both engines
+     - engine 0
+   * - a sparse and an older job loaded on one engine at a swap
+     - the sparse job starts
+   * - ``flush_active`` rises while a queue has loaded banks
+     - the loaded jobs start in their turn and run to the end
    * - ``slot_free`` and a slot reservation in one cycle
      - both take effect; the returned slot counts from the next decision
    * - ``loaded`` in the cycle a start is chosen
