@@ -174,6 +174,124 @@ orders a retransmission behind the write-back of the transmission before it.
 The front end must be able to complete the write-back of a job while the
 header of a later job is held back.
 
+Prefetch ahead of dispatch
+--------------------------
+
+In the LA build the card memory answers a read about 400 cycles after it is
+issued, which is longer than the front end needs for a short retransmission.
+The manager therefore reads the stored soft bits of the next jobs of each busy
+queue before they are dispatched, into an on-chip prefetch buffer
+(``gdr_harq_ahead``). When such a job is dispatched, its prefetch data is sent
+to the front end from the buffer instead of from the card memory. The
+``pf_*`` channel, its header and its order are the same in both cases. The IN
+build reads its on-chip banks within a few cycles and has no buffer
+(``PREFETCH_PAGES`` = 0).
+
+Every job that the scheduler accepts on ``job_*`` is reported to the manager
+on ``ahead_*`` (``gdr_harq_req_t``), and every job that leaves the scheduler,
+retired or dispatched, is reported on ``gone_*`` with its job identity. Both
+arrive in ring order per queue. The manager keeps the requests of the jobs
+still in the scheduler in a table indexed by job identity, so none is lost
+while the buffer is full, and picks jobs from it round robin over queues, the
+oldest job of a queue first.
+
+A picked job gets an entry when an entry is free and its queue holds fewer
+than ``AHEAD_PER_QUEUE`` entries. A job without ``harq_en`` gets none. The
+entry then goes through these steps, one entry at a time in pick order:
+
+1. It waits until no job in flight writes the same queue, process and code
+   block (COMBINE or APPEND), so every earlier write-back of that code block
+   has been acknowledged and its written flags are set.
+2. The process table is looked up as for a reservation, without changing it.
+   The entry is kept only when the process holds code blocks, ``ndi`` and the
+   geometry match, the code block k is below S and at least one of its pages
+   is written. The chain is walked to block k as for a reservation, and the
+   page numbers and written flags are recorded.
+3. When the buffer has a free page for every written page of the block, those
+   pages are taken and one read of 64 words is issued for each, in page-slot
+   order. The reads share the back end with the reads of dispatched jobs,
+   which go first.
+
+An entry whose reads have all returned is complete. When the scheduler
+reserves the job, the entry is bound to the job's context if it is still valid
+and the action is COMBINE. Otherwise it is discarded. When the job comes to
+the head of the prefetch order, a bound entry supplies the header (its written
+mask) and then its pages from the buffer in page-slot order, each page as soon
+as all its words have returned. A buffer page is freed after its last word
+has been sent. A job without a valid bound entry is served from the card
+memory as described under Prefetch.
+
+Discarding
+~~~~~~~~~~
+
+An entry that is not yet bound is discarded when:
+
+* a chain of its queue and process is detached (new-data flush by an earlier
+  job, transport-block end, queue flush, failed access),
+* another job of its queue, process and code block is reserved,
+* ``flush_active_i`` of its queue is high,
+* one of its reads returns with ``error`` set,
+* its job is reserved with an action other than COMBINE or with
+  ``geom_error``, or leaves the scheduler without a reservation.
+
+A bound entry is no longer discarded by a detach, because a dispatched job
+keeps reading its old chain (see Freeing pages). Its data is dropped instead
+when the header mask is zero (job dropped or queue flushing, see Prefetch),
+and a read error of a bound entry sends its job to the card-memory path, where
+an error fails the job as usual. A discarded entry stops issuing reads. Its
+buffer pages and the entry itself are freed once every read it issued has
+returned, so a late word never lands in a page that has been handed out
+again. The prefetch holds no chain page. A chain page freed while a read of it
+is in flight may be handed out and written again, and only the discarded entry
+sees the result. Every buffer page is therefore, at all times, free, held by
+exactly one entry, or being sent, and this is checked by assertions.
+
+Reset clears the table, the entries and the buffer occupancy.
+
+Sizing
+~~~~~~
+
+A job's data must be complete in the buffer when it is dispatched, so its
+reads start L + 64 P cycles ahead, where L is the read latency and P the
+written pages of its block. The back end keeps 16 bursts of 32 beats (512
+words) in flight, which is above L = 400, so it returns one word per cycle and
+the buffer must hold everything read in that time. The front end takes a job
+every E/32 cycles. The buffer holds the jobs that the lookahead keeps ahead of
+dispatch plus the job whose pages are being sent.
+
+.. list-table:: Prefetch buffer at L = 400
+   :header-rows: 1
+
+   * - job
+     - P
+     - cycles per job
+     - jobs ahead
+     - pages
+   * - BG1 Zc 384 rate 8/9 rv0 retransmission
+     - 4
+     - 297
+     - 3 (656 cycles)
+     - 16
+   * - BG1 Zc 384 rate 1/3 rv2 on rv0
+     - 10
+     - 792
+     - 2 (1,040 cycles)
+     - 24 (pages of the job being sent are freed as it is sent)
+
+``PREFETCH_PAGES`` is 24 (1,536 words of 252 bits), with 8 entries
+(``AHEAD_ENTRIES``) and at most 4 per queue (``AHEAD_PER_QUEUE``), so two busy
+queues can each keep the three jobs of the first row ahead.
+
+Observing a prefetch
+~~~~~~~~~~~~~~~~~~~~
+
+``ahead_pending_o[q]`` is high while queue q has an entry that is not bound,
+not discarded and has issued at least one read. ``ahead_pages_o`` is the
+number of buffer pages held. In ``gdr_core`` they are the nets
+``harq_prefetch_pending`` and ``harq_prefetch_pages``, which a top-level test
+may probe: after a flush of queue q, ``harq_prefetch_pending[q]`` falls, and
+when no job is in flight ``harq_prefetch_pages`` returns to zero.
+
 Write-back
 ----------
 
@@ -293,6 +411,16 @@ Where requests meet
      - the write goes first and the read follows one cycle later
    * - failed job and other jobs of its chain
      - the others are dropped and store nothing
+   * - prefetch ahead of a job and an unacknowledged write-back of the same code block
+     - the prefetch waits until no job in flight writes the code block
+   * - prefetch ahead of a job and a later reservation of another job of the same code block
+     - the entry is discarded and the job reads the card memory at dispatch
+   * - prefetch ahead of a job and a detach of its chain (new data, transport-block end, flush, error)
+     - the entry is discarded, its pages are freed after its reads return
+   * - detach of a chain and a bound entry of a dispatched job
+     - the entry is kept, the chain stays parked until the job completes
+   * - ``gone`` of a job and its pending entry
+     - the entry is discarded
 
 Manager limits
 --------------
@@ -312,6 +440,8 @@ Manager limits
      - 16
    * - largest quota
      - 8,192 pages (the width of ``harq_quota``)
+   * - prefetch buffer (LA)
+     - 24 pages of 64 words, 8 entries, at most 4 per queue
 
 Storage back end
 ----------------

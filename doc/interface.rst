@@ -422,6 +422,15 @@ must accept either order.
    * - a HARQ prefetch and a write-back of the same pages
      - the prefetch of a later job waits until the write-back of the
        earlier job of the same process is acknowledged
+   * - a HARQ prefetch ahead of dispatch and a write-back of the same code
+       block (look-aside build)
+     - the prefetch waits until the write-back is acknowledged; a job of the
+       same code block reserved after the prefetch discards it, and the later
+       job reads the card memory at dispatch
+   * - a queue flush, a new-data indicator, a HARQ read error or a reset
+       while a prefetch ahead of dispatch is pending (look-aside build)
+     - the prefetched data is discarded and its buffer pages are freed after
+       its reads return; no HARQ page is freed twice or leaked
    * - a new-data flush of a process and an in-flight job of it
      - the pages are freed only after the in-flight job's writes are
        acknowledged
