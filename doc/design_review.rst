@@ -167,7 +167,7 @@ that test has run on the design as it stands and what it showed.
        is about 29% slower than IN.
      - target miss
      - Prefetch data goes to a buffer in the front end instead of the bank.
-       Starting the prefetch of the next jobs of a busy queue before dispatch
-       is not built yet.
-     - LA-versus-IN throughput run with one busy queue
-     - not built yet
+       The HARQ manager reads the next jobs of each busy queue before
+       dispatch into a 24-page prefetch buffer (:doc:`harq`).
+     - LA-versus-IN throughput run with one busy queue; ``unit-harq_mgr``
+     - built; ``unit-harq_mgr`` passes, the throughput run has not landed

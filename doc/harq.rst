@@ -11,6 +11,29 @@ its writes are acknowledged. The pages themselves live behind a storage back
 end, on-chip SRAM in the IN build (``gdr_harq_sram``) and card DRAM on the
 second AXI4 master in the LA build (``gdr_harq_axi``).
 
+.. list-table:: Sub-units
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``gdr_harq_proc``
+     - process table and the sequencing of every table operation
+   * - ``gdr_harq_chain``
+     - next-page table with the written flags, chain walks, appends, parked
+       chains and their freeing
+   * - ``gdr_harq_cols``
+     - stored-column division of a reservation
+   * - ``gdr_harq_alloc``
+     - free list, page counter and quota counts
+   * - ``gdr_harq_inflight``
+     - job contexts and their progress
+   * - ``gdr_harq_prefetch``
+     - prefetch of dispatched jobs, in dispatch order
+   * - ``gdr_harq_ahead``
+     - prefetch ahead of dispatch and its buffer (LA)
+   * - ``gdr_harq_wb``
+     - write-back and acknowledgements
+
 Pages
 -----
 
@@ -212,14 +235,17 @@ entry then goes through these steps, one entry at a time in pick order:
    order. The reads share the back end with the reads of dispatched jobs,
    which go first.
 
-An entry whose reads have all returned is complete. When the scheduler
-reserves the job, the entry is bound to the job's context if it is still valid
-and the action is COMBINE. Otherwise it is discarded. When the job comes to
-the head of the prefetch order, a bound entry supplies the header (its written
-mask) and then its pages from the buffer in page-slot order, each page as soon
-as all its words have returned. A buffer page is freed after its last word
-has been sent. A job without a valid bound entry is served from the card
-memory as described under Prefetch.
+An entry that waits in one of these steps holds back the entries picked after
+it.
+
+When the scheduler reserves the job, the entry is bound to the job's context
+if it is still valid, has issued every read and the action is COMBINE.
+Otherwise it is discarded. When the job comes to the head of the prefetch
+order, a bound entry supplies the header (its written mask) and then its pages
+from the buffer in page-slot order, each page as soon as all its words have
+returned. A buffer page is freed after its last word has been sent. A job
+without a valid bound entry is served from the card memory as described under
+Prefetch.
 
 Discarding
 ~~~~~~~~~~
@@ -230,21 +256,26 @@ An entry that is not yet bound is discarded when:
   job, transport-block end, queue flush, failed access),
 * another job of its queue, process and code block is reserved,
 * ``flush_active_i`` of its queue is high,
-* one of its reads returns with ``error`` set,
 * its job is reserved with an action other than COMBINE or with
   ``geom_error``, or leaves the scheduler without a reservation.
 
 A bound entry is no longer discarded by a detach, because a dispatched job
 keeps reading its old chain (see Freeing pages). Its data is dropped instead
-when the header mask is zero (job dropped or queue flushing, see Prefetch),
-and a read error of a bound entry sends its job to the card-memory path, where
-an error fails the job as usual. A discarded entry stops issuing reads. Its
-buffer pages and the entry itself are freed once every read it issued has
-returned, so a late word never lands in a page that has been handed out
-again. The prefetch holds no chain page. A chain page freed while a read of it
-is in flight may be handed out and written again, and only the discarded entry
-sees the result. Every buffer page is therefore, at all times, free, held by
-exactly one entry, or being sent, and this is checked by assertions.
+when the header mask would be zero (job dropped or queue flushing, see
+Prefetch).
+
+A read that returns with ``error`` set does not discard its entry. Its words
+are stored as zero and marked, and the job that uses the entry receives them
+as it would receive a failed read of the card-memory path, so the job
+completes with ``error`` = 1 and its process is dropped (see Errors).
+
+A discarded entry stops issuing reads. Its buffer pages and the entry itself
+are freed once every read it issued has returned, so a late word never lands
+in a page that has been handed out again. The prefetch holds no chain page. A
+chain page freed while a read of it is in flight may be handed out and written
+again, and only the discarded entry sees the result. Every buffer page is
+therefore, at all times, either free or held by exactly one entry, and this is
+checked by assertions.
 
 Reset clears the table, the entries and the buffer occupancy.
 
@@ -285,12 +316,30 @@ queues can each keep the three jobs of the first row ahead.
 Observing a prefetch
 ~~~~~~~~~~~~~~~~~~~~
 
-``ahead_pending_o[q]`` is high while queue q has an entry that is not bound,
-not discarded and has issued at least one read. ``ahead_pages_o`` is the
-number of buffer pages held. In ``gdr_core`` they are the nets
-``harq_prefetch_pending`` and ``harq_prefetch_pages``, which a top-level test
-may probe: after a flush of queue q, ``harq_prefetch_pending[q]`` falls, and
-when no job is in flight ``harq_prefetch_pages`` returns to zero.
+.. list-table:: Prefetch observation
+   :header-rows: 1
+
+   * - manager port
+     - net in ``gdr_core``
+     - meaning
+   * - ``ahead_pending_o[q]``
+     - ``harq_prefetch_pending[q]``
+     - queue q has an entry that is not bound, not discarded and has issued
+       at least one read
+   * - ``ahead_pages_o``
+     - ``harq_prefetch_pages``
+     - buffer pages held
+   * - ``ahead_hit_o``
+     - ``harq_prefetch_hit``
+     - pulse when a dispatched job starts to receive its prefetch data from
+       the buffer
+
+The nets have no reader in the design and are there for the top-level tests.
+A flush test can wait for ``harq_prefetch_pending[q]``, flush queue q, and
+then see the bit fall in the cycle after ``flush_active`` rises. When no job
+is in flight and the scheduler holds no job, ``harq_prefetch_pages`` is zero.
+A throughput test can count ``harq_prefetch_hit`` against the dispatched
+combining jobs.
 
 Write-back
 ----------
@@ -508,6 +557,22 @@ flags, no page in two chains, and every page free after the final flush. The
 test includes rv0, rv3 and rv2 on one code block whose pages another queue
 used before (written mask 0x30F), a retransmission of three code blocks with
 block 1 skipped, and a reset in mid traffic.
+
+A second part of the same test reports every job to ``ahead_*`` as it is
+posted and to ``gone_*`` as it is reserved or skipped, so the prefetch buffer
+is used, with storage latencies up to 30 and 400 cycles, backpressure, flushes
+and a reset in mid traffic. The prefetch data of every job is checked against
+the soft bits stored when its header is sent, as for the card-memory path. The
+part also runs rv0, rv2 and rv3 of one code block with rv3 posted before rv2
+has completed (written masks 0xF and 0x7F), checks the buffer occupancy
+against its 24 pages in every cycle, requires more than 100 prefetches served
+from the buffer, and requires an empty buffer after every final flush. Read
+errors are not injected in this part, because the testbench cannot tell which
+job a read ahead of dispatch belongs to. Assertions in ``gdr_harq_ahead`` check
+that every buffer page is free or held by exactly one entry, that returned
+words land only in pages held by an entry with reads outstanding, that a page
+is sent only after all its words have returned, and the stability of the data
+channel under backpressure.
 
 ``make unit-harq_backend`` runs the SRAM back end at 128 and 1,024 pages and
 the AXI back end against a C++ AXI slave with latency up to 400 cycles,

@@ -427,10 +427,13 @@ must accept either order.
      - the prefetch waits until the write-back is acknowledged; a job of the
        same code block reserved after the prefetch discards it, and the later
        job reads the card memory at dispatch
-   * - a queue flush, a new-data indicator, a HARQ read error or a reset
-       while a prefetch ahead of dispatch is pending (look-aside build)
+   * - a queue flush, a new-data indicator or a reset while a prefetch ahead
+       of dispatch is pending (look-aside build)
      - the prefetched data is discarded and its buffer pages are freed after
        its reads return; no HARQ page is freed twice or leaked
+   * - an error response on a HARQ read ahead of dispatch (look-aside build)
+     - the job that uses the prefetch completes with ``ERR_HARQ_BUS`` and its
+       process is dropped, as for an error on a read at dispatch
    * - a new-data flush of a process and an in-flight job of it
      - the pages are freed only after the in-flight job's writes are
        acknowledged

@@ -71,11 +71,11 @@ buffering.
      - ``u_setup.t0_q``
      - ``u_setup.pos_end_q``
    * - ``gdr_harq_mgr``
-     - PAGE_COUNT=1024
-     - 39,249
-     - 81
-     - ``harq_pages_i``
-     - ``u_alloc.used_q``
+     - PAGE_COUNT=1024, PREFETCH_PAGES=24
+     - 65,556
+     - 268
+     - ``u_proc.op_proc_q``
+     - next-page table macro
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
      - 19,279

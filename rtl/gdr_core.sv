@@ -158,6 +158,15 @@ module gdr_core
   logic                           register_ready;
   gdr_dispatch_t                  register_job;
 
+  // harq prefetch ahead of dispatch; the status nets have no reader in the design and are
+  // probed by the top-level tests
+  gdr_harq_req_t                  harq_ahead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0]          harq_prefetch_pending;
+  logic [HARQ_PAGE_W:0]           harq_prefetch_pages;
+  logic                           harq_prefetch_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // front end
   logic                           pf_hdr_valid;
   logic                           pf_hdr_ready;
@@ -463,9 +472,22 @@ module gdr_core
     .loaded_job_o       (loaded_job)
   );
 
-  // harq manager
+  // harq manager; jobs are reported as the scheduler accepts and registers them
+  assign harq_ahead = '{
+    jid:      job.jid,
+    proc:     job.harq_proc,
+    cb_index: job.cb_index,
+    ndi:      job.ndi,
+    harq_en:  job.harq_en && (job.status == ST_OK),
+    bg:       job.bg,
+    zc:       job.zc,
+    ncb:      job.ncb,
+    cb_pages: job.cb_pages
+  };
+
   gdr_harq_mgr #(
-    .PAGE_COUNT(HARQ_PAGE_COUNT)
+    .PAGE_COUNT    (HARQ_PAGE_COUNT),
+    .PREFETCH_PAGES(INLINE ? 0 : 24)
   ) u_harq_mgr (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -475,6 +497,13 @@ module gdr_core
     .flush_active_i    (flush_active),
     .harq_idle_o       (harq_idle),
     .free_pages_o      (free_pages),
+    .ahead_valid_i     (job_valid && job_ready),
+    .ahead_i           (harq_ahead),
+    .gone_valid_i      (register_valid && register_ready),
+    .gone_jid_i        (register_job.job.jid),
+    .ahead_pending_o   (harq_prefetch_pending),
+    .ahead_pages_o     (harq_prefetch_pages),
+    .ahead_hit_o       (harq_prefetch_hit),
     .req_valid_i       (harq_req_valid),
     .req_ready_o       (harq_req_ready),
     .req_i             (harq_req),

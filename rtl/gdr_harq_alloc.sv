@@ -9,8 +9,8 @@ module gdr_harq_alloc
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [    COUNT_W-1:0] harq_pages_i,
-    input logic [HARQ_PAGE_W:0]   quota_i     [NUM_QUEUES],
+    input logic [  COUNT_W-1:0] harq_pages_i,
+    input logic [HARQ_PAGE_W:0] quota_i     [NUM_QUEUES],
 
     // reservation check
     input  logic [  QUEUE_W-1:0] check_queue_i,
@@ -53,6 +53,9 @@ module gdr_harq_alloc
   logic pop_ring;
   logic [HARQ_PAGE_W-1:0] ring_rd_data;
   logic [COUNT_W:0] check_total;
+  logic check_ok;
+  logic check_ok_q;
+  logic moved_q;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (32'(ptr) == PAGE_COUNT - 1) ? '0 : ptr + 1'b1;
@@ -66,10 +69,11 @@ module gdr_harq_alloc
   assign fresh_count_o = fresh_q;
   assign pop_ring = pop_i && (ring_count_q != '0);
 
-  // quota and pool check
+  // The quota and pool check is registered for timing. The table engine holds the request from
+  // the cycle it accepts it to its decision, and no page moves or is charged in between.
   assign check_total = {1'b0, used_q[check_queue_i]} + (COUNT_W + 1)'(check_pages_i);
-  assign check_ok_o = (check_total <= (COUNT_W + 1)'(quota_i[check_queue_i]))
-                   && (COUNT_W'(check_pages_i) <= free_pages_o);
+  assign check_ok = (check_total <= (COUNT_W + 1)'(quota_i[check_queue_i]))
+                 && (COUNT_W'(check_pages_i) <= free_pages_o);
 
   // freed pages
   gdr_ram_1r1w #(
@@ -95,8 +99,12 @@ module gdr_harq_alloc
       fresh_page_q <= '0;
       from_ring_q <= 1'b0;
       pop_valid_q <= 1'b0;
+      check_ok_q <= 1'b0;
+      moved_q <= 1'b0;
     end else begin
       pop_valid_q <= pop_i;
+      check_ok_q <= check_ok;
+      moved_q <= charge_valid_i || pop_i || push_valid_i;
       if (pop_i) begin
         from_ring_q <= pop_ring;
       end
@@ -121,6 +129,7 @@ module gdr_harq_alloc
   end
 
   assign pop_valid_o = pop_valid_q;
+  assign check_ok_o  = check_ok_q;
   assign pop_page_o  = from_ring_q ? ring_rd_data : fresh_page_q;
 
   // quota counts
@@ -149,5 +158,6 @@ module gdr_harq_alloc
       charge_within_quota,
       charge_valid_i |-> ({1'b0, used_q[charge_queue_i]} + (COUNT_W + 1)'(charge_pages_i) <= (COUNT_W + 1)'(quota_i[charge_queue_i])))
   `GDR_ASSERT(fresh_in_range, fresh_q <= PAGE_LIMIT)
+  `GDR_ASSERT(check_inputs_still, charge_valid_i |-> !moved_q)
 
 endmodule

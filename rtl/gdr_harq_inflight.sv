@@ -49,6 +49,10 @@ module gdr_harq_inflight
     output logic [NUM_CTX-1:0] match_mask_o,
     input  logic [  CTX_W-1:0] wait_ctx_i,
     output logic               wait_o,
+    input  logic [QUEUE_W-1:0] ahead_queue_i,
+    input  logic [ PROC_W-1:0] ahead_proc_i,
+    input  logic [   CB_W-1:0] ahead_cb_i,
+    output logic               ahead_wait_o,
 
     output logic                  free_valid_o,
     output logic [     CTX_W-1:0] free_ctx_o,
@@ -200,6 +204,17 @@ module gdr_harq_inflight
           && (jid_q[ctx].queue == jid_q[wait_ctx_i].queue)
           && (proc_q[ctx] == proc_q[wait_ctx_i]) && (cb_q[ctx] == cb_q[wait_ctx_i])) begin
         wait_o = 1'b1;
+      end
+    end
+  end
+
+  // a prefetch ahead of dispatch waits for every job in flight that writes its code block
+  always_comb begin
+    ahead_wait_o = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (writer[ctx] && (jid_q[ctx].queue == ahead_queue_i) && (proc_q[ctx] == ahead_proc_i)
+          && (cb_q[ctx] == ahead_cb_i)) begin
+        ahead_wait_o = 1'b1;
       end
     end
   end

@@ -4,7 +4,11 @@ module gdr_harq_mgr
   import gdr_pkg::*;
 #(
     parameter int unsigned PAGE_COUNT = 1024,
-    parameter int unsigned NUM_CTX = 16
+    parameter int unsigned NUM_CTX = 16,
+    // prefetch buffer ahead of dispatch, none when the storage answers within a few cycles
+    parameter int unsigned PREFETCH_PAGES = 24,
+    parameter int unsigned AHEAD_ENTRIES = 8,
+    parameter int unsigned AHEAD_PER_QUEUE = 4
 ) (
     input logic clk_i,
     // the assertion macros sample rst_ni in disable iff, which verilator counts as a sync use
@@ -18,6 +22,15 @@ module gdr_harq_mgr
     input  logic           [NUM_QUEUES-1:0] flush_active_i,
     output logic           [NUM_QUEUES-1:0] harq_idle_o,
     output logic           [ HARQ_PAGE_W:0] free_pages_o,
+
+    // jobs entering and leaving the scheduler
+    input  logic                           ahead_valid_i,
+    input  gdr_harq_req_t                  ahead_i,
+    input  logic                           gone_valid_i,
+    input  gdr_jid_t                       gone_jid_i,
+    output logic          [NUM_QUEUES-1:0] ahead_pending_o,
+    output logic          [ HARQ_PAGE_W:0] ahead_pages_o,
+    output logic                           ahead_hit_o,
 
     // reservation at dispatch
     input  logic          req_valid_i,
@@ -64,6 +77,7 @@ module gdr_harq_mgr
   localparam int unsigned CTX_W = $clog2(NUM_CTX);
   localparam int unsigned COUNT_W = HARQ_PAGE_W + 1;
   localparam int unsigned DONE_DEPTH = 2;
+  localparam int unsigned BUF_W = (PREFETCH_PAGES > 1) ? $clog2(PREFETCH_PAGES) : 1;
 
   logic [HARQ_PAGE_W:0] quota[NUM_QUEUES];
 
@@ -113,6 +127,34 @@ module gdr_harq_mgr
   logic done_space;
   gdr_harq_done_t done_in;
   logic [COUNT_W-1:0] chain_pages;
+  logic peek_valid;
+  logic peek_ready;
+  gdr_harq_req_t peek_req;
+  logic peek_page_valid;
+  logic peek_done;
+  logic [MAX_CB_PAGES-1:0] peek_written;
+  logic detach;
+
+  // prefetch buffer
+  logic ahead_wait;
+  logic [QUEUE_W-1:0] ahead_wait_queue;
+  logic [PROC_W-1:0] ahead_wait_proc;
+  logic [CB_W-1:0] ahead_wait_cb;
+  logic ahead_rd_valid;
+  logic ahead_rd_ready;
+  logic [HARQ_PAGE_W-1:0] ahead_rd_page;
+  logic [BUF_W-1:0] ahead_rd_buf;
+  logic ahead_ret_valid;
+  logic [BUF_W-1:0] ahead_ret_buf;
+  logic ahead_bound;
+  logic [MAX_CB_PAGES-1:0] ahead_written;
+  logic ahead_take;
+  logic ahead_drop;
+  logic ahead_data_valid;
+  logic ahead_data_ready;
+  logic [DATA_W-1:0] ahead_data;
+  logic ahead_data_error;
+  logic ahead_data_last;
   logic [COUNT_W-1:0] pending_pages;
 
   // allocator
@@ -183,67 +225,74 @@ module gdr_harq_mgr
       .PAGE_COUNT(PAGE_COUNT),
       .NUM_CTX   (NUM_CTX)
   ) u_proc (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_free_i    (flush_free_i),
-      .req_valid_i     (req_valid_i),
-      .req_ready_o     (req_ready_o),
-      .req_i           (req_i),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_o           (rsp_o),
-      .res_busy_o      (res_busy),
-      .res_queue_o     (res_queue),
-      .tb_valid_i      (tb_valid_i),
-      .tb_ready_o      (tb_ready_o),
-      .tb_i            (tb_i),
-      .lookup_valid_i  (lookup_valid),
-      .lookup_ctx_i    (lookup_ctx),
-      .lookup_ready_o  (lookup_ready),
-      .lookup_done_o   (lookup_done),
-      .lookup_written_o(lookup_written),
-      .finish_valid_i  (finish_valid),
-      .finish_ctx_i    (finish_ctx),
-      .done_space_i    (done_space),
-      .done_valid_o    (done_push),
-      .done_o          (done_in),
-      .free_valid_i    (free_valid),
-      .free_ctx_i      (free_ctx),
-      .ctx_jid_i       (ctx_jid),
-      .ctx_proc_i      (ctx_proc),
-      .ctx_act_i       (ctx_act),
-      .ctx_pages_i     (ctx_pages),
-      .ctx_page_i      (ctx_page),
-      .ctx_stale_i     (ctx_stale),
-      .ctx_dropped_i   (ctx_dropped),
-      .ctx_error_i     (ctx_error),
-      .ctx_written_i   (ctx_written),
-      .match_queue_o   (match_queue),
-      .match_proc_o    (match_proc),
-      .match_mask_i    (match_mask),
-      .alloc_valid_o   (alloc_valid),
-      .alloc_ctx_o     (alloc_ctx),
-      .alloc_act_o     (alloc_act),
-      .alloc_pages_o   (alloc_pages),
-      .page_wr_valid_o (page_wr_valid),
-      .page_wr_slot_o  (page_wr_slot),
-      .page_wr_page_o  (page_wr_page),
-      .mark_valid_o    (mark_valid),
-      .mark_mask_o     (mark_mask),
-      .mark_drop_o     (mark_drop),
-      .release_valid_o (release_valid),
-      .release_ctx_o   (release_ctx),
-      .check_queue_o   (check_queue),
-      .check_pages_o   (check_pages),
-      .check_ok_i      (check_ok),
-      .charge_valid_o  (charge_valid),
-      .pop_o           (pop),
-      .pop_valid_i     (pop_valid),
-      .pop_page_i      (pop_page),
-      .push_valid_o    (push_valid),
-      .push_page_o     (push_page),
-      .push_queue_o    (push_queue),
-      .chain_pages_o   (chain_pages),
-      .pending_pages_o (pending_pages)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_free_i     (flush_free_i),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready_o),
+      .req_i            (req_i),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_o            (rsp_o),
+      .res_busy_o       (res_busy),
+      .res_queue_o      (res_queue),
+      .tb_valid_i       (tb_valid_i),
+      .tb_ready_o       (tb_ready_o),
+      .tb_i             (tb_i),
+      .lookup_valid_i   (lookup_valid),
+      .lookup_ctx_i     (lookup_ctx),
+      .lookup_ready_o   (lookup_ready),
+      .lookup_done_o    (lookup_done),
+      .lookup_written_o (lookup_written),
+      .finish_valid_i   (finish_valid),
+      .finish_ctx_i     (finish_ctx),
+      .done_space_i     (done_space),
+      .done_valid_o     (done_push),
+      .done_o           (done_in),
+      .free_valid_i     (free_valid),
+      .free_ctx_i       (free_ctx),
+      .ctx_jid_i        (ctx_jid),
+      .ctx_proc_i       (ctx_proc),
+      .ctx_act_i        (ctx_act),
+      .ctx_pages_i      (ctx_pages),
+      .ctx_page_i       (ctx_page),
+      .ctx_stale_i      (ctx_stale),
+      .ctx_dropped_i    (ctx_dropped),
+      .ctx_error_i      (ctx_error),
+      .ctx_written_i    (ctx_written),
+      .match_queue_o    (match_queue),
+      .match_proc_o     (match_proc),
+      .match_mask_i     (match_mask),
+      .alloc_valid_o    (alloc_valid),
+      .alloc_ctx_o      (alloc_ctx),
+      .alloc_act_o      (alloc_act),
+      .alloc_pages_o    (alloc_pages),
+      .page_wr_valid_o  (page_wr_valid),
+      .page_wr_slot_o   (page_wr_slot),
+      .page_wr_page_o   (page_wr_page),
+      .mark_valid_o     (mark_valid),
+      .mark_mask_o      (mark_mask),
+      .mark_drop_o      (mark_drop),
+      .release_valid_o  (release_valid),
+      .release_ctx_o    (release_ctx),
+      .check_queue_o    (check_queue),
+      .check_pages_o    (check_pages),
+      .check_ok_i       (check_ok),
+      .charge_valid_o   (charge_valid),
+      .pop_o            (pop),
+      .pop_valid_i      (pop_valid),
+      .pop_page_i       (pop_page),
+      .push_valid_o     (push_valid),
+      .push_page_o      (push_page),
+      .push_queue_o     (push_queue),
+      .peek_valid_i     (peek_valid),
+      .peek_ready_o     (peek_ready),
+      .peek_i           (peek_req),
+      .peek_page_valid_o(peek_page_valid),
+      .peek_done_o      (peek_done),
+      .peek_written_o   (peek_written),
+      .detach_o         (detach),
+      .chain_pages_o    (chain_pages),
+      .pending_pages_o  (pending_pages)
   );
 
   gdr_harq_inflight #(
@@ -282,6 +331,10 @@ module gdr_harq_mgr
       .match_mask_o   (match_mask),
       .wait_ctx_i     (wait_ctx),
       .wait_o         (wait_older),
+      .ahead_queue_i  (ahead_wait_queue),
+      .ahead_proc_i   (ahead_wait_proc),
+      .ahead_cb_i     (ahead_wait_cb),
+      .ahead_wait_o   (ahead_wait),
       .free_valid_o   (free_valid),
       .free_ctx_o     (free_ctx),
       .finish_valid_o (finish_valid),
@@ -339,7 +392,8 @@ module gdr_harq_mgr
   );
 
   gdr_harq_prefetch #(
-      .NUM_CTX(NUM_CTX)
+      .NUM_CTX(NUM_CTX),
+      .BUF_W  (BUF_W)
   ) u_prefetch (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -370,6 +424,21 @@ module gdr_harq_mgr
       .hm_rd_data_valid_i(hm_rd_data_valid_i),
       .hm_rd_data_ready_o(hm_rd_data_ready_o),
       .hm_rd_data_i      (hm_rd_data_i),
+      .ahead_rd_valid_i  (ahead_rd_valid),
+      .ahead_rd_ready_o  (ahead_rd_ready),
+      .ahead_rd_page_i   (ahead_rd_page),
+      .ahead_rd_buf_i    (ahead_rd_buf),
+      .ahead_ret_valid_o (ahead_ret_valid),
+      .ahead_ret_buf_o   (ahead_ret_buf),
+      .ahead_bound_i     (ahead_bound),
+      .ahead_written_i   (ahead_written),
+      .ahead_take_o      (ahead_take),
+      .ahead_drop_o      (ahead_drop),
+      .ahead_data_valid_i(ahead_data_valid),
+      .ahead_data_ready_o(ahead_data_ready),
+      .ahead_data_i      (ahead_data),
+      .ahead_data_error_i(ahead_data_error),
+      .ahead_data_last_i (ahead_data_last),
       .done_o            (pf_done),
       .error_o           (pf_error)
   );
@@ -425,6 +494,92 @@ module gdr_harq_mgr
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  if (PREFETCH_PAGES != 0) begin : g_ahead
+    gdr_harq_ahead #(
+        .NUM_CTX  (NUM_CTX),
+        .PAGES    (PREFETCH_PAGES),
+        .ENTRIES  (AHEAD_ENTRIES),
+        .PER_QUEUE(AHEAD_PER_QUEUE)
+    ) u_ahead (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .flush_active_i   (flush_active_i),
+        .accept_valid_i   (ahead_valid_i),
+        .accept_i         (ahead_i),
+        .gone_valid_i     (gone_valid_i),
+        .gone_jid_i       (gone_jid_i),
+        .wait_queue_o     (ahead_wait_queue),
+        .wait_proc_o      (ahead_wait_proc),
+        .wait_cb_o        (ahead_wait_cb),
+        .wait_i           (ahead_wait),
+        .peek_valid_o     (peek_valid),
+        .peek_ready_i     (peek_ready),
+        .peek_o           (peek_req),
+        .peek_page_valid_i(peek_page_valid),
+        .peek_page_slot_i (page_wr_slot),
+        .peek_page_i      (page_wr_page),
+        .peek_done_i      (peek_done),
+        .peek_written_i   (peek_written),
+        .detach_valid_i   (detach),
+        .detach_queue_i   (match_queue),
+        .detach_proc_i    (match_proc),
+        .res_valid_i      (rsp_valid_o),
+        .res_i            (req_i),
+        .res_combine_i    ((rsp_o.act == HARQ_COMBINE) && !rsp_o.geom_error),
+        .res_ctx_i        (alloc_ctx),
+        .rd_valid_o       (ahead_rd_valid),
+        .rd_ready_i       (ahead_rd_ready),
+        .rd_page_o        (ahead_rd_page),
+        .rd_buf_o         (ahead_rd_buf),
+        .ret_valid_i      (ahead_ret_valid),
+        .ret_buf_i        (ahead_ret_buf),
+        .ret_data_i       (hm_rd_data_i.data),
+        .ret_error_i      (hm_rd_data_i.error),
+        .job_ctx_i        (pf_job_ctx),
+        .job_bound_o      (ahead_bound),
+        .job_written_o    (ahead_written),
+        .take_i           (ahead_take),
+        .drop_i           (ahead_drop),
+        .data_valid_o     (ahead_data_valid),
+        .data_ready_i     (ahead_data_ready),
+        .data_o           (ahead_data),
+        .data_error_o     (ahead_data_error),
+        .data_last_o      (ahead_data_last),
+        .pending_o        (ahead_pending_o),
+        .pages_o          (ahead_pages_o[BUF_W:0])
+    );
+
+    if (HARQ_PAGE_W > BUF_W) begin : g_pages_pad
+      assign ahead_pages_o[HARQ_PAGE_W:BUF_W+1] = '0;
+    end
+  end else begin : g_no_ahead
+    logic unused_ahead;
+
+    assign unused_ahead = ^{ahead_valid_i, ahead_i, gone_valid_i, gone_jid_i, ahead_wait, detach,
+                            peek_ready, peek_page_valid, peek_done, peek_written,
+                            ahead_rd_ready, ahead_ret_valid, ahead_ret_buf, ahead_take,
+                            ahead_drop, ahead_data_ready};
+    assign ahead_wait_queue = '0;
+    assign ahead_wait_proc = '0;
+    assign ahead_wait_cb = '0;
+    assign peek_valid = 1'b0;
+    assign peek_req = '0;
+    assign ahead_rd_valid = 1'b0;
+    assign ahead_rd_page = '0;
+    assign ahead_rd_buf = '0;
+    assign ahead_bound = 1'b0;
+    assign ahead_written = '0;
+    assign ahead_data_valid = 1'b0;
+    assign ahead_data = '0;
+    assign ahead_data_error = 1'b0;
+    assign ahead_data_last = 1'b0;
+    assign ahead_pending_o = '0;
+    assign ahead_pages_o = '0;
+  end
+
+  // a dispatched job served from the prefetch buffer
+  assign ahead_hit_o = ahead_take;
 
   // a queue is idle when none of its jobs holds a context or waits for a reservation
   always_comb begin

@@ -11,7 +11,10 @@ rtl/gdr_circ_shifter.sv
 rtl/gdr_core.sv
 rtl/gdr_crc.sv
 rtl/gdr_fifo.sv
+rtl/gdr_harq_ahead.sv
 rtl/gdr_harq_alloc.sv
+rtl/gdr_harq_chain.sv
+rtl/gdr_harq_cols.sv
 rtl/gdr_harq_inflight.sv
 rtl/gdr_harq_mgr.sv
 rtl/gdr_harq_prefetch.sv

@@ -114,6 +114,9 @@ struct Job {
   int tx = -1;
   // outcome of the reservation
   bool reserved = false;
+  bool accepted = false;
+  // a job that leaves the scheduler without a reservation (malformed)
+  bool retire = false;
   int act = kActNone;
   bool geom = false;
   int chain = -1;
@@ -197,6 +200,11 @@ class Bench {
 
   Stats stats;
 
+  void set_ahead(bool on) { ahead_ = on; }
+  uint64_t ahead_busy_cycles() const { return ahead_busy_cycles_; }
+  uint64_t ahead_max_pages() const { return ahead_max_pages_; }
+  uint64_t ahead_hits() const { return ahead_hits_; }
+
   void set_quota(int queue, int pages) { quota_[queue] = pages; }
 
   void reset(int cycles) {
@@ -237,6 +245,8 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) ref_flush(q);
     for (int i = 0; i < 3000; ++i) step();
     stats.expect(top_->free_pages_o == kPages, "all pages free after flush", cycle_, top_->free_pages_o, kPages);
+    stats.expect(top_->ahead_pages_o == 0 && top_->ahead_pending_o == 0, "prefetch buffer empty when idle", cycle_,
+                 top_->ahead_pages_o, top_->ahead_pending_o);
     for (auto& row : drivers_) {
       for (auto& d : row) {
         d.active = true;
@@ -259,6 +269,7 @@ class Bench {
       tx.last_slot = slot;
       if (!skip.empty() && skip[cb]) {
         tx.jobs.push_back(-1);
+        post_retired(queue, slot);
         continue;
       }
       Job job;
@@ -276,6 +287,7 @@ class Bench {
       job.wb_slots = pages[cb];
       tx.jobs.push_back(job.id);
       posted_[queue].push_back(job.id);
+      accept_fifo_.push_back(job.id);
       jobs_.push_back(job);
     }
     txs_.push_back(tx);
@@ -345,6 +357,13 @@ class Bench {
   Proc procs_[kQueues][kProcs];
   Driver drivers_[kQueues][kProcs];
   std::deque<int> posted_[kQueues];
+  // jobs entering and leaving the scheduler, reported only with the prefetch ahead of dispatch on
+  bool ahead_ = false;
+  std::deque<int> accept_fifo_;
+  std::deque<int> gone_fifo_;
+  uint64_t ahead_busy_cycles_ = 0;
+  uint64_t ahead_max_pages_ = 0;
+  uint64_t ahead_hits_ = 0;
   int slot_counter_[kQueues] = {};
   std::map<int, int> live_jid_;  // jid to job id, for jobs in flight
   int chain_counter_ = 0;
@@ -386,6 +405,10 @@ class Bench {
     for (auto& row : drivers_)
       for (auto& d : row) d = Driver{};
     for (auto& q : posted_) q.clear();
+    accept_fifo_.clear();
+    gone_fifo_.clear();
+    // ring indices restart with the block
+    for (int& c : slot_counter_) c = 0;
     live_jid_.clear();
     written_.clear();
     contents_.clear();
@@ -410,8 +433,23 @@ class Bench {
 
   int next_slot(int queue) { return slot_counter_[queue]++ % 32; }
 
+  // a skipped code block still occupies its ring slot and passes the scheduler in ring order
+  void post_retired(int queue, int slot) {
+    if (!ahead_) return;
+    Job job;
+    job.id = static_cast<int>(jobs_.size());
+    job.queue = queue;
+    job.slot = slot;
+    job.harq_en = 0;
+    job.retire = true;
+    posted_[queue].push_back(job.id);
+    accept_fifo_.push_back(job.id);
+    jobs_.push_back(job);
+  }
+
   bool quiet() const {
     if (req_job_ >= 0 || !tb_queue_.empty() || wb_job_ >= 0) return false;
+    if (!gone_fifo_.empty() || !reads_.empty()) return false;
     for (const auto& q : posted_)
       if (!q.empty()) return false;
     for (const auto& j : jobs_)
@@ -423,6 +461,8 @@ class Bench {
 
   void idle_inputs() {
     top_->req_valid_i = 0;
+    top_->ahead_valid_i = 0;
+    top_->gone_valid_i = 0;
     top_->pf_hdr_ready_i = 0;
     top_->pf_data_ready_i = 0;
     top_->wb_valid_i = 0;
@@ -564,6 +604,7 @@ class Bench {
       tx.last_slot = slot;
       if (d.tx_count > 0 && chance(knobs_.p_skip)) {
         tx.jobs.push_back(-1);
+        post_retired(q, slot);
         continue;
       }
       Job job;
@@ -592,6 +633,7 @@ class Bench {
       job.suppress = chance(knobs_.p_suppress);
       tx.jobs.push_back(job.id);
       posted_[q].push_back(job.id);
+      accept_fifo_.push_back(job.id);
       jobs_.push_back(job);
     }
     txs_.push_back(tx);
@@ -611,6 +653,7 @@ class Bench {
       for (int q = 0; q < kQueues; ++q) {
         if (posted_[q].empty()) continue;
         const Job& j = jobs_[posted_[q].front()];
+        if (ahead_ && !j.accepted) continue;
         int hold = drivers_[q][j.proc].hold_job;
         if (hold >= 0 && !jobs_[hold].done) continue;
         int inflight = 0;
@@ -621,8 +664,13 @@ class Bench {
       }
       if (!ready_queues.empty() && chance(0.5)) {
         int q = ready_queues[pick(0, static_cast<int>(ready_queues.size()) - 1)];
-        req_job_ = posted_[q].front();
+        int id = posted_[q].front();
         posted_[q].pop_front();
+        if (jobs_[id].retire) {
+          gone_fifo_.push_back(id);
+        } else {
+          req_job_ = id;
+        }
       }
     }
     if (req_job_ >= 0) {
@@ -630,6 +678,19 @@ class Bench {
       Req r{j.queue, j.slot, j.proc, j.cb, j.ndi, j.harq_en, j.bg, j.zc, j.ncb, j.pages};
       top_->req_valid_i = 1;
       top_->req_i = r.pack();
+    }
+
+    // scheduler entries and departures, one of each per cycle
+    if (ahead_ && !accept_fifo_.empty()) {
+      const Job& j = jobs_[accept_fifo_.front()];
+      Req r{j.queue, j.slot, j.proc, j.cb, j.ndi, j.harq_en, j.bg, j.zc, j.ncb, j.pages};
+      top_->ahead_valid_i = 1;
+      top_->ahead_i = r.pack();
+    }
+    if (!gone_fifo_.empty()) {
+      const Job& j = jobs_[gone_fifo_.front()];
+      top_->gone_valid_i = 1;
+      top_->gone_jid_i = (j.queue << 5) | j.slot;
     }
 
     // front end
@@ -726,8 +787,19 @@ class Bench {
     }
     if (top_->req_valid_i && top_->req_ready_o) {
       stats.expect(top_->rsp_valid_o, "request accepted with a response", cycle_);
+      if (ahead_) gone_fifo_.push_back(req_job_);
       req_job_ = -1;
     }
+    if (top_->ahead_valid_i) {
+      jobs_[accept_fifo_.front()].accepted = true;
+      accept_fifo_.pop_front();
+    }
+    if (top_->gone_valid_i) gone_fifo_.pop_front();
+    if (top_->ahead_pages_o != 0) ++ahead_busy_cycles_;
+    if (top_->ahead_hit_o) ++ahead_hits_;
+    ahead_max_pages_ = std::max<uint64_t>(ahead_max_pages_, top_->ahead_pages_o);
+    stats.expect(top_->ahead_pages_o <= 24, "prefetch buffer occupancy", cycle_, top_->ahead_pages_o);
+    if (!ahead_) stats.expect(top_->ahead_pages_o == 0, "no prefetch without scheduler reports", cycle_);
 
     // prefetch header and data
     if (top_->pf_hdr_valid_o && top_->pf_hdr_ready_i) on_header();
@@ -888,7 +960,7 @@ class Bench {
       if (!((mask >> s) & 1)) continue;
       auto it = contents_.find({j.chain, j.cb, s});
       for (int w = 0; w < kPageWords; ++w) j.pf_expect.push_back(it != contents_.end() ? it->second[w] : Word{});
-      read_expect_.push_back({j.id, s});
+      if (!ahead_) read_expect_.push_back({j.id, s});
     }
     if (j.pf_expect.empty()) {
       j.pf_done = true;
@@ -920,6 +992,13 @@ class Bench {
     uint32_t addr = static_cast<uint32_t>(get_bits(top_->hm_rd_req_o, 7, 19));
     int words = static_cast<int>(get_bits(top_->hm_rd_req_o, 0, 7));
     stats.expect(words == kPageWords && addr % kPageWords == 0, "whole page read", cycle_, addr, words);
+    // reads ahead of dispatch cannot be told from the others here; their data is checked when
+    // the prefetch reaches the front end
+    if (ahead_) {
+      stats.expect(addr / kPageWords < uint32_t(kPages), "read inside the page pool", cycle_, addr);
+      reads_.push_back(ReadOp{-1, 0, addr, cycle_ + uint64_t(pick(1, knobs_.latency))});
+      return;
+    }
     stats.expect(!read_expect_.empty(), "read for a written page", cycle_);
     if (read_expect_.empty()) return;
     auto [id, slot] = read_expect_.front();
@@ -1129,6 +1208,32 @@ int main(int argc, char** argv) {
                        static_cast<long>(pages.size()));
   }
   bench.flush_all();
+
+  // the next jobs of each queue are reported as they enter the scheduler, so their soft bits are
+  // read into the prefetch buffer ahead of dispatch; read errors stay off because a read ahead
+  // cannot be attributed to its job here
+  bench.set_ahead(true);
+  bench.run(60000, calm);
+  bench.flush_all();
+  bench.run(60000, slow);
+  bench.flush_all();
+  {
+    int ncb = 66 * 384;
+    int rv0 = bench.post_tx(9, 4, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    bench.wait_tx(rv0, 20000);
+    int rv2 = bench.post_tx(9, 4, 1, 384, ncb, {{4, 5, 6}}, {}, false);
+    bench.job(bench.tx(rv2).jobs[0]).expect_mask = 0xf;
+    int rv3 = bench.post_tx(9, 4, 1, 384, ncb, {{7, 8}}, {}, true);
+    bench.job(bench.tx(rv3).jobs[0]).expect_mask = 0x7f;
+    bench.wait_tx(rv3, 40000);
+  }
+  bench.reset_in_traffic();
+  bench.run(30000, slow);
+  bench.flush_all();
+  std::printf("harq_mgr %d pages: %llu prefetches served from the buffer, pages held in %llu cycles, at most %llu\n",
+              kPages, (unsigned long long)bench.ahead_hits(), (unsigned long long)bench.ahead_busy_cycles(),
+              (unsigned long long)bench.ahead_max_pages());
+  bench.stats.expect(bench.ahead_hits() > 100, "prefetches served from the buffer", bench.cycle());
 
   std::printf("harq_mgr %d pages: %llu jobs done, %llu appends, %llu combines, %llu refused, %llu errors\n", kPages,
               (unsigned long long)bench.jobs_done(), (unsigned long long)bench.appends(),

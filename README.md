@@ -137,17 +137,19 @@ which the test runner reads so they do not fail CI.
    and rv0+rv2 combining have not been measured.
 4. LA throughput against IN at 400 cycles of DRAM latency (design review
    DR-7) has not been measured.
-5. Starting the HARQ prefetch of a busy queue's next jobs before dispatch
-   (second review, R2-6) is not built. LA may therefore fall short of IN with
-   one busy queue of short retransmissions.
+5. The HARQ prefetch ahead of dispatch (second review, R2-6) is built in LA
+   and checked by `make unit-harq_mgr`, but its effect on throughput has not
+   been measured. A queue whose jobs wait long in the scheduler (disabled, or
+   its completion ring full) can hold every page of the prefetch buffer, and
+   the jobs of other queues then read the card memory at dispatch.
 6. `make pnr` (layout of the units at a 96-lane engine and 256 KiB HARQ
    storage, unit by unit from one config and SDC) does not exist yet, and the
    full-size design has not been synthesized as a whole. `make synth`
    synthesizes and times the units one by one with no wires and an ideal
    clock (`doc/timing.rst`). The look-aside bus engines (`gdr_axi_rd`,
    `gdr_axi_wr`, `gdr_llr_fetch`) and the HARQ card-memory back end are not in
-   it yet. The tightest unit margins are the LLR pool (+40 ps) and the HARQ
-   manager (+81 ps).
+   it yet. The tightest unit margins are the LLR pool (+40 ps) and rate recovery
+   (+111 ps).
 7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
    synthesized netlist are not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
