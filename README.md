@@ -113,7 +113,7 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, 2 more from the prefetch buffer) | every fault caught, at most two waived | 25 killed by their unit tests, 5 proved equivalent with eqy, 2 waived with reasons; the HARQ manager's rows were rerun after its split, except the proof of row 19, which has not finished since | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20` (outside CI) |
+| deliberate one-line faults (30 drawn, 2 more from the prefetch buffer) | every fault caught, at most two waived | 25 killed by their unit tests, 4 proved equivalent with eqy, 2 waived with reasons, row 19 open: after the HARQ manager's split its proof leaves the partition of the chain unit's mask port unproved | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20` (outside CI) |
 
 ## Known issues
 
