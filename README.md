@@ -175,3 +175,6 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
+15. Mutant row 19 (`dv/mutants/README.rst`) is open. Its line moved into
+    `gdr_harq_chain` when the HARQ table engine was split, and the
+    equivalence proof fails on the partition of that unit's mask port.
