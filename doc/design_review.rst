@@ -168,9 +168,10 @@ that test has run on the design as it stands and what it showed.
        is about 29% slower than IN.
      - target miss
      - Prefetch data goes to a buffer in the front end instead of the bank.
-       Starting the prefetch of the next jobs of a busy queue before dispatch
-       is not built yet.
+       The HARQ manager reads the next jobs of each busy queue before
+       dispatch into a 24-page prefetch buffer (:doc:`harq`).
      - LA-versus-IN throughput run with one busy queue (``make throughput``,
-       mix ``retx89``)
-     - not built yet; the run shows no shortfall, because a front-end limit
-       common to both builds sets the rate (README known issues)
+       mix ``retx89``); ``unit-harq_mgr``
+     - built; ``unit-harq_mgr`` passes; the throughput run shows no
+       shortfall, because a front-end limit common to both builds sets the
+       rate (README known issues)

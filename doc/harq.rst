@@ -11,6 +11,29 @@ its writes are acknowledged. The pages themselves live behind a storage back
 end, on-chip SRAM in the IN build (``gdr_harq_sram``) and card DRAM on the
 second AXI4 master in the LA build (``gdr_harq_axi``).
 
+.. list-table:: Sub-units
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``gdr_harq_proc``
+     - process table and the sequencing of every table operation
+   * - ``gdr_harq_chain``
+     - next-page table with the written flags, chain walks, appends, parked
+       chains and their freeing
+   * - ``gdr_harq_cols``
+     - stored-column division of a reservation
+   * - ``gdr_harq_alloc``
+     - free list, page counter and quota counts
+   * - ``gdr_harq_inflight``
+     - job contexts and their progress
+   * - ``gdr_harq_prefetch``
+     - prefetch of dispatched jobs, in dispatch order
+   * - ``gdr_harq_ahead``
+     - prefetch ahead of dispatch and its buffer (LA)
+   * - ``gdr_harq_wb``
+     - write-back and acknowledgements
+
 Pages
 -----
 
@@ -174,6 +197,150 @@ orders a retransmission behind the write-back of the transmission before it.
 The front end must be able to complete the write-back of a job while the
 header of a later job is held back.
 
+Prefetch ahead of dispatch
+--------------------------
+
+In the LA build the card memory answers a read about 400 cycles after it is
+issued, which is longer than the front end needs for a short retransmission.
+The manager therefore reads the stored soft bits of the next jobs of each busy
+queue before they are dispatched, into an on-chip prefetch buffer
+(``gdr_harq_ahead``). When such a job is dispatched, its prefetch data is sent
+to the front end from the buffer instead of from the card memory. The
+``pf_*`` channel, its header and its order are the same in both cases. The IN
+build reads its on-chip banks within a few cycles and has no buffer
+(``PREFETCH_PAGES`` = 0).
+
+Every job that the scheduler accepts on ``job_*`` is reported to the manager
+on ``ahead_*`` (``gdr_harq_req_t``), and every job that leaves the scheduler,
+retired or dispatched, is reported on ``gone_*`` with its job identity. Both
+arrive in ring order per queue. The manager keeps the requests of the jobs
+still in the scheduler in a table indexed by job identity, so none is lost
+while the buffer is full, and picks jobs from it round robin over queues, the
+oldest job of a queue first.
+
+A picked job gets an entry when an entry is free and its queue holds fewer
+than ``AHEAD_PER_QUEUE`` entries. A job without ``harq_en`` gets none. The
+entry then goes through these steps, one entry at a time in pick order:
+
+1. It waits until no job in flight writes the same queue, process and code
+   block (COMBINE or APPEND), so every earlier write-back of that code block
+   has been acknowledged and its written flags are set.
+2. The process table is looked up as for a reservation, without changing it.
+   The entry is kept only when the process holds code blocks, ``ndi`` and the
+   geometry match, the code block k is below S and at least one of its pages
+   is written. The chain is walked to block k as for a reservation, and the
+   page numbers and written flags are recorded.
+3. When the buffer has a free page for every written page of the block, those
+   pages are taken and one read of 64 words is issued for each, in page-slot
+   order. The reads share the back end with the reads of dispatched jobs,
+   which go first.
+
+An entry that waits in one of these steps holds back the entries picked after
+it.
+
+When the scheduler reserves the job, the entry is bound to the job's context
+if it is still valid, has issued every read and the action is COMBINE.
+Otherwise it is discarded. When the job comes to the head of the prefetch
+order, a bound entry supplies the header (its written mask) and then its pages
+from the buffer in page-slot order, each page as soon as all its words have
+returned. A buffer page is freed after its last word has been sent. A job
+without a valid bound entry is served from the card memory as described under
+Prefetch.
+
+Discarding
+~~~~~~~~~~
+
+An entry that is not yet bound is discarded when:
+
+* a chain of its queue and process is detached (new-data flush by an earlier
+  job, transport-block end, queue flush, failed access),
+* another job of its queue, process and code block is reserved,
+* ``flush_active_i`` of its queue is high,
+* its job is reserved with an action other than COMBINE or with
+  ``geom_error``, or leaves the scheduler without a reservation.
+
+A bound entry is no longer discarded by a detach, because a dispatched job
+keeps reading its old chain (see Freeing pages). Its data is dropped instead
+when the header mask would be zero (job dropped or queue flushing, see
+Prefetch).
+
+A read that returns with ``error`` set does not discard its entry. Its words
+are stored as zero and marked, and the job that uses the entry receives them
+as it would receive a failed read of the card-memory path, so the job
+completes with ``error`` = 1 and its process is dropped (see Errors).
+
+A discarded entry stops issuing reads. Its buffer pages and the entry itself
+are freed once every read it issued has returned, so a late word never lands
+in a page that has been handed out again. The prefetch holds no chain page. A
+chain page freed while a read of it is in flight may be handed out and written
+again, and only the discarded entry sees the result. Every buffer page is
+therefore, at all times, either free or held by exactly one entry, and this is
+checked by assertions.
+
+Reset clears the table, the entries and the buffer occupancy.
+
+Sizing
+~~~~~~
+
+A job's data must be complete in the buffer when it is dispatched, so its
+reads start L + 64 P cycles ahead, where L is the read latency and P the
+written pages of its block. The back end keeps 16 bursts of 32 beats (512
+words) in flight, which is above L = 400, so it returns one word per cycle and
+the buffer must hold everything read in that time. The front end takes a job
+every E/32 cycles. The buffer holds the jobs that the lookahead keeps ahead of
+dispatch plus the job whose pages are being sent.
+
+.. list-table:: Prefetch buffer at L = 400
+   :header-rows: 1
+
+   * - job
+     - P
+     - cycles per job
+     - jobs ahead
+     - pages
+   * - BG1 Zc 384 rate 8/9 rv0 retransmission
+     - 4
+     - 297
+     - 3 (656 cycles)
+     - 16
+   * - BG1 Zc 384 rate 1/3 rv2 on rv0
+     - 10
+     - 792
+     - 2 (1,040 cycles)
+     - 24 (pages of the job being sent are freed as it is sent)
+
+``PREFETCH_PAGES`` is 24 (1,536 words of 252 bits), with 8 entries
+(``AHEAD_ENTRIES``) and at most 4 per queue (``AHEAD_PER_QUEUE``), so two busy
+queues can each keep the three jobs of the first row ahead.
+
+Observing a prefetch
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Prefetch observation
+   :header-rows: 1
+
+   * - manager port
+     - net in ``gdr_core``
+     - meaning
+   * - ``ahead_pending_o[q]``
+     - ``harq_prefetch_pending[q]``
+     - queue q has an entry that is not bound, not discarded and has issued
+       at least one read
+   * - ``ahead_pages_o``
+     - ``harq_prefetch_pages``
+     - buffer pages held
+   * - ``ahead_hit_o``
+     - ``harq_prefetch_hit``
+     - pulse when a dispatched job starts to receive its prefetch data from
+       the buffer
+
+The nets have no reader in the design and are there for the top-level tests.
+A flush test can wait for ``harq_prefetch_pending[q]``, flush queue q, and
+then see the bit fall in the cycle after ``flush_active`` rises. When no job
+is in flight and the scheduler holds no job, ``harq_prefetch_pages`` is zero.
+A throughput test can count ``harq_prefetch_hit`` against the dispatched
+combining jobs.
+
 Write-back
 ----------
 
@@ -293,6 +460,16 @@ Where requests meet
      - the write goes first and the read follows one cycle later
    * - failed job and other jobs of its chain
      - the others are dropped and store nothing
+   * - prefetch ahead of a job and an unacknowledged write-back of the same code block
+     - the prefetch waits until no job in flight writes the code block
+   * - prefetch ahead of a job and a later reservation of another job of the same code block
+     - the entry is discarded and the job reads the card memory at dispatch
+   * - prefetch ahead of a job and a detach of its chain (new data, transport-block end, flush, error)
+     - the entry is discarded, its pages are freed after its reads return
+   * - detach of a chain and a bound entry of a dispatched job
+     - the entry is kept, the chain stays parked until the job completes
+   * - ``gone`` of a job and its pending entry
+     - the entry is discarded
 
 Manager limits
 --------------
@@ -312,6 +489,8 @@ Manager limits
      - 16
    * - largest quota
      - 8,192 pages (the width of ``harq_quota``)
+   * - prefetch buffer (LA)
+     - 24 pages of 64 words, 8 entries, at most 4 per queue
 
 Storage back end
 ----------------
@@ -378,6 +557,22 @@ flags, no page in two chains, and every page free after the final flush. The
 test includes rv0, rv3 and rv2 on one code block whose pages another queue
 used before (written mask 0x30F), a retransmission of three code blocks with
 block 1 skipped, and a reset in mid traffic.
+
+A second part of the same test reports every job to ``ahead_*`` as it is
+posted and to ``gone_*`` as it is reserved or skipped, so the prefetch buffer
+is used, with storage latencies up to 30 and 400 cycles, backpressure, flushes
+and a reset in mid traffic. The prefetch data of every job is checked against
+the soft bits stored when its header is sent, as for the card-memory path. The
+part also runs rv0, rv2 and rv3 of one code block with rv3 posted before rv2
+has completed (written masks 0xF and 0x7F), checks the buffer occupancy
+against its 24 pages in every cycle, requires more than 100 prefetches served
+from the buffer, and requires an empty buffer after every final flush. Read
+errors are not injected in this part, because the testbench cannot tell which
+job a read ahead of dispatch belongs to. Assertions in ``gdr_harq_ahead`` check
+that every buffer page is free or held by exactly one entry, that returned
+words land only in pages held by an entry with reads outstanding, that a page
+is sent only after all its words have returned, and the stability of the data
+channel under backpressure.
 
 ``make unit-harq_backend`` runs the SRAM back end at 128 and 1,024 pages and
 the AXI back end against a C++ AXI slave with latency up to 400 cycles,

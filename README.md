@@ -120,7 +120,7 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn) | every fault caught, at most two waived | 23 killed by their unit tests, 5 proved equivalent with eqy, 2 waived with reasons | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20` (outside CI) |
+| deliberate one-line faults (30 drawn, 2 more from the prefetch buffer) | every fault caught, at most two waived | 25 killed by their unit tests, 4 proved equivalent with eqy, 2 waived with reasons, row 19 open: after the HARQ manager's split its proof leaves the partition of the chain unit's mask port unproved | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20` (outside CI) |
 
 ## Known issues
 
@@ -155,9 +155,11 @@ which the test runner reads so they do not fail CI.
    or the HARQ path, which reads and writes 4 pages per block), not the
    engines or the input stream, sets the rate, and LA's memory latency stays
    hidden behind it. The shortfall of LA may grow once that limit is raised.
-5. Starting the HARQ prefetch of a busy queue's next jobs before dispatch
-   (second review, R2-6) is not built. The throughput figures above were
-   measured without it.
+5. The HARQ prefetch ahead of dispatch (second review, R2-6) is built in LA
+   and checked by `make unit-harq_mgr`, but its effect on throughput has not
+   been measured. A queue whose jobs wait long in the scheduler (disabled, or
+   its completion ring full) can hold every page of the prefetch buffer, and
+   the jobs of other queues then read the card memory at dispatch.
 6. `make pnr` (layout of the units at a 96-lane engine and 256 KiB HARQ
    storage, unit by unit from one config and SDC) does not exist yet, and the
    full-size design has not been synthesized as a whole. `make synth`
@@ -188,3 +190,6 @@ which the test runner reads so they do not fail CI.
     estimates, the charge at dispatch keeps a heavy queue in debt until its
     decodes finish, and the engine shares drift from the weights (weight-4
     queue 0.239 in IN and 0.243 in LA against 0.274 of the reference).
+16. Mutant row 19 (`dv/mutants/README.rst`) is open. Its line moved into
+    `gdr_harq_chain` when the HARQ table engine was split, and the
+    equivalence proof fails on the partition of that unit's mask port.
