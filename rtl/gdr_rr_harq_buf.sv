@@ -189,6 +189,7 @@ module gdr_rr_harq_buf
   logic [LANE_W:0] block_end;
   logic [LANE_W:0] block_stop;
   logic [GEAR_W:0] block_len;
+  logic [GEAR_W:0] block_len_q;
   logic block_write;
   logic [POS_W:0] valid_llrs;
   // blocks past the end of the buffer are drained without a write
@@ -210,6 +211,17 @@ module gdr_rr_harq_buf
                                                                 : (LANE_W + 1)'(cv_geom_q.zc);
   assign block_len = (GEAR_W + 1)'(block_stop - (LANE_W + 1)'(cursor_q.lane));
 
+  // length of the block that starts at a lane
+  function automatic logic [GEAR_W:0] first_len(input logic [LANE_W-1:0] lane,
+                                                input logic [ZC_W-1:0] zc);
+    logic [LANE_W:0] stop;
+    stop = (LANE_W + 1)'({lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b1}}}) + 1'b1;
+    if (stop > (LANE_W + 1)'(zc)) begin
+      stop = (LANE_W + 1)'(zc);
+    end
+    return (GEAR_W + 1)'(stop - (LANE_W + 1)'(lane));
+  endfunction
+
   assign pf_data_ready_o = (cv_state_q == CV_STREAM) && !run_in_done_q
                            && (gear_fill <= (GEAR_W + 1)'(PUSH_ROOM));
   assign gear_push = pf_data_valid_i && pf_data_ready_o;
@@ -217,13 +229,13 @@ module gdr_rr_harq_buf
 
   always_comb begin
     gear_pop = 1'b0;
-    gear_pop_count = block_len;
+    gear_pop_count = block_len_q;
     if (cv_state_q == CV_STREAM) begin
       if (!in_buffer) begin
         gear_pop = (gear_fill != '0);
         gear_pop_count = (gear_fill > (GEAR_W + 1)'(BLOCK_LANES)) ? (GEAR_W + 1)'(BLOCK_LANES)
                                                                  : gear_fill;
-      end else if (gear_fill >= block_len) begin
+      end else if (gear_fill >= block_len_q) begin
         gear_pop = 1'b1;
       end else if (run_in_done_q && (gear_fill != '0)) begin
         gear_pop = 1'b1;
@@ -273,6 +285,7 @@ module gdr_rr_harq_buf
       run_in_done_q <= 1'b0;
       push_pos_q <= '0;
       cursor_q <= '0;
+      block_len_q <= '0;
     end else begin
       unique case (cv_state_q)
         CV_IDLE: begin
@@ -298,6 +311,7 @@ module gdr_rr_harq_buf
           if (div_done) begin
             cursor_q.col <= div_quot;
             cursor_q.lane <= LANE_W'(div_rem);
+            block_len_q <= first_len(LANE_W'(div_rem), cv_geom_q.zc);
             cursor_q.word <= gdr_rr_col_word(
                 div_quot, cv_geom_q.nb
             ) + WORD_W'(div_rem >> BLOCK_SHIFT);
@@ -322,8 +336,10 @@ module gdr_rr_harq_buf
             if (block_stop == (LANE_W + 1)'(cv_geom_q.zc)) begin
               cursor_q.col  <= cursor_q.col + 1'b1;
               cursor_q.lane <= '0;
+              block_len_q   <= first_len('0, cv_geom_q.zc);
             end else begin
               cursor_q.lane <= LANE_W'(block_stop);
+              block_len_q   <= first_len(LANE_W'(block_stop), cv_geom_q.zc);
             end
           end
           if (run_end) begin
@@ -515,6 +531,7 @@ module gdr_rr_harq_buf
   `GDR_ASSERT(writes_apart, (cv_wr_valid_q && (|b_wr_valid_i)) |-> (b_slot_i != cv_wr_slot_q))
   `GDR_ASSERT(read_after_writes, b_rd_valid_i |-> !(cv_wr_valid_q && (cv_wr_slot_q == b_slot_i)))
   `GDR_ASSERT(take_converted, b_take_i |-> converted_q[b_slot_i])
+  `GDR_ASSERT(block_len_tracks, (cv_state_q == CV_STREAM) |-> (block_len_q == block_len))
   `GDR_ASSERT(free_busy, free_i |-> busy_q[free_slot_i])
   `GDR_ASSERT(word_in_range, block_write |-> (32'(cursor_q.word) < WORDS))
   `GDR_ASSERT_HOLD(pf_hold, pf_data_valid_i, pf_data_ready_o, pf_data_i)

@@ -34,12 +34,16 @@ module gdr_rr_position
     logic [SEG_CNT_W:0]   count;
   } piece_t;
 
-  // the column after a cursor column, with its first word and its lane limit
+  // The column after a cursor column, with its first word, its lane limit and whether the
+  // filler column or the last column are 0, 1 or 2 columns ahead of it. Three chained steps
+  // a cycle then select on these flags and compare no column.
   typedef struct packed {
     logic [COL_W-1:0]  col;
     logic [WORD_W-1:0] word;
     logic [LANE_W-1:0] limit;
     logic              jump;
+    logic [2:0]        to_fill;
+    logic [2:0]        to_ncb;
   } next_col_t;
 
   typedef struct packed {
@@ -71,8 +75,8 @@ module gdr_rr_position
     next_col_t        after_ncb;
     next_col_t        skip_to_kb;
     next_col_t        skip_to_start;
-    logic [COL_W-1:0] before_fill;
-    logic [COL_W-1:0] before_ncb;
+    logic [COL_W-1:0] fill_back3;
+    logic [COL_W-1:0] ncb_back3;
   } steps_t;
 
   localparam int unsigned SEG_DEPTH = 2;
@@ -89,6 +93,19 @@ module gdr_rr_position
       limit = LANE_W'(limits.zc);
     end
     return limit;
+  endfunction
+
+  // distance flags of a column
+  function automatic next_col_t with_flags(input next_col_t value, input logic has_filler,
+                                           input logic [COL_W-1:0] fill_col,
+                                           input logic [COL_W-1:0] ncb_col);
+    next_col_t result;
+    result = value;
+    for (int unsigned d = 0; d < 3; d++) begin
+      result.to_fill[d] = has_filler && (value.col + COL_W'(d) == fill_col);
+      result.to_ncb[d]  = (value.col + COL_W'(d) == ncb_col);
+    end
+    return result;
   endfunction
 
   // leave a column: next column, filler skip or wrap at ncb, then skip an empty column
@@ -117,34 +134,34 @@ module gdr_rr_position
     result.word  = gdr_rr_col_word(next_col, geom.nb);
     result.limit = column_limit(next_col, geom.limits);
     result.jump  = jump;
-    return result;
+    return with_flags(result, geom.limits.has_filler, geom.limits.fill_col, geom.limits.ncb_col);
   endfunction
 
   // next_column from the first word of a column, using the job's steps
-  function automatic next_col_t step_column(
-      input logic [COL_W-1:0] col, input logic [WORD_W-1:0] word, input logic [NB_W-1:0] nb,
-      input limits_t limits, input steps_t steps);
+  // the flags stand in for the column compares, so the columns of the limits go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic next_col_t step_column(input next_col_t column, input logic [NB_W-1:0] nb,
+                                            input limits_t limits, input steps_t steps);
     next_col_t result;
-    logic before_fill;
-    logic before_ncb;
-    before_fill = limits.has_filler && (col == steps.before_fill);
-    before_ncb = (col == steps.before_ncb);
-    result.col = col + 1'b1;
-    result.word = word + WORD_W'(nb);
-    result.limit = before_fill ? limits.fill_lane
-                               : (before_ncb ? limits.ncb_lane : LANE_W'(limits.zc));
+    result.col = column.col + 1'b1;
+    result.word = column.word + WORD_W'(nb);
+    result.limit = column.to_fill[1] ? limits.fill_lane
+                                     : (column.to_ncb[1] ? limits.ncb_lane : LANE_W'(limits.zc));
     result.jump = 1'b0;
-    if (limits.has_filler && (col == limits.fill_col)) begin
+    result.to_fill = {limits.has_filler && (column.col == steps.fill_back3), column.to_fill[2:1]};
+    result.to_ncb = {(column.col == steps.ncb_back3), column.to_ncb[2:1]};
+    if (column.to_fill[0]) begin
       result = steps.after_fill;
-    end else if (col == limits.ncb_col) begin
+    end else if (column.to_ncb[0]) begin
       result = steps.after_ncb;
-    end else if (before_fill && (limits.fill_lane == '0)) begin
+    end else if (column.to_fill[1] && (limits.fill_lane == '0)) begin
       result = steps.skip_to_kb;
-    end else if (before_ncb && (limits.ncb_lane == '0)) begin
+    end else if (column.to_ncb[1] && (limits.ncb_lane == '0)) begin
       result = steps.skip_to_start;
     end
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   geom_t  geom;
   steps_t steps_q;
@@ -188,11 +205,13 @@ module gdr_rr_position
       .count_o     (seg_queued)
   );
 
-  // Each row keeps its cursor, the lane limit of its column, the room of its first piece
-  // (to the end of the word or of the column) and the two columns after it.
+  // Each row keeps its cursor, the lane limit of its column, the lanes from the end of the
+  // cursor's word to that limit, the room of its first piece (to the end of the word or of
+  // the column) and the two columns after it.
   typedef struct packed {
     gdr_rr_cursor_t     cursor;
     logic [LANE_W-1:0]  limit;
+    logic [LANE_W-1:0]  rest;
     logic [SEG_CNT_W:0] room;
     logic               at_end;
     next_col_t [1:0]    ahead;
@@ -201,6 +220,11 @@ module gdr_rr_position
   // piece room at the start of a column
   function automatic logic [SEG_CNT_W:0] start_room(input logic [LANE_W-1:0] limit);
     return (limit <= LANE_W'(BLOCK_LANES)) ? (SEG_CNT_W + 1)'(limit) : BLOCK_ROOM;
+  endfunction
+
+  // lanes past the first word of a column, kept modulo the lane width like the cursor
+  function automatic logic [LANE_W-1:0] first_rest(input logic [LANE_W-1:0] limit);
+    return limit - LANE_W'(BLOCK_LANES);
   endfunction
 
   row_state_t [ROWS_MAX-1:0] row_q;
@@ -224,8 +248,10 @@ module gdr_rr_position
 
   always_comb begin
     gdr_rr_cursor_t cur;
-    logic [LANE_W-1:0] limit;
+    // the cursor takes no flags, so those of ahead0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     next_col_t ahead0;
+    /* verilator lint_on UNUSEDSIGNAL */
     next_col_t ahead1;
     next_col_t after1;
     next_col_t after2;
@@ -257,18 +283,17 @@ module gdr_rr_position
     logic has2;
 
     cur = work_q.cursor;
-    limit = work_q.limit;
     room0 = work_q.room;
     end0 = work_q.at_end;
     ahead0 = work_q.ahead[0];
     ahead1 = work_q.ahead[1];
-    after1 = step_column(ahead1.col, ahead1.word, geom.nb, geom.limits, steps_q);
-    after2 = step_column(after1.col, after1.word, geom.nb, geom.limits, steps_q);
-    after3 = step_column(after2.col, after2.word, geom.nb, geom.limits, steps_q);
+    after1 = step_column(ahead1, geom.nb, geom.limits, steps_q);
+    after2 = step_column(after1, geom.nb, geom.limits, steps_q);
+    after3 = step_column(after2, geom.nb, geom.limits, steps_q);
 
     // rooms depend on the cursor only
     block_end = LANE_W'({cur.lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b0}}}) + LANE_W'(BLOCK_LANES);
-    rest1a = limit - block_end;
+    rest1a = work_q.rest;
     end1a = (rest1a <= LANE_W'(BLOCK_LANES));
     room1a = end1a ? (SEG_CNT_W + 1)'(rest1a) : BLOCK_ROOM;
     end1b = (ahead0.limit <= LANE_W'(BLOCK_LANES));
@@ -320,6 +345,7 @@ module gdr_rr_position
       work_next = '{
           cursor: '{col: after1.col, lane: '0, word: after1.word},
           limit: after1.limit,
+          rest: first_rest(after1.limit),
           room: start_room(after1.limit),
           at_end: (after1.limit <= LANE_W'(BLOCK_LANES)),
           ahead: '{after3, after2}
@@ -328,6 +354,7 @@ module gdr_rr_position
       work_next = '{
           cursor: '{col: ahead1.col, lane: LANE_W'(left2), word: ahead1.word},
           limit: ahead1.limit,
+          rest: first_rest(ahead1.limit),
           room: room2b - left2,
           at_end: end2b,
           ahead: '{after2, after1}
@@ -336,6 +363,7 @@ module gdr_rr_position
       work_next = '{
           cursor: '{col: ahead1.col, lane: '0, word: ahead1.word},
           limit: ahead1.limit,
+          rest: first_rest(ahead1.limit),
           room: room2b,
           at_end: end2b,
           ahead: '{after2, after1}
@@ -344,6 +372,7 @@ module gdr_rr_position
       work_next = '{
           cursor: '{col: ahead0.col, lane: LANE_W'(has2a ? left2 : left1), word: ahead0.word},
           limit: ahead0.limit,
+          rest: first_rest(ahead0.limit),
           room: room1b - (has2a ? left2 : left1),
           at_end: end1b,
           ahead: '{after1, ahead1}
@@ -352,6 +381,7 @@ module gdr_rr_position
       work_next = '{
           cursor: '{col: ahead0.col, lane: '0, word: ahead0.word},
           limit: ahead0.limit,
+          rest: first_rest(ahead0.limit),
           room: room1b,
           at_end: end1b,
           ahead: '{after1, ahead1}
@@ -359,11 +389,13 @@ module gdr_rr_position
     end else if (has1) begin
       work_next.cursor.lane = cur.lane + LANE_W'(left0);
       work_next.cursor.word = cur.word + 1'b1;
+      work_next.rest = rest1a - LANE_W'(BLOCK_LANES);
       work_next.room = room1a - left1;
       work_next.at_end = end1a;
     end else if (full0) begin
       work_next.cursor.lane = block_end;
       work_next.cursor.word = cur.word + 1'b1;
+      work_next.rest = rest1a - LANE_W'(BLOCK_LANES);
       work_next.room = room1a;
       work_next.at_end = end1a;
     end else begin
@@ -421,6 +453,8 @@ module gdr_rr_position
           rest  = limit - row_q[r].cursor.lane;
           block = BLOCK_ROOM - (SEG_CNT_W + 1)'(row_q[r].cursor.lane[BLOCK_SHIFT-1:0]);
           row_q[r].limit <= limit;
+          row_q[r].rest <= limit - (LANE_W'({row_q[r].cursor.lane[LANE_W-1:BLOCK_SHIFT],
+                                              {BLOCK_SHIFT{1'b0}}}) + LANE_W'(BLOCK_LANES));
           row_q[r].at_end <= (rest <= LANE_W'(block));
           row_q[r].room <= (rest <= LANE_W'(block)) ? (SEG_CNT_W + 1)'(rest) : block;
           row_q[r].ahead[0] <= next_column(row_q[r].cursor.col, geom);
@@ -428,29 +462,40 @@ module gdr_rr_position
         work_row_q <= '0;
         steps_q.after_fill <= next_column(geom.limits.fill_col, geom);
         steps_q.after_ncb <= next_column(geom.limits.ncb_col, geom);
-        steps_q.skip_to_kb <= '{
-            col: geom.kb,
-            word: gdr_rr_col_word(geom.kb, geom.nb),
-            limit: column_limit(geom.kb, geom.limits),
-            jump: 1'b1
-        };
-        steps_q.skip_to_start <= '{
-            col: COL_W'(2),
-            word: '0,
-            limit: column_limit(COL_W'(2), geom.limits),
-            jump: 1'b1
-        };
-        steps_q.before_fill <= geom.limits.fill_col - 1'b1;
-        steps_q.before_ncb <= geom.limits.ncb_col - 1'b1;
+        steps_q.skip_to_kb <= with_flags(
+            '{
+                col: geom.kb,
+                word: gdr_rr_col_word(geom.kb, geom.nb),
+                limit: column_limit(geom.kb, geom.limits),
+                jump: 1'b1,
+                to_fill: '0,
+                to_ncb: '0
+            },
+            geom.limits.has_filler,
+            geom.limits.fill_col,
+            geom.limits.ncb_col
+        );
+        steps_q.skip_to_start <= with_flags(
+            '{
+                col: COL_W'(2),
+                word: '0,
+                limit: column_limit(COL_W'(2), geom.limits),
+                jump: 1'b1,
+                to_fill: '0,
+                to_ncb: '0
+            },
+            geom.limits.has_filler,
+            geom.limits.fill_col,
+            geom.limits.ncb_col
+        );
+        steps_q.fill_back3 <= geom.limits.fill_col - COL_W'(3);
+        steps_q.ncb_back3 <= geom.limits.ncb_col - COL_W'(3);
       end else if (init_q[1]) begin
         for (int unsigned r = 0; r < ROWS_MAX; r++) begin
-          row_q[r].ahead[1] <= step_column(row_q[r].ahead[0].col, row_q[r].ahead[0].word, geom.nb,
-                                           geom.limits, steps_q);
+          row_q[r].ahead[1] <= step_column(row_q[r].ahead[0], geom.nb, geom.limits, steps_q);
         end
         work_q <= row_q[0];
-        work_q.ahead[1] <= step_column(
-            row_q[0].ahead[0].col, row_q[0].ahead[0].word, geom.nb, geom.limits, steps_q
-        );
+        work_q.ahead[1] <= step_column(row_q[0].ahead[0], geom.nb, geom.limits, steps_q);
       end else if (plan) begin
         offset_q <= seg_done ? '0 : offset_q + SEG_CNT_W'(consumed);
         work_q   <= work_next;
@@ -553,6 +598,11 @@ module gdr_rr_position
   logic unused;
   assign unused = ^{job_i, seg_queued};
 
+  logic [LANE_W-1:0] block_end_now;
+
+  assign block_end_now = LANE_W'({work_q.cursor.lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b0}}})
+                         + LANE_W'(BLOCK_LANES);
+
   `GDR_ASSERT(
       one_piece_per_bank,
       (piece_q[0].valid && piece_q[1].valid) |-> (piece_q[0].word[1:0] != piece_q[1].word[1:0]))
@@ -566,6 +616,7 @@ module gdr_rr_position
   `GDR_ASSERT(rows_in_turn, plan |-> (seg.row == work_row_q))
   `GDR_ASSERT(cursor_in_buffer,
               plan |-> (work_q.cursor.col >= COL_W'(2)) && (work_q.cursor.col <= job_i.ncb_col))
+  `GDR_ASSERT(rest_tracks_cursor, plan |-> (work_q.rest == work_q.limit - block_end_now))
   `GDR_ASSERT(cursor_inside_column,
               plan |-> (work_q.cursor.lane < work_q.limit) && (work_q.room != '0))
   `GDR_ASSERT(segment_count, seg_valid_i |-> (seg_count_i != '0) && (32'(seg_count_i) <= BEAT_LLRS))

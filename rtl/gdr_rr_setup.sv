@@ -152,6 +152,7 @@ module gdr_rr_setup
   logic [MAX_CB_PAGES-1:0] touched;
   logic all_reached_q;
   logic wraps_q;
+  logic [NCB_W-1:0] t_end_q;
   logic [POS_W-1:0] pos_start_q;
   logic [POS_W-1:0] pos_end_q;
   logic [MAX_CB_PAGES-1:0] touched_next_q;
@@ -162,7 +163,7 @@ module gdr_rr_setup
     wraps = !all_reached && (end_sum >= (E_W + 1)'(span_q));
     t_end = wraps ? NCB_W'(end_sum - (E_W + 1)'(span_q)) : NCB_W'(end_sum);
     pos_start = tx_to_pos(t0_q, job.filler_start, job.filler);
-    pos_end = tx_to_pos(t_end, job.filler_start, job.filler);
+    pos_end = tx_to_pos(t_end_q, job.filler_start, job.filler);
     pos_last = POS_W'(job.ncb) - 1'b1;
     page_start = gdr_rr_page(pos_start_q);
     page_end = gdr_rr_page(pos_end_q);
@@ -274,18 +275,20 @@ module gdr_rr_setup
     endcase
   end
 
-  // The reach takes two register stages on its way to mod_done, which comes at least six
+  // The reach takes three register stages on its way to mod_done, which comes at least six
   // cycles after t0_q settles, so the stages cost no time.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       all_reached_q <= 1'b0;
       wraps_q <= 1'b0;
+      t_end_q <= '0;
       pos_start_q <= '0;
       pos_end_q <= '0;
       touched_next_q <= '0;
     end else begin
       all_reached_q <= all_reached;
       wraps_q <= wraps;
+      t_end_q <= t_end;
       pos_start_q <= pos_start;
       pos_end_q <= pos_end;
       touched_next_q <= touched;

@@ -1,6 +1,7 @@
-# sta syn/sta_engine.tcl, after syn/synth_engine.tcl
+# sta syn/sta_engine.tcl, after syn/synth_engine.tcl, with the same GDR_LANES
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set out build/synth_engine
+set lanes [expr {[info exists ::env(GDR_LANES)] ? $::env(GDR_LANES) : 96}]
 
 foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
   read_liberty $lib
@@ -8,7 +9,7 @@ foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
 foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
   read_liberty $lib_dir/$macro.lib
 }
-read_verilog $out/gdr_ldpc_core_96.v
+read_verilog $out/gdr_ldpc_core_$lanes.v
 link_design gdr_ldpc_core
 
 create_clock -name clk -period 1876 [get_ports clk_i]
@@ -18,8 +19,9 @@ set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
 set_false_path -from [get_ports rst_ni]
 
-report_checks -path_delay max -group_path_count 8 -format end > $out/endpoints.txt
-report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} > $out/paths.txt
+report_checks -path_delay max -group_path_count 8 -format end > $out/endpoints_$lanes.txt
+report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} > $out/paths_$lanes.txt
 report_tns
 report_wns
+puts "worst slack [format %.0f [worst_slack -max]]"
 exit

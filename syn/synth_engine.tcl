@@ -1,7 +1,8 @@
-# yosys -c syn/synth_engine.tcl, from the repository root
+# yosys -c syn/synth_engine.tcl, from the repository root, with GDR_LANES set (96 if not)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set out build/synth_engine
-set lanes 96
+file mkdir $out
+set lanes [expr {[info exists ::env(GDR_LANES)] ? $::env(GDR_LANES) : 96}]
 set period 1876
 
 set std_libs [list \
@@ -40,5 +41,5 @@ yosys abc -D $period -script $out/abc.script -constr $out/abc.constr {*}$abc_lib
 yosys setundef -zero
 yosys hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
-yosys tee -o $out/stat.txt stat {*}$abc_libs
+yosys tee -o $out/stat_$lanes.txt stat {*}$abc_libs
 yosys write_verilog -noattr -noexpr $out/gdr_ldpc_core_$lanes.v
