@@ -3,11 +3,16 @@ Timing
 
 Every unit except the engine is synthesized on its own for ASAP7 and timed
 against the 533 MHz clock (1,876 ps). ``make synth`` runs all of them and
-``make synth-unit-<top>`` runs one. Each target prints one line with the cell
-count and the worst setup slack, and fails when the slack is negative or no
-figure was produced. Build output goes to ``build/synth/<top>/``, with the
-worst path of every endpoint in ``endpoints.txt`` and the three worst paths in
-full in ``paths.txt``.
+``make synth-unit-<top>`` runs one. ``make synth-top-la`` and
+``make synth-top-in`` synthesize and time a whole build at the layout
+configuration (96-lane engines, and 256 KiB of HARQ storage in IN).
+``make synth-engine`` synthesizes the engine alone, at 96 lanes unless
+``ENGINE_LANES`` is given. Each target prints one line with the cell count,
+the macro count and the worst setup slack, and fails when the slack is
+negative or no figure was produced. A whole top also prints its twenty worst
+endpoints. Build output goes to ``build/synth/<top>/``, with the worst path
+of every endpoint in ``endpoints.txt`` and the three worst paths in full in
+``paths.txt``.
 
 Conditions
 ----------
@@ -28,8 +33,56 @@ The figures hold under these conditions only:
   ``rst_ni`` are not timed because the reset is not buffered before placement.
 
 The figures are therefore a check of logic depth. They say nothing about
-wires, clock skew or hold. The engine (``gdr_ldpc_core``) is synthesized by
-its own scripts and is not part of ``make synth``.
+wires, clock skew or hold. Placement and routing are expected to take at
+least 150 ps at this clock, so a path with less margin than that is treated
+as failing. The engine (``gdr_ldpc_core``) is synthesized by its own scripts
+and is not part of ``make synth``.
+
+Whole tops
+----------
+
+A whole top is flattened and synthesized in one Yosys run by the same script
+as a unit. On this machine, which is shared with other builds and a layout
+run, one top takes about 80 minutes of Yosys and 6.2 GB at its peak, and the
+timing run buffers over a million cells before it reports. Only one top is
+run at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - parameters
+     - cells
+     - macros
+     - worst slack (ps)
+     - target
+   * - ``gdr_top_la``
+     - LANES=96
+     - 1,193,719
+     - 1,330 (1,128 fakeregfile_128x64, 202 fakeregfile_64x64)
+     - not reached
+     - ``make synth-top-la``
+   * - ``gdr_top_in``
+     - LANES=96, HARQ_BYTES=262144
+     - not reached
+     - not reached
+     - not reached
+     - ``make synth-top-in``
+
+LA finished synthesis, with 148,185 flip-flops among its cells. Its timing
+run was stopped after 34 minutes inside ``repair_design``, before it
+reported, because the free memory of the machine fell below 2.5 GB while the
+IN synthesis and a layout run were also active. The unbuffered worst slack
+that it printed first (-214 ns) comes from nets into macro pins that have no
+buffers yet and says nothing about logic depth. IN was stopped at the same
+moment, after 30 minutes in Yosys, in the coarse optimization before
+technology mapping. Neither top has a worst slack or a list of worst
+endpoints yet.
+
+The 384-lane engine has not been synthesized. One engine at 384 lanes holds
+about four times the logic of the 96-lane engine (241,424 cells), which is
+the size of a whole top, and the machine could not run it alongside the tops
+within the time available.
 
 Results
 -------
@@ -66,10 +119,10 @@ buffering.
      - ``pool_wr_count_o``
    * - ``gdr_rate_recovery``
      - LANES=96
-     - 179,522
-     - 111
-     - ``u_setup.t0_q``
-     - ``u_setup.pos_end_q``
+     - 180,714
+     - 184
+     - ``u_harq_buf.cursor_q``
+     - ``u_harq_buf.cv_wr_data_q``
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024
      - 39,249
@@ -118,6 +171,30 @@ buffering.
      - 1,105
      - ``queue_q``
      - ``slot_limit_q``
+   * - ``gdr_axi_rd``
+     -
+     - 9,352
+     - 180
+     - ``addr_q``
+     - ``addr_q``
+   * - ``gdr_axi_wr``
+     -
+     - 12,058
+     - 196
+     - ``cpl_addr_q``
+     - ``cpl_addr_q``
+   * - ``gdr_llr_fetch``
+     -
+     - 2,757
+     - 1,364
+     - ``u_tail.count_q``
+     - ``u_tail.wr_ptr_q``
+   * - ``gdr_harq_axi``
+     -
+     - 8,764
+     - -474
+     - ``rd_byte_q``
+     - ``rd_byte_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -175,12 +252,52 @@ Fixes
        through a register. A slot is marked converted after the write is
        issued, so phase B never reads ahead of it.
 
+   * - ``gdr_rr_setup``
+     - first transmitted index through the end index, its wrap at the span and
+       the filler offset to the end position of the transmission
+     - 111
+     - The end index and its wrap are registered before the filler offset is
+       added. The reach now takes three stages, still well before the residue
+       division ends.
+   * - ``gdr_rr_position``
+     - the next columns of the row being placed, three column steps in series
+       with column compares in each, back to the row registers
+     - 142
+     - Every look-ahead column carries flags that say whether the filler
+       column or the last column of the buffer is 0, 1 or 2 columns ahead.
+       A step selects on the flags and shifts them, so no compare is left
+       between the three steps. The path then measured 148 ps.
+   * - ``gdr_rr_position``
+     - cursor lane through the end of its word, the room of the next word and
+       the segment arithmetic back to the room of the row
+     - 148
+     - Each row keeps the lanes from the end of its cursor's word to the
+       column limit. It is set when the cursor enters a column and reduced by
+       64 lanes when the cursor moves to the next word, so no subtraction from
+       the cursor starts the loop.
+   * - ``gdr_rr_harq_buf``
+     - stored soft-bit geometry (Zc) through the block end, the block length
+       and the gearbox fill compare to the gearbox output
+     - 81
+     - The length of the next block is registered when the converter cursor
+       moves, so the pop decision starts from a register.
+
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
 
+ABC maps for the 1,876 ps target and stops shortening a path once it meets
+it, so a margin between 100 and 200 ps moves from one run to the next. The
+converter path above was at more than 172 ps in one run of
+``make synth-unit-gdr_rate_recovery`` and at 81 ps in the next, with only
+the other rate-recovery changes in between. A path is counted as fixed only
+where its logic was shortened.
+
 After every change the unit's own test was run again and passed with the
 same number of checks as before: ``unit-sched`` (53,648 and 72,490 checks)
-and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). The phase A
+and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). The
+rate-recovery changes above added two assertions (``rest_tracks_cursor``
+and ``block_len_tracks``) that compare each stored value with the value it
+replaces, and ``unit-rate_recovery`` ran with them. The phase A
 rates that the rate-recovery test measures are unchanged, except BG2 Zc 2 at
 Qm 2 (jobs of five beats), which rose from 0.33 to 1.00 beats per cycle.
 

@@ -103,6 +103,9 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps | +300 ps worst slack, 241,424 cells, 118 register-file macros | `yosys -c syn/synth_engine.tcl`, `sta syn/sta_engine.tcl` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | 1,193,719 cells, 1,330 register-file macros; timing not reached | `make synth-top-la` |
+| whole IN top at the layout configuration | 1,876 ps, 150 ps margin | not reached | `make synth-top-in` |
+| 384-lane engine synthesis | 1,876 ps | not run | `make synth-engine ENGINE_LANES=384` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,197) | missed: 19,325 to 22,143 cycles | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
@@ -141,13 +144,14 @@ which the test runner reads so they do not fail CI.
    (second review, R2-6) is not built. LA may therefore fall short of IN with
    one busy queue of short retransmissions.
 6. `make pnr` (layout of the units at a 96-lane engine and 256 KiB HARQ
-   storage, unit by unit from one config and SDC) does not exist yet, and the
-   full-size design has not been synthesized as a whole. `make synth`
-   synthesizes and times the units one by one with no wires and an ideal
-   clock (`doc/timing.rst`). The look-aside bus engines (`gdr_axi_rd`,
-   `gdr_axi_wr`, `gdr_llr_fetch`) and the HARQ card-memory back end are not in
-   it yet. The tightest unit margins are the LLR pool (+40 ps) and the HARQ
-   manager (+81 ps).
+   storage, unit by unit from one config and SDC) does not exist yet.
+   `make synth` synthesizes and times the units one by one with no wires and
+   an ideal clock (`doc/timing.rst`). It fails on the HARQ card-memory back
+   end (`gdr_harq_axi`, -474 ps on its 64-bit read byte address). The LLR
+   pool (+40 ps) and the HARQ manager (+81 ps) are below the 150 ps margin.
+   The whole LA top was synthesized but its timing run was stopped for lack
+   of memory before it reported, the whole IN top did not finish synthesis,
+   and the 384-lane engine was not synthesized.
 7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
    synthesized netlist are not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
