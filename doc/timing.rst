@@ -72,9 +72,9 @@ run at a time.
 LA finished synthesis, with 148,185 flip-flops among its cells. Its timing
 run was stopped after 34 minutes inside ``repair_design``, before it
 reported, because the free memory of the machine fell below 2.5 GB while the
-IN synthesis and a layout run were also active. The unbuffered worst slack
-that it printed first (-214 ns) comes from nets into macro pins that have no
-buffers yet and says nothing about logic depth. IN was stopped at the same
+IN synthesis and a layout run were also active. The worst slack that it
+printed before buffering (-214 ns) is set by high-fanout nets that are not
+yet buffered, as in the units, and says nothing about logic depth. IN was stopped at the same
 moment, after 30 minutes in Yosys, in the coarse optimization before
 technology mapping. Neither top has a worst slack or a list of worst
 endpoints yet.
