@@ -44,8 +44,7 @@ Whole tops
 A whole top is flattened and synthesized in one Yosys run by the same script
 as a unit. On this machine, which is shared with other builds and a layout
 run, one top takes about 80 minutes of Yosys and 6.2 GB at its peak, and the
-timing run buffers over a million cells before it reports. Only one top is
-run at a time.
+timing run another 18 minutes and 5.6 GB. Only one top is run at a time.
 
 .. list-table::
    :header-rows: 1
@@ -60,7 +59,7 @@ run at a time.
      - LANES=96
      - 1,193,719
      - 1,330 (1,128 fakeregfile_128x64, 202 fakeregfile_64x64)
-     - not reached
+     - -951
      - ``make synth-top-la``
    * - ``gdr_top_in``
      - LANES=96, HARQ_BYTES=262144
@@ -69,15 +68,140 @@ run at a time.
      - not reached
      - ``make synth-top-in``
 
-LA finished synthesis, with 148,185 flip-flops among its cells. Its timing
-run was stopped after 34 minutes inside ``repair_design``, before it
-reported, because the free memory of the machine fell below 2.5 GB while the
-IN synthesis and a layout run were also active. The worst slack that it
-printed before buffering (-214 ns) is set by high-fanout nets that are not
-yet buffered, as in the units, and says nothing about logic depth. IN was stopped at the same
-moment, after 30 minutes in Yosys, in the coarse optimization before
-technology mapping. Neither top has a worst slack or a list of worst
-endpoints yet.
+The LA cells include 148,185 flip-flops. The first timing run of LA was
+stopped inside ``repair_design``, because the free memory of the machine fell
+below 2.5 GB while the IN synthesis and a layout run were also active. IN
+was stopped at the same moment, after 30 minutes in Yosys, in the coarse
+optimization before technology mapping, and has not been run again. The LA
+timing run was then repeated alone on the same netlist. It buffered 292,910
+nets with 171,587 buffers in 18 minutes at 5.6 GB and reported a worst slack
+of -951 ps. The worst slack before buffering (-214 ns) is set by
+high-fanout nets and says nothing about logic depth.
+
+The twenty worst endpoints of LA all lie in the scheduler's fetch stage
+(``u_core.u_sched.g_fetch.u_fetch``) and start at its ``fetch_req_o``
+register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack (ps)
+   * - ``fetch_req_o[5]``
+     - ``pages_q[119]``
+     - -951
+   * - ``fetch_req_o[5]``
+     - ``pages_q[118]``
+     - -950
+   * - ``fetch_req_o[5]``
+     - ``pages_q[159]``
+     - -944
+   * - ``fetch_req_o[5]``
+     - ``pages_q[9]``
+     - -943
+   * - ``fetch_req_o[5]``
+     - ``pages_q[48]``
+     - -942
+   * - ``fetch_req_o[5]``
+     - ``pages_q[39]``
+     - -942
+   * - ``fetch_req_o[5]``
+     - ``pages_q[158]``
+     - -941
+   * - ``fetch_req_o[5]``
+     - ``pages_q[8]``
+     - -940
+   * - ``fetch_req_o[5]``
+     - ``pages_q[28]``
+     - -940
+   * - ``fetch_req_o[5]``
+     - ``pages_q[38]``
+     - -940
+   * - ``fetch_req_o[5]``
+     - ``pages_q[49]``
+     - -939
+   * - ``fetch_req_o[5]``
+     - ``pages_q[59]``
+     - -939
+   * - ``fetch_req_o[5]``
+     - ``pages_q[29]``
+     - -937
+   * - ``fetch_req_o[5]``
+     - ``pages_q[89]``
+     - -936
+   * - ``fetch_req_o[5]``
+     - ``pages_q[58]``
+     - -936
+   * - ``fetch_req_o[5]``
+     - ``pages_q[129]``
+     - -935
+   * - ``fetch_req_o[5]``
+     - ``pages_q[109]``
+     - -935
+   * - ``fetch_req_o[5]``
+     - ``pages_q[148]``
+     - -934
+   * - ``fetch_req_o[5]``
+     - ``pages_q[79]``
+     - -934
+   * - ``fetch_req_o[5]``
+     - ``pages_q[88]``
+     - -933
+
+The report keeps the worst 1,000 endpoints of the clock, and every one of
+them is below -453 ps, so the number of failing endpoints is not known. The
+worst path of each pair of registers among them is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - start
+     - end
+     - slack (ps)
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``pages_q``
+     - -951
+   * - ``gdr_harq_mgr`` to ``gdr_harq_axi``
+     - ``u_harq_mgr.u_pf_order.rd_ptr_q``
+     - ``u_harq_axi.rd_byte_q``
+     - -895
+   * - ``gdr_harq_wb`` to ``gdr_harq_axi``
+     - ``u_harq_mgr.u_wb.out_q``
+     - ``u_harq_axi.a_byte_q``
+     - -672
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``fetched_q``
+     - -646
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``considered_q``
+     - -613
+   * - ``gdr_sched`` to ``gdr_llr_pool``
+     - ``u_sched.pool_free_valid_o``
+     - ``u_llr_pool.resv_q``
+     - -578
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``fetch_req_o``, ``fetch_req_valid_o``
+     - -546
+   * - ``gdr_ldpc_sched`` (both engines)
+     - ``read_slot_q``
+     - ``pending_slot_q``, ``pending_pos_q``
+     - -501
+   * - ``gdr_queue_mgr``
+     - ``u_fetch.g_bus.sel_queue_q``
+     - ``outstanding_q``, ``desc_ci_q``
+     - -495
+
+The engine path (``gdr_ldpc_sched``, read slot to pending write slot) did
+not show in the 96-lane engine run of ``syn/synth_engine.tcl`` (+300 ps),
+which maps the engine alone and times it without buffering. It has not been
+worked on yet. The paths that end in the HARQ card-memory back end are the
+64-bit byte-address additions that fail in that unit alone as well.
 
 The 384-lane engine has not been synthesized. One engine at 384 lanes holds
 about four times the logic of the 96-lane engine (241,424 cells), which is

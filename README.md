@@ -103,7 +103,7 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps | +300 ps worst slack, 241,424 cells, 118 register-file macros | `yosys -c syn/synth_engine.tcl`, `sta syn/sta_engine.tcl` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | 1,193,719 cells, 1,330 register-file macros; timing not reached | `make synth-top-la` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | -951 ps worst slack (scheduler fetch stage), 1,193,719 cells, 1,330 register-file macros | `make synth-top-la` |
 | whole IN top at the layout configuration | 1,876 ps, 150 ps margin | not reached | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run | `make synth-engine ENGINE_LANES=384` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
@@ -149,9 +149,12 @@ which the test runner reads so they do not fail CI.
    an ideal clock (`doc/timing.rst`). It fails on the HARQ card-memory back
    end (`gdr_harq_axi`, -474 ps on its 64-bit read byte address). The LLR
    pool (+40 ps) and the HARQ manager (+81 ps) are below the 150 ps margin.
-   The whole LA top was synthesized but its timing run was stopped for lack
-   of memory before it reported, the whole IN top did not finish synthesis,
-   and the 384-lane engine was not synthesized.
+   The whole LA top fails timing at -951 ps (`make synth-top-la`), with
+   every one of its 1,000 reported endpoints below -453 ps, in the
+   scheduler's fetch stage, the HARQ manager to its card-memory back end,
+   the scheduler to the LLR pool, the engine's write-back scheduler and the
+   queue manager (`doc/timing.rst`). The whole IN top did not finish
+   synthesis, and the 384-lane engine was not synthesized.
 7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
    synthesized netlist are not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
