@@ -212,7 +212,11 @@ Results
 -------
 
 Figures are after the fixes below. Cells are counted after synthesis, before
-buffering.
+buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
+``gdr_llr_fetch`` and ``gdr_harq_axi`` come from their own
+``make synth-unit-<top>`` runs on the current RTL. The other rows come from
+earlier runs and were not repeated, and ``make synth`` as a whole was not
+run again.
 
 .. list-table::
    :header-rows: 1
