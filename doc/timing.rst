@@ -73,7 +73,9 @@ stopped inside ``repair_design``, because the free memory of the machine fell
 below 2.5 GB while the IN synthesis and a layout run were also active. IN
 was stopped at the same moment, after 30 minutes in Yosys, in the coarse
 optimization before technology mapping, and has not been run again. The LA
-timing run was then repeated alone on the same netlist. It buffered 292,910
+timing run was then repeated alone on the same netlist, by calling
+``syn/sta_unit.tcl`` with ``GDR_TOP=gdr_top_la`` as the second step of
+``make synth-top-la`` does. It buffered 292,910
 nets with 171,587 buffers in 18 minutes at 5.6 GB and reported a worst slack
 of -951 ps. The worst slack before buffering (-214 ns) is set by
 high-fanout nets and says nothing about logic depth.
