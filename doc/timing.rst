@@ -3,11 +3,16 @@ Timing
 
 Every unit except the engine is synthesized on its own for ASAP7 and timed
 against the 533 MHz clock (1,876 ps). ``make synth`` runs all of them and
-``make synth-unit-<top>`` runs one. Each target prints one line with the cell
-count and the worst setup slack, and fails when the slack is negative or no
-figure was produced. Build output goes to ``build/synth/<top>/``, with the
-worst path of every endpoint in ``endpoints.txt`` and the three worst paths in
-full in ``paths.txt``.
+``make synth-unit-<top>`` runs one. ``make synth-top-la`` and
+``make synth-top-in`` synthesize and time a whole build at the layout
+configuration (96-lane engines, and 256 KiB of HARQ storage in IN).
+``make synth-engine`` synthesizes the engine alone, at 96 lanes unless
+``ENGINE_LANES`` is given. Each target prints one line with the cell count,
+the macro count and the worst setup slack, and fails when the slack is
+negative or no figure was produced. A whole top also prints its twenty worst
+endpoints. Build output goes to ``build/synth/<top>/``, with the worst path
+of every endpoint in ``endpoints.txt`` and the three worst paths in full in
+``paths.txt``.
 
 Conditions
 ----------
@@ -28,14 +33,192 @@ The figures hold under these conditions only:
   ``rst_ni`` are not timed because the reset is not buffered before placement.
 
 The figures are therefore a check of logic depth. They say nothing about
-wires, clock skew or hold. The engine (``gdr_ldpc_core``) is synthesized by
-its own scripts and is not part of ``make synth``.
+wires, clock skew or hold. Placement and routing are expected to take at
+least 150 ps at this clock, so a path with less margin than that is treated
+as failing. The engine (``gdr_ldpc_core``) is synthesized by its own scripts
+and is not part of ``make synth``.
+
+Whole tops
+----------
+
+A whole top is flattened and synthesized in one Yosys run by the same script
+as a unit. On this machine, which is shared with other builds and a layout
+run, one top takes about 80 minutes of Yosys and 6.2 GB at its peak, and the
+timing run another 18 minutes and 5.6 GB. Only one top is run at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - parameters
+     - cells
+     - macros
+     - worst slack (ps)
+     - target
+   * - ``gdr_top_la``
+     - LANES=96
+     - 1,193,719
+     - 1,330 (1,128 fakeregfile_128x64, 202 fakeregfile_64x64)
+     - -951
+     - ``make synth-top-la``
+   * - ``gdr_top_in``
+     - LANES=96, HARQ_BYTES=262144
+     - not reached
+     - not reached
+     - not reached
+     - ``make synth-top-in``
+
+The LA cells include 148,185 flip-flops. The first timing run of LA was
+stopped inside ``repair_design``, because the free memory of the machine fell
+below 2.5 GB while the IN synthesis and a layout run were also active. IN
+was stopped at the same moment, after 30 minutes in Yosys, in the coarse
+optimization before technology mapping, and has not been run again. The LA
+timing run was then repeated alone on the same netlist, by calling
+``syn/sta_unit.tcl`` with ``GDR_TOP=gdr_top_la`` as the second step of
+``make synth-top-la`` does. It buffered 292,910
+nets with 171,587 buffers in 18 minutes at 5.6 GB and reported a worst slack
+of -951 ps. The worst slack before buffering (-214 ns) is set by
+high-fanout nets and says nothing about logic depth.
+
+The twenty worst endpoints of LA all lie in the scheduler's fetch stage
+(``u_core.u_sched.g_fetch.u_fetch``) and start at its ``fetch_req_o``
+register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack (ps)
+   * - ``fetch_req_o[5]``
+     - ``pages_q[119]``
+     - -951
+   * - ``fetch_req_o[5]``
+     - ``pages_q[118]``
+     - -950
+   * - ``fetch_req_o[5]``
+     - ``pages_q[159]``
+     - -944
+   * - ``fetch_req_o[5]``
+     - ``pages_q[9]``
+     - -943
+   * - ``fetch_req_o[5]``
+     - ``pages_q[48]``
+     - -942
+   * - ``fetch_req_o[5]``
+     - ``pages_q[39]``
+     - -942
+   * - ``fetch_req_o[5]``
+     - ``pages_q[158]``
+     - -941
+   * - ``fetch_req_o[5]``
+     - ``pages_q[8]``
+     - -940
+   * - ``fetch_req_o[5]``
+     - ``pages_q[28]``
+     - -940
+   * - ``fetch_req_o[5]``
+     - ``pages_q[38]``
+     - -940
+   * - ``fetch_req_o[5]``
+     - ``pages_q[49]``
+     - -939
+   * - ``fetch_req_o[5]``
+     - ``pages_q[59]``
+     - -939
+   * - ``fetch_req_o[5]``
+     - ``pages_q[29]``
+     - -937
+   * - ``fetch_req_o[5]``
+     - ``pages_q[89]``
+     - -936
+   * - ``fetch_req_o[5]``
+     - ``pages_q[58]``
+     - -936
+   * - ``fetch_req_o[5]``
+     - ``pages_q[129]``
+     - -935
+   * - ``fetch_req_o[5]``
+     - ``pages_q[109]``
+     - -935
+   * - ``fetch_req_o[5]``
+     - ``pages_q[148]``
+     - -934
+   * - ``fetch_req_o[5]``
+     - ``pages_q[79]``
+     - -934
+   * - ``fetch_req_o[5]``
+     - ``pages_q[88]``
+     - -933
+
+The report keeps the worst 1,000 endpoints of the clock, and every one of
+them is below -453 ps, so the number of failing endpoints is not known. The
+worst path of each pair of registers among them is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - start
+     - end
+     - slack (ps)
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``pages_q``
+     - -951
+   * - ``gdr_harq_mgr`` to ``gdr_harq_axi``
+     - ``u_harq_mgr.u_pf_order.rd_ptr_q``
+     - ``u_harq_axi.rd_byte_q``
+     - -895
+   * - ``gdr_harq_wb`` to ``gdr_harq_axi``
+     - ``u_harq_mgr.u_wb.out_q``
+     - ``u_harq_axi.a_byte_q``
+     - -672
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``fetched_q``
+     - -646
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``considered_q``
+     - -613
+   * - ``gdr_sched`` to ``gdr_llr_pool``
+     - ``u_sched.pool_free_valid_o``
+     - ``u_llr_pool.resv_q``
+     - -578
+   * - ``gdr_sched_fetch``
+     - ``fetch_req_o``
+     - ``fetch_req_o``, ``fetch_req_valid_o``
+     - -546
+   * - ``gdr_ldpc_sched`` (both engines)
+     - ``read_slot_q``
+     - ``pending_slot_q``, ``pending_pos_q``
+     - -501
+   * - ``gdr_queue_mgr``
+     - ``u_fetch.g_bus.sel_queue_q``
+     - ``outstanding_q``, ``desc_ci_q``
+     - -495
+
+The engine path (``gdr_ldpc_sched``, read slot to pending write slot) did
+not show in the 96-lane engine run of ``syn/synth_engine.tcl`` (+300 ps),
+which maps the engine alone and times it without buffering. It has not been
+worked on yet. The paths that end in the HARQ card-memory back end are the
+64-bit byte-address additions that fail in that unit alone as well.
+
+The 384-lane engine has not been synthesized. One engine at 384 lanes holds
+about four times the logic of the 96-lane engine (241,424 cells), which is
+the size of a whole top, and the machine could not run it alongside the tops
+within the time available.
 
 Results
 -------
 
 Figures are after the fixes below. Cells are counted after synthesis, before
-buffering.
+buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
+``gdr_llr_fetch`` and ``gdr_harq_axi`` come from their own
+``make synth-unit-<top>`` runs on the current RTL. The other rows come from
+earlier runs and were not repeated, and ``make synth`` as a whole was not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -66,10 +249,10 @@ buffering.
      - ``pool_wr_count_o``
    * - ``gdr_rate_recovery``
      - LANES=96
-     - 179,522
-     - 111
-     - ``u_setup.t0_q``
-     - ``u_setup.pos_end_q``
+     - 180,714
+     - 184
+     - ``u_harq_buf.cursor_q``
+     - ``u_harq_buf.cv_wr_data_q``
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
      - 65,556
@@ -118,6 +301,30 @@ buffering.
      - 1,093
      - ``queue_q``
      - ``desc_base_q``
+   * - ``gdr_axi_rd``
+     -
+     - 9,352
+     - 180
+     - ``addr_q``
+     - ``addr_q``
+   * - ``gdr_axi_wr``
+     -
+     - 12,058
+     - 196
+     - ``cpl_addr_q``
+     - ``cpl_addr_q``
+   * - ``gdr_llr_fetch``
+     -
+     - 2,757
+     - 1,364
+     - ``u_tail.count_q``
+     - ``u_tail.wr_ptr_q``
+   * - ``gdr_harq_axi``
+     -
+     - 8,764
+     - -474
+     - ``rd_byte_q``
+     - ``rd_byte_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -185,15 +392,55 @@ Fixes
        through a register. A slot is marked converted after the write is
        issued, so phase B never reads ahead of it.
 
+   * - ``gdr_rr_setup``
+     - first transmitted index through the end index, its wrap at the span and
+       the filler offset to the end position of the transmission
+     - 111
+     - The end index and its wrap are registered before the filler offset is
+       added. The reach now takes three stages, still well before the residue
+       division ends.
+   * - ``gdr_rr_position``
+     - the next columns of the row being placed, three column steps in series
+       with column compares in each, back to the row registers
+     - 142
+     - Every look-ahead column carries flags that say whether the filler
+       column or the last column of the buffer is 0, 1 or 2 columns ahead.
+       A step selects on the flags and shifts them, so no compare is left
+       between the three steps. The path then measured 148 ps.
+   * - ``gdr_rr_position``
+     - cursor lane through the end of its word, the room of the next word and
+       the segment arithmetic back to the room of the row
+     - 148
+     - Each row keeps the lanes from the end of its cursor's word to the
+       column limit. It is set when the cursor enters a column and reduced by
+       64 lanes when the cursor moves to the next word, so no subtraction from
+       the cursor starts the loop.
+   * - ``gdr_rr_harq_buf``
+     - stored soft-bit geometry (Zc) through the block end, the block length
+       and the gearbox fill compare to the gearbox output
+     - 81
+     - The length of the next block is registered when the converter cursor
+       moves, so the pop decision starts from a register.
+
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
+
+ABC maps for the 1,876 ps target and stops shortening a path once it meets
+it, so a margin between 100 and 200 ps moves from one run to the next. The
+converter path above was at more than 172 ps in one run of
+``make synth-unit-gdr_rate_recovery`` and at 81 ps in the next, with only
+the other rate-recovery changes in between. A path is counted as fixed only
+where its logic was shortened.
 
 After every change the unit's own test was run again and passed with the
 same number of checks as before: ``unit-sched`` (53,648 and 72,490 checks)
 and ``unit-rate_recovery`` (301,824, 149,069 and 20,535 checks). After the
 LLR pool change ``unit-llr_pool`` passed with 1,572,898 checks inline and
 24,490 look-aside, including a new case of two overlapping queue flushes
-that the earlier walk failed (four pages were never returned). The phase A
+that the earlier walk failed (four pages were never returned). The
+rate-recovery changes above added two assertions (``rest_tracks_cursor``
+and ``block_len_tracks``) that compare each stored value with the value it
+replaces, and ``unit-rate_recovery`` ran with them. The phase A
 rates that the rate-recovery test measures are unchanged, except BG2 Zc 2 at
 Qm 2 (jobs of five beats), which rose from 0.33 to 1.00 beats per cycle.
 
