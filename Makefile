@@ -19,6 +19,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include $(wildcard syn/synth.mk)
+include $(wildcard syn/pnr/pnr.mk)
 
 .PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule cycles mutants ci clean
 

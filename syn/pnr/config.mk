@@ -1,0 +1,57 @@
+# one configuration for every unit; GDR_UNIT selects the top and its parameters
+ifndef GDR_ROOT
+GDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+endif
+GDR_UNIT ?= harq_sram
+
+export PLATFORM = asap7
+export DESIGN_NAME = gdr_$(GDR_UNIT)
+export DESIGN_NICKNAME = gdr_$(GDR_UNIT)
+
+# layout sizes; see the layout section of doc/timing.rst for the reasons
+GDR_PARAMS_ldpc_core = LANES 8
+GDR_PARAMS_rate_recovery = LANES 16
+GDR_PARAMS_harq_mgr = PAGE_COUNT 128 NUM_CTX 4
+GDR_PARAMS_harq_sram = PAGE_COUNT 128
+GDR_PARAMS_llr_pool = PAGE_COUNT 16 INLINE 1
+GDR_PARAMS_sched = INLINE 1
+GDR_PARAMS_out_packer = LANES 32
+GDR_PARAMS_regs = LANES 96
+GDR_PARAMS_queue_mgr = INLINE 1
+export VERILOG_TOP_PARAMS = $(GDR_PARAMS_$(GDR_UNIT))
+
+GDR_PACKAGES = $(GDR_ROOT)/rtl/gdr_pkg.sv $(sort $(wildcard $(GDR_ROOT)/rtl/gdr_*_pkg.sv))
+GDR_TOPS = $(wildcard $(GDR_ROOT)/rtl/gdr_top_*.sv)
+export VERILOG_FILES = $(GDR_PACKAGES) \
+  $(filter-out $(GDR_PACKAGES) $(GDR_TOPS),$(sort $(wildcard $(GDR_ROOT)/rtl/gdr_*.sv)))
+export VERILOG_INCLUDE_DIRS = $(GDR_ROOT)/rtl
+export VERILOG_DEFINES = -D GDR_ASAP7_MACROS
+export SDC_FILE = $(GDR_ROOT)/syn/pnr/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# macros of the RAM wrappers
+GDR_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(GDR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GDR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 6 6
+export ADDER_MAP_FILE :=
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the register file has 6,818 ports, so its die is sized by the pins
+GDR_UTILIZATION_regs = 30
+export CORE_UTILIZATION = $(or $(GDR_UTILIZATION_$(GDR_UNIT)),40)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_DENSITY_LB_ADDON = 0.15
+export SKIP_LAST_GASP = 1
+
+# per-corner slack for the report script
+export POST_FINAL_REPORT_TCL = $(GDR_ROOT)/syn/pnr/corners.tcl
