@@ -206,3 +206,179 @@ Places where requests meet
      - the stored copy is written only when the row's segment ends, and is
        read only for the next row, which is never the same row unless Qm is 1,
        where the placed row's new state is kept instead
+
+Layout
+======
+
+The units are laid out one at a time by the OpenROAD flow (``$FLOW_HOME``) on
+ASAP7. ``make pnr`` runs every unit in the order of the table below and
+``make pnr-<unit>`` runs one (``make pnr-harq_sram``). One configuration,
+``syn/pnr/config.mk``, takes the unit name in ``GDR_UNIT`` and selects the top
+module, its parameters and the few settings that differ. One SDC,
+``syn/pnr/constraint.sdc``, serves every unit. The flow writes into
+``build/pnr/<unit>/`` (``flow.log``, ``logs/``, ``reports/``, ``results/``).
+
+After a unit, ``syn/pnr/report.py`` prints one line of figures from the flow's
+reports. The line says ``missed`` when either corner has negative setup or hold
+slack or the router left a DRC or antenna violation, and the target fails. A
+missing report, a report line that cannot be parsed or a unit that did not
+finish fails the script as well.
+
+Flow settings
+-------------
+
+* Yosys reads the RTL through ``read_slang`` (``SYNTH_HDL_FRONTEND = slang``)
+  with ``SYNTH_ARGS = -noabc`` and ``GDR_ASAP7_MACROS`` defined. The RAM
+  wrappers place fakeram and fakeregfile macros, listed in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+* Setup and hold are timed at the slow corner (WC, SS libraries) and the fast
+  corner (BC, FF libraries). The macros have one Liberty file, used at both.
+* The clock ``clk_i`` has a period of 1,876 ps. Every input and output has a
+  maximum external delay of 375 ps (a fifth of the cycle) and a minimum of
+  94 ps (a twentieth), reset included.
+* Port delays are given against a virtual clock whose source latency is
+  ``GDR_IO_LATENCY``. In the chip the flops at both ends of a port path are on
+  one balanced tree, so the ports should see the unit's own insertion delay.
+  It is 0 ps for every unit except ``gdr_harq_sram`` (1,000 ps), whose first
+  layout showed an insertion delay of 811 to 1,226 ps.
+* The core is 40% utilized, except ``gdr_regs`` at 30%, whose 6,818 ports need
+  the longer edge. Pins may sit one track apart, and macros have a 6 um halo,
+  because with 2 um the power grid could not reach a channel between macros.
+
+Sizes
+-----
+
+The requirements allow a reduced size for a unit of more than 40,000 cells.
+The machine used for layout has 24 GiB, 60,000 cells take about 18 GB, and
+about 30,000 cells route in an hour, so a larger unit is reduced to a size
+estimated from its ``make synth`` count to come near 30,000 cells. The counts
+at the reduced sizes were not yet measured. Counts from the flow's own
+synthesis are larger than those of ``make synth`` for the same RTL
+(``gdr_harq_mgr`` gives 64,509 cells at 128 pages against 39,249 at 1,024).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - requested size
+     - laid-out parameters
+     - cells (macros)
+     - reason
+   * - ``gdr_harq_sram``
+     - 256 KiB
+     - PAGE_COUNT=128
+     - 19,816 (32)
+     - as requested
+   * - ``gdr_regs``
+     - LANES=96
+     - LANES=96
+     - 27,826 (0)
+     - as requested
+   * - ``gdr_harq_mgr``
+     - 256 KiB
+     - PAGE_COUNT=128 NUM_CTX=4
+     - 64,509 (4) with 16 contexts
+     - four job contexts instead of 16
+   * - ``gdr_out_packer``
+     - LANES=96
+     - LANES=32
+     - 88,766 at LANES=96 in ``make synth``
+     - the datapath is LANES wide
+   * - ``gdr_llr_pool``
+     - PAGE_COUNT=512 INLINE=1
+     - PAGE_COUNT=16 INLINE=1
+     - 188,677 at 512 pages in ``make synth``
+     - the beat RAM at 512 pages is 1,024 register-file macros and a
+       256-to-1 read select
+   * - ``gdr_rate_recovery``
+     - LANES=96
+     - LANES=16
+     - 179,522 at LANES=96 in ``make synth``
+     - the datapath is LANES wide
+   * - ``gdr_ldpc_core``
+     - LANES=96
+     - LANES=8
+     - 241,424 at LANES=96 (engine synthesis)
+     - the datapath is LANES wide
+   * - ``gdr_queue_mgr``
+     - INLINE=1
+     - INLINE=1
+     - 60,549 (63)
+     - no size parameter, so it cannot be reduced
+   * - ``gdr_sched``
+     - INLINE=1
+     - INLINE=1
+     - 81,598 in ``make synth``
+     - no size parameter, so it cannot be reduced
+
+First layout of the HARQ storage
+--------------------------------
+
+The first layout of ``gdr_harq_sram`` (PAGE_COUNT=128, zero port latency)
+was stopped in global routing, after the figures below were read at the end
+of clock-tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - die
+     - 480 um square at 40% utilization, 89,376 um2 of macros and 2,167 um2
+       of cells
+   * - clock insertion delay
+     - 811 ps (flops) to 1,226 ps (macros), 407 ps of skew
+   * - hold repair
+     - 15,856 buffers, hold then met (+0.04 ps)
+   * - worst setup slack
+     - -984 ps, total -311 ns
+
+The failing paths end at the outputs. The worst runs from the output FIFO
+read pointer (``u_out.rd_ptr_q``) to ``rd_data_o[63]``. The register tree was
+delayed by eight buffers to match the macros, so the pointer is clocked at
+843 ps, and the data then crosses the die to the pin and arrives at 2,486 ps
+against 1,501 ps required. Hold was met only by slowing the input paths to the
+macro data pins by about 1 ns. Both failures come from the insertion delay of
+the tree, not from logic depth, so the second layout times the ports against
+the virtual clock with 1,000 ps of latency.
+
+Layout results
+--------------
+
+No unit had finished its layout when these figures were taken, so the table
+gives the stage reached and the last figures the flow printed. Figures after
+global routing use parasitics estimated from the global routes and are the
+worse of the two corners. They are not sign-off figures, and the target of
+every unit (all nets routed, no router DRC or antenna violation, no negative
+setup or hold slack at either corner) is open until ``syn/pnr/report.py``
+prints ``met`` for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - command
+     - state
+     - last figures
+   * - ``gdr_regs``
+     - ``make pnr-regs``
+     - in detailed routing, no violations at 20% of the first pass
+     - after global routing: setup +491 ps, hold +29 ps, no antenna
+       violation, 39,146 cells after buffering
+   * - ``gdr_harq_sram``
+     - ``make pnr-harq_sram``
+     - second layout in placement
+     - first layout after clock-tree synthesis: setup -984 ps, hold +0.04 ps
+   * - ``gdr_harq_mgr``, ``gdr_llr_pool``
+     - ``make pnr-harq_mgr``, ``make pnr-llr_pool``
+     - queued behind ``gdr_regs``
+     - none
+   * - ``gdr_out_packer``, ``gdr_ldpc_core``, ``gdr_rate_recovery``
+     - ``make pnr-out_packer``, ``make pnr-ldpc_core``, ``make pnr-rate_recovery``
+     - queued behind ``gdr_harq_sram``
+     - none; the cell counts at the reduced sizes are not yet known
+   * - ``gdr_queue_mgr``, ``gdr_sched``
+     - ``make pnr-queue_mgr``, ``make pnr-sched``
+     - not run
+     - 60,549 and about 82,000 cells at full size, beyond the memory of the
+       layout machine

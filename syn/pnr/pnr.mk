@@ -5,7 +5,7 @@ PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk GDR_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) WORK_HOME=.
 
-.PHONY: pnr pnr-report $(PNR_TARGETS) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: pnr $(PNR_TARGETS) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 # one unit at a time, smallest first
 pnr:

@@ -82,6 +82,8 @@ make vectors                 # py3gpp-encoded vectors into vec/
 make cycles                  # engine cycles per iteration against 1.15 times the circulants
 make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
+make pnr                     # layout of every unit by the OpenROAD flow ($FLOW_HOME), outside CI
+make pnr-harq_sram           # layout of one unit
 ```
 
 The harness commands:
@@ -103,6 +105,7 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps | +300 ps worst slack, 241,424 cells, 118 register-file macros | `yosys -c syn/synth_engine.tcl`, `sta syn/sta_engine.tcl` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
+| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not finished: `gdr_regs` in detailed routing (+491 ps setup, +29 ps hold after global routing); `gdr_harq_sram` -984 ps setup at the output ports in its first layout, second layout running; the other units queued or not run (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 99.4% or more | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,197) | missed: 19,325 to 22,143 cycles | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
@@ -140,14 +143,19 @@ which the test runner reads so they do not fail CI.
 5. Starting the HARQ prefetch of a busy queue's next jobs before dispatch
    (second review, R2-6) is not built. LA may therefore fall short of IN with
    one busy queue of short retransmissions.
-6. `make pnr` (layout of the units at a 96-lane engine and 256 KiB HARQ
-   storage, unit by unit from one config and SDC) does not exist yet, and the
+6. No unit layout has finished (`make pnr`, `doc/timing.rst`). Five units are
+   laid out at reduced sizes because they exceed 40,000 cells (engine
+   LANES=8, rate recovery LANES=16, output packer LANES=32, LLR pool 16
+   pages, HARQ manager four contexts). The queue manager (60,549 cells) and
+   the scheduler (about 82,000) have no size parameter and are not laid out.
+   The first layout of the 256 KiB HARQ storage missed setup by 984 ps at its
+   output ports because its clock insertion delay is 811 to 1,226 ps. The
    full-size design has not been synthesized as a whole. `make synth`
    synthesizes and times the units one by one with no wires and an ideal
-   clock (`doc/timing.rst`). The look-aside bus engines (`gdr_axi_rd`,
-   `gdr_axi_wr`, `gdr_llr_fetch`) and the HARQ card-memory back end are not in
-   it yet. The tightest unit margins are the LLR pool (+40 ps) and the HARQ
-   manager (+81 ps).
+   clock. The look-aside bus engines (`gdr_axi_rd`, `gdr_axi_wr`,
+   `gdr_llr_fetch`) and the HARQ card-memory back end are not in it yet. The
+   tightest unit margins are the LLR pool (+40 ps) and the HARQ manager
+   (+81 ps).
 7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
    synthesized netlist are not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
