@@ -7,7 +7,6 @@ from pathlib import Path
 
 CORNER_LINE = re.compile(
     r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+) hold_tns (-?[\d.]+)$")
-ANTENNA_LINE = re.compile(r"Found (\d+) net violations", re.IGNORECASE)
 
 
 class ReportError(Exception):
@@ -47,15 +46,6 @@ def read_corners(path):
     return corners
 
 
-def read_antennas(path):
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
-    counts = [int(match[1]) for match in ANTENNA_LINE.finditer(path.read_text())]
-    if not counts:
-        raise ReportError(f"{path}: no violation count")
-    return counts[-1]
-
-
 def unit_figures(unit):
     logs, reports = stage_dirs(unit)
     final_path = logs / "6_report.json"
@@ -74,7 +64,7 @@ def unit_figures(unit):
         "macro um2": metric(final, "finish__design__instance__area__macros", final_path),
         "util %": 100 * metric(final, "finish__design__instance__utilization", final_path),
         "DRC": metric(route, "detailedroute__route__drc_errors", route_path),
-        "antenna": read_antennas(reports / "drt_antennas.log"),
+        "antenna": metric(route, "detailedroute__antenna__violating__nets", route_path),
         "power mW": 1e3 * metric(final, "finish__power__total", final_path),
     }
 
