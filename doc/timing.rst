@@ -240,10 +240,12 @@ Flow settings
   ``GDR_IO_LATENCY``. In the chip the flops at both ends of a port path are on
   one balanced tree, so the ports should see the unit's own insertion delay.
   It is 0 ps for every unit except ``gdr_harq_sram`` (1,000 ps), whose first
-  layout showed an insertion delay of 811 to 1,226 ps.
+  layout showed an insertion delay of 811 to 1,226 ps. The tree of
+  ``gdr_regs``, laid out at 0 ps, has 273 to 316 ps.
 * The core is 40% utilized, except ``gdr_regs`` at 30%, whose 6,818 ports need
-  the longer edge. Pins may sit one track apart, and macros have a 6 um halo,
-  because with 2 um the power grid could not reach a channel between macros.
+  the longer edge. Pins may sit one track apart. Macros have a 6 um halo,
+  because with 2 um the power grid could not repair a narrow channel beside
+  them (PDN-0179).
 
 Sizes
 -----
@@ -362,7 +364,7 @@ prints ``met`` for it.
      - last figures
    * - ``gdr_regs``
      - ``make pnr-regs``
-     - in detailed routing, no violations at 20% of the first pass
+     - in detailed routing (first pass)
      - after global routing: setup +491 ps, hold +29 ps, no antenna
        violation, 39,146 cells after buffering
    * - ``gdr_harq_sram``
