@@ -108,7 +108,10 @@ module gdr_rr_gearbox
 
   assign fill_o = fill_q;
 
-  `GDR_ASSERT(no_overflow, push_i |-> (32'(fill_q) + 32'(push_count_i) <= GEAR_SLOTS))
+  // a push may fill the slots that a pop in the same cycle empties
+  `GDR_ASSERT(
+      no_overflow,
+      push_i |-> (32'(fill_q) + 32'(push_count_i) - (pop_i ? 32'(pop_count_i) : 0) <= GEAR_SLOTS))
   `GDR_ASSERT(no_underflow, pop_i |-> (pop_count_i <= fill_q))
   `GDR_ASSERT(push_count_range, push_i |-> (32'(push_count_i) + 32'(push_skip_i) <= IN_N))
   `GDR_ASSERT(pop_count_range, pop_i |-> (32'(pop_count_i) + 32'(pop_offset_i) <= OUT_N))

@@ -210,8 +210,9 @@ module gdr_rr_harq_buf
                                                                 : (LANE_W + 1)'(cv_geom_q.zc);
   assign block_len = (GEAR_W + 1)'(block_stop - (LANE_W + 1)'(cursor_q.lane));
 
+  // a word is taken when it fits after this cycle's pop
   assign pf_data_ready_o = (cv_state_q == CV_STREAM) && !run_in_done_q
-                           && (gear_fill <= (GEAR_W + 1)'(PUSH_ROOM));
+                           && ((32'(gear_fill) - (gear_pop ? 32'(gear_pop_count) : 0)) <= PUSH_ROOM);
   assign gear_push = pf_data_valid_i && pf_data_ready_o;
   assign gear_clear = (cv_state_q == CV_NEXT);
 

@@ -25,6 +25,8 @@ module gdr_rr_writeback
 );
 
   localparam int unsigned PAGE_WORDS_W = 6;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -128,8 +130,6 @@ module gdr_rr_writeback
                      || ((cursor_q.col == job_q.ncb_col) && (cursor_q.lane < job_q.ncb_lane));
   assign issue_len = in_buffer ? block_len : (POS_W + 1)'(BLOCK_LANES);
   assign issue_count = (GEAR_W + 1)'((issue_len < run_left) ? issue_len : run_left);
-  assign issue = (state_q == ST_STREAM) && (run_left != '0)
-                 && ((32'(gear_fill) + (pend_valid_q ? 32'(pend_count_q) : 0)) <= 32'(BLOCK_LANES));
   assign issue_read = issue && in_buffer;
 
   assign rd_valid_o = issue_read;
@@ -137,14 +137,61 @@ module gdr_rr_writeback
   assign rd_word_o = cursor_q.word;
   assign push_data = pend_read_q ? rd_data_i : '0;
 
-  // output register
-  logic out_valid_q;
-  gdr_harq_wb_t out_q;
+  // output queue
+  logic out_push;
+  gdr_harq_wb_t out_beat;
+  logic [OUT_COUNT_W-1:0] out_count;
   logic out_free;
   logic run_done;
   logic final_word;
 
-  assign out_free = !out_valid_q || wb_ready_i;
+  gdr_fifo #(
+      .WIDTH($bits(gdr_harq_wb_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(out_push),
+      .push_ready_o(out_free),
+      .push_data_i (out_beat),
+      .pop_valid_o (wb_valid_o),
+      .pop_ready_i (wb_ready_i),
+      .pop_data_o  (wb_o),
+      .count_o     (out_count)
+  );
+
+  always_comb begin
+    out_push = 1'b0;
+    out_beat = '0;
+    out_beat.jid = job_q.jid;
+    if ((state_q == ST_EMPTY) && out_free) begin
+      out_push = 1'b1;
+      out_beat.empty = 1'b1;
+      out_beat.last = 1'b1;
+    end else if (gear_pop) begin
+      out_push = 1'b1;
+      out_beat.page = out_page_q;
+      out_beat.word = out_word_q;
+      out_beat.last = final_word;
+      out_beat.data = DATA_W'(gear_out);
+    end
+  end
+
+  // A read is issued when its block fits next cycle, counting this cycle's pop and a pop next
+  // cycle that the output queue already has room for. Counting only the fill left the gearbox
+  // short of a word every other cycle.
+  logic [GEAR_W+1:0] fill_next;
+  logic pop_next;
+
+  assign fill_next = (GEAR_W + 2)'(gear_fill) + (pend_valid_q ? (GEAR_W + 2)'(pend_count_q) : '0)
+                     - (gear_pop ? (GEAR_W + 2)'(HARQ_WORD_LLRS) : '0);
+  assign pop_next = (fill_next >= (GEAR_W + 2)'(HARQ_WORD_LLRS))
+                    && ((32'(out_count) + 32'(gear_pop)) < OUT_DEPTH);
+  assign issue = (state_q == ST_STREAM) && (run_left != '0)
+                 && ((32'(fill_next) + 32'(issue_count))
+                     <= (GEAR_SLOTS + (pop_next ? HARQ_WORD_LLRS : 0)));
+
   assign gear_pop = (state_q == ST_STREAM) && out_free
                     && (gear_fill >= (GEAR_W + 1)'(HARQ_WORD_LLRS));
   assign run_done = gear_pop && (out_page_q == run_last_q) && (out_word_q == '1);
@@ -184,17 +231,11 @@ module gdr_rr_writeback
       pend_read_q <= 1'b0;
       pend_count_q <= '0;
       pend_skip_q <= '0;
-      out_valid_q <= 1'b0;
-      out_q <= '0;
     end else begin
       pend_valid_q <= issue;
       pend_read_q  <= issue_read;
       pend_count_q <= issue_count;
       pend_skip_q  <= in_buffer ? GEAR_W'(cursor_q.lane[BLOCK_SHIFT-1:0]) : '0;
-
-      if (out_valid_q && wb_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
 
       unique case (state_q)
         ST_IDLE: begin
@@ -211,11 +252,6 @@ module gdr_rr_writeback
         end
         ST_EMPTY: begin
           if (out_free) begin
-            out_valid_q <= 1'b1;
-            out_q <= '0;
-            out_q.jid <= job_q.jid;
-            out_q.empty <= 1'b1;
-            out_q.last <= 1'b1;
             state_q <= ST_FINISH;
           end
         end
@@ -253,14 +289,7 @@ module gdr_rr_writeback
             end
           end
           if (gear_pop) begin
-            out_valid_q <= 1'b1;
-            out_q.jid   <= job_q.jid;
-            out_q.page  <= out_page_q;
-            out_q.word  <= out_word_q;
-            out_q.empty <= 1'b0;
-            out_q.last  <= final_word;
-            out_q.data  <= DATA_W'(gear_out);
-            out_word_q  <= out_word_q + 1'b1;
+            out_word_q <= out_word_q + 1'b1;
             if (out_word_q == '1) begin
               out_page_q <= out_page_q + 1'b1;
             end
@@ -289,8 +318,6 @@ module gdr_rr_writeback
   end
 
   assign job_ready_o = (state_q == ST_IDLE);
-  assign wb_valid_o = out_valid_q;
-  assign wb_o = out_q;
   assign free_o = (state_q == ST_FINISH) && out_free;
   assign free_slot_o = slot_q;
 
