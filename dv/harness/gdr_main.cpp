@@ -26,6 +26,7 @@ const char* kUsage =
     "  --fair                         flood one queue and report shares and latency\n"
     "  --bler --model-only            BLER of the model against the float decoder\n"
     "  --throughput MIX               code blocks per 1,000 cycles (retx89, rate13, mixed)\n"
+    "  --trace FIRST-LAST             with --throughput, print the core handshakes in those cycles (inline build)\n"
     "options:\n"
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
@@ -46,6 +47,8 @@ struct Args {
   bool model_only = false;
   std::string snr = "0.5:0.25:3.0";
   int blocks = -1;
+  uint64_t trace_first = 0;
+  uint64_t trace_last = 0;
   int bg = 1;
   int zc = 384;
   double rate = 0.5;
@@ -101,6 +104,11 @@ bool parse(int argc, char** argv, Args& args) {
       args.fair.flood_queue = std::stoi(value());
     } else if (arg == "--offered") {
       args.fair.offered = std::stod(value());
+    } else if (arg == "--trace") {
+      const std::string window = value();
+      const size_t dash = window.find('-');
+      args.trace_first = std::stoull(window.substr(0, dash));
+      args.trace_last = dash == std::string::npos ? args.trace_first : std::stoull(window.substr(dash + 1));
     } else if (arg == "--blocks") {
       args.blocks = std::stoi(value());
     } else if (arg == "--snr") {
@@ -272,7 +280,7 @@ int main(int argc, char** argv) {
       }
       status = run_fair(*env, run);
     } else if (args.mode == "throughput") {
-      status = run_throughput(*env, ThroughputRun{args.mix, args.blocks});
+      status = run_throughput(*env, ThroughputRun{args.mix, args.blocks, args.trace_first, args.trace_last});
     }
   } catch (const TestFailure& failure) {
     status = 1;

@@ -2,6 +2,7 @@
 
 #include <bitset>
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <map>
 #include <string>
@@ -180,3 +181,117 @@ class CoreWatch : public Agent {
     read_ahead_pages(*top_->rootp, optional, 0);                                               \
     (probes).ahead_pages = static_cast<uint32_t>(optional);                                    \
   } while (0)
+
+#define GDR_TRACE_BIT(probes, bit, value) (probes).trace |= (value) ? (1u << (bit)) : 0u
+#define GDR_SAMPLE_TRACE(probes)                                                                     \
+  do {                                                                                               \
+    (probes).trace = 0;                                                                              \
+    GDR_TRACE_BIT(probes, 0, CORE(job_valid) && CORE(job_ready));                                    \
+    GDR_TRACE_BIT(probes, 1, CORE(harq_req_valid));                                                  \
+    GDR_TRACE_BIT(probes, 2, CORE(harq_req_valid) && CORE(harq_req_ready));                          \
+    GDR_TRACE_BIT(probes, 3, CORE(dispatch_valid) && CORE(dispatch_ready));                          \
+    GDR_TRACE_BIT(probes, 4, CORE(register_valid) && CORE(register_ready));                          \
+    GDR_TRACE_BIT(probes, 5, CORE(pool_rd_req_valid) && CORE(pool_rd_req_ready));                    \
+    GDR_TRACE_BIT(probes, 6, CORE(pool_rd_valid) && CORE(pool_rd_ready));                            \
+    GDR_TRACE_BIT(probes, 7, CORE(pool_rd_valid) && CORE(pool_rd_ready) && CORE(pool_rd_last));      \
+    GDR_TRACE_BIT(probes, 8, CORE(load_valid)[0]);                                                   \
+    GDR_TRACE_BIT(probes, 9, CORE(load_valid)[1]);                                                   \
+    GDR_TRACE_BIT(probes, 10, CORE(loaded_valid));                                                   \
+    GDR_TRACE_BIT(probes, 11, CORE(wb_valid) && CORE(wb_ready));                                     \
+    GDR_TRACE_BIT(probes, 12, CORE(wb_valid) && CORE(wb_ready) && (CORE(wb)[8] & 1u));               \
+    GDR_TRACE_BIT(probes, 13, CORE(harq_done_valid) && CORE(harq_done_ready));                       \
+    GDR_TRACE_BIT(probes, 14, CORE(hm_rd_req_valid_o) && CORE(hm_rd_req_ready_i));                   \
+    GDR_TRACE_BIT(probes, 15, CORE(hm_wr_valid_o) && CORE(hm_wr_ready_i));                           \
+    GDR_TRACE_BIT(probes, 16, CORE(dispatch_valid) && !CORE(dispatch_ready));                        \
+    GDR_TRACE_BIT(probes, 17, CORE(wb_valid) && !CORE(wb_ready));                                    \
+    GDR_TRACE_BIT(probes, 18, CORE(pf_data_valid) && !CORE(pf_data_ready));                          \
+    GDR_TRACE_BIT(probes, 19, CORE(pf_hdr_valid) && !CORE(pf_hdr_ready));                            \
+    GDR_TRACE_BIT(probes, 20, CORE(hm_rd_req_valid_o) && !CORE(hm_rd_req_ready_i));                  \
+    GDR_TRACE_BIT(probes, 21, CORE(hm_wr_valid_o) && !CORE(hm_wr_ready_i));                          \
+    GDR_TRACE_BIT(probes, 22, CORE(pool_rd_valid) && !CORE(pool_rd_ready));                          \
+    GDR_TRACE_BIT(probes, 23, CORE(pf_data_valid) && CORE(pf_data_ready));                           \
+    GDR_TRACE_BIT(probes, 24, CORE(pf_hdr_valid) && CORE(pf_hdr_ready));                             \
+    GDR_TRACE_BIT(probes, 25, CORE(harq_rsp_valid));                                                 \
+    GDR_TRACE_BIT(probes, 26, CORE(start_valid)[0] && CORE(start_ready)[0]);                         \
+    GDR_TRACE_BIT(probes, 27, CORE(start_valid)[1] && CORE(start_ready)[1]);                         \
+    GDR_TRACE_BIT(probes, 28, CORE(done_valid)[0]);                                                  \
+    GDR_TRACE_BIT(probes, 29, CORE(done_valid)[1]);                                                  \
+    GDR_TRACE_BIT(probes, 30, CORE(start_valid)[0] || CORE(start_valid)[1]);                         \
+    (probes).trace_rd_jid = CORE(pool_rd_req_jid);                                                   \
+    (probes).trace_loaded_jid = leading_jid(CORE(loaded_job), kEngJobBits);                          \
+    (probes).trace_wb_jid = (CORE(wb)[8] >> 12) & 0x1ffu;                                            \
+  } while (0)
+
+namespace gdr_tb {
+
+// Prints the core handshakes between two cycles: one line per run of a level
+// (first and last cycle, length) and one per job event with its identity
+class CoreTrace : public Agent {
+ public:
+  static constexpr int kLevels = 31;
+
+  CoreTrace(Sim& sim, uint64_t first, uint64_t last) : sim_(sim), first_(first), last_(last) { sim.add(this); }
+
+  void sample() override {
+    const uint64_t cycle = sim_.cycle();
+    if (sim_.in_reset() || cycle < first_ || cycle > last_) {
+      return;
+    }
+    static const char* const kNames[kLevels] = {
+        "job",          "harq_req_v",    "harq_req",   "dispatch", "register", "pool_rd_req", "pool_beat",
+        "pool_last",    "load0",         "load1",      "loaded",   "wb_beat",  "wb_last",     "harq_done",
+        "sram_rd",      "sram_wr",       "disp_wait",  "wb_stall", "pf_stall", "hdr_stall",   "sram_rd_stall",
+        "sram_wr_stall", "pool_stall",   "pf_word",    "pf_hdr",   "harq_rsp", "start0",      "start1",
+        "done0",        "done1",         "start_v"};
+    const CoreProbes& probes = sim_.dut().probes;
+    for (int bit = 0; bit < kLevels; bit++) {
+      const bool on = (probes.trace >> bit) & 1u;
+      if (on && !level_[bit]) {
+        since_[bit] = cycle;
+      }
+      if (!on && level_[bit]) {
+        std::printf("trace %8llu-%-8llu %-14s n=%llu\n", ull(since_[bit]), ull(cycle - 1), kNames[bit],
+                    ull(cycle - since_[bit]));
+      }
+      level_[bit] = on;
+    }
+    if (probes.trace & (1u << 5)) {
+      event(cycle, "pool_rd_req", probes.trace_rd_jid);
+    }
+    if (probes.trace & (1u << 10)) {
+      event(cycle, "loaded", probes.trace_loaded_jid);
+    }
+    if (probes.harq_rsp) {
+      std::printf("trace %8llu harq_rsp jid %x act %d\n", ull(cycle), probes.harq_jid, probes.harq_act);
+    }
+    if (probes.pf_hdr) {
+      std::printf("trace %8llu pf_hdr jid %x mask %x\n", ull(cycle), probes.pf_hdr_jid, probes.pf_written);
+    }
+    if (probes.trace & (1u << 12)) {
+      event(cycle, "wb_last", probes.trace_wb_jid);
+    }
+    for (int e = 0; e < 2; e++) {
+      if (probes.start[e]) {
+        event(cycle, e == 0 ? "start0" : "start1", probes.start_jid[e]);
+      }
+      if (probes.done[e]) {
+        event(cycle, e == 0 ? "done0" : "done1", probes.done_jid[e]);
+      }
+    }
+  }
+
+ private:
+  static unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+  static void event(uint64_t cycle, const char* name, uint32_t jid) {
+    std::printf("trace %8llu %s jid %x\n", ull(cycle), name, jid);
+  }
+
+  Sim& sim_;
+  uint64_t first_;
+  uint64_t last_;
+  bool level_[kLevels] = {};
+  uint64_t since_[kLevels] = {};
+};
+
+}  // namespace gdr_tb

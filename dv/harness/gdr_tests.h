@@ -77,6 +77,9 @@ int run_fair(Env& env, const FairRun& run);
 struct ThroughputRun {
   std::string mix;
   int blocks = 0;
+  // core handshakes printed between these cycles, none when last is zero
+  uint64_t trace_first = 0;
+  uint64_t trace_last = 0;
 };
 int run_throughput(Env& env, const ThroughputRun& run);
 

@@ -112,6 +112,10 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   env.strict_harq = false;
   env.stream_delay_max = 0;
   CoreWatch watch(env.sim());
+  std::unique_ptr<CoreTrace> trace;
+  if (run.trace_last > 0) {
+    trace.reset(new CoreTrace(env.sim(), run.trace_first, run.trace_last));
+  }
   std::vector<Flow> flows = mix_flows(run.mix);
   const int pool_share = 512 / static_cast<int>(flows.size());
   const int blocks = run.blocks > 0 ? run.blocks : (run.mix == "mixed" ? 256 : 160);
