@@ -32,7 +32,7 @@ struct CoreProbes {
   bool has_ahead = false;
   uint32_t ahead_pending = 0;
   uint32_t ahead_pages = 0;
-  // handshakes for the core trace (CoreTrace), inline build only
+  // handshakes for the core trace (CoreTrace)
   uint32_t trace = 0;
   uint32_t trace_rd_jid = 0;
   uint32_t trace_loaded_jid = 0;

@@ -118,6 +118,7 @@ class DutLookAside : public Dut {
     irq = top_->irq_o;
 #define CORE(net) top_->rootp->gdr_top_la__DOT__u_core__DOT__##net
     GDR_SAMPLE_PROBES(probes);
+    GDR_SAMPLE_TRACE(probes);
 #undef CORE
   }
 

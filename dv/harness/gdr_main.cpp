@@ -26,7 +26,7 @@ const char* kUsage =
     "  --fair                         flood one queue and report shares and latency\n"
     "  --bler --model-only            BLER of the model against the float decoder\n"
     "  --throughput MIX               code blocks per 1,000 cycles (retx89, rate13, mixed)\n"
-    "  --trace FIRST-LAST             with --throughput, print the core handshakes in those cycles (inline build)\n"
+    "  --trace FIRST-LAST             with --throughput, print the core handshakes in those cycles\n"
     "options:\n"
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
