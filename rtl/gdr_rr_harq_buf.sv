@@ -222,8 +222,9 @@ module gdr_rr_harq_buf
     return (GEAR_W + 1)'(stop - (LANE_W + 1)'(lane));
   endfunction
 
+  // a word is taken when it fits after this cycle's pop
   assign pf_data_ready_o = (cv_state_q == CV_STREAM) && !run_in_done_q
-                           && (gear_fill <= (GEAR_W + 1)'(PUSH_ROOM));
+                           && ((32'(gear_fill) - (gear_pop ? 32'(gear_pop_count) : 0)) <= PUSH_ROOM);
   assign gear_push = pf_data_valid_i && pf_data_ready_o;
   assign gear_clear = (cv_state_q == CV_NEXT);
 
