@@ -19,6 +19,8 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include $(wildcard syn/synth.mk)
+include $(wildcard dv/formal/formal.mk)
+include $(wildcard dv/coverage/coverage.mk)
 
 .PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule cycles mutants ci clean
 
@@ -74,7 +76,8 @@ mutants:
 # first, so the parallel runs that use them never build them twice
 ci:
 	$(PYTHON) scripts/run_suite.py --jobs 3 build/la/gdr_harness build/in/gdr_harness vectors :: \
-	  mutants elab-la elab-in lint-la lint-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in)
+	  mutants elab-la elab-in lint-la lint-in $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in) \
+	  $(addprefix formal-,$(FORMAL_SHORT)) $(FORMAL_SIM_TARGETS)
 
 clean:
 	rm -rf build vec

@@ -1,6 +1,7 @@
 #include "Vgdr_top_in.h"
 #include "gdr_dut.h"
 #include "verilated.h"
+#include "../coverage/gdr_coverage.h"
 
 namespace gdr_tb {
 
@@ -68,7 +69,7 @@ class DutInline : public Dut {
     top_->eval();
   }
 
-  void finish() override { top_->final(); }
+  void finish() override { top_->final(); gdr_write_coverage(top_->contextp()); }
 
  private:
   VerilatedContext* context_;

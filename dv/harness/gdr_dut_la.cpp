@@ -1,6 +1,7 @@
 #include "Vgdr_top_la.h"
 #include "gdr_dut.h"
 #include "verilated.h"
+#include "../coverage/gdr_coverage.h"
 
 namespace gdr_tb {
 
@@ -122,7 +123,7 @@ class DutLookAside : public Dut {
     top_->eval();
   }
 
-  void finish() override { top_->final(); }
+  void finish() override { top_->final(); gdr_write_coverage(top_->contextp()); }
 
  private:
   VerilatedContext* context_;

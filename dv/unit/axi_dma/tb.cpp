@@ -14,6 +14,7 @@
 #include "Vgdr_axi_dma_tb.h"
 #include "gdr_ldpc.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 namespace {
 
@@ -1085,6 +1086,7 @@ int main(int argc, char** argv) {
   bench.stats.expect(bench.interleaved() > 0, "read data interleaved across ids", bench.cycle());
 
   top->final();
+  gdr_write_coverage(top->contextp());
   std::printf("unit-axi_dma: %llu checks, %llu mismatches\n", (unsigned long long)bench.stats.checks,
               (unsigned long long)bench.stats.mismatches);
   return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;

@@ -10,6 +10,7 @@
 
 #include "Vgdr_bg_tables_tb.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 namespace {
 
@@ -176,6 +177,7 @@ int main(int argc, char** argv) {
   }
 
   dut->final();
+  gdr_write_coverage(dut->contextp());
   std::printf("unit-bg_rom: %llu checks, %llu mismatches\n", (unsigned long long)stats.checks,
               (unsigned long long)stats.mismatches);
   return stats.checks == 0 || stats.mismatches != 0 ? 1 : 0;

@@ -10,6 +10,7 @@
 
 #include "Vgdr_circ_shifter.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #if !defined(TB_LANES) || !defined(TB_WIDTH) || !defined(TB_STAGES)
 #error "TB_LANES, TB_WIDTH and TB_STAGES must match the verilated parameters"
@@ -201,6 +202,7 @@ int main(int argc, char** argv) {
   for (unsigned i = 0; i < kStages + 2; ++i) step(-1, false);
 
   dut->final();
+  gdr_write_coverage(dut->contextp());
   if (context->gotError()) {
     std::printf("assertion failed in the design\n");
     ++stats.mismatches;

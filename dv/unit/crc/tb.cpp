@@ -8,6 +8,7 @@
 
 #include "Vgdr_crc_tb.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 namespace {
 
@@ -103,7 +104,7 @@ class Bench {
     for (unsigned i = 0; i < cycles; ++i) tick();
   }
 
-  void final_eval() { top_->final(); }
+  void final_eval() { top_->final(); gdr_write_coverage(top_->contextp()); }
 
  private:
   std::unique_ptr<Vgdr_crc_tb> top_;

@@ -16,6 +16,7 @@
 using Top = Vgdr_harq_axi;
 #else
 #include "Vgdr_harq_sram.h"
+#include "../../coverage/gdr_coverage.h"
 using Top = Vgdr_harq_sram;
 #endif
 
@@ -544,5 +545,6 @@ int main(int argc, char** argv) {
   std::printf("unit-harq_backend %s: %llu checks, %llu mismatches\n", TB_AXI ? "axi" : "sram",
               (unsigned long long)bench.stats.checks, (unsigned long long)bench.stats.mismatches);
   top->final();
+  gdr_write_coverage(top->contextp());
   return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;
 }

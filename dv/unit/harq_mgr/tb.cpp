@@ -13,6 +13,7 @@
 
 #include "Vgdr_harq_mgr.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #ifndef TB_PAGES
 #error "TB_PAGES must match the verilated PAGE_COUNT"
@@ -1140,5 +1141,6 @@ int main(int argc, char** argv) {
   std::printf("unit-harq_mgr: %llu checks, %llu mismatches\n", (unsigned long long)bench.stats.checks,
               (unsigned long long)bench.stats.mismatches);
   top->final();
+  gdr_write_coverage(top->contextp());
   return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;
 }

@@ -14,6 +14,7 @@
 #include "gdr_ratematch.h"
 #include "gdr_segment.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #if !defined(TB_LANES) || !defined(TB_INLINE)
 #error "TB_LANES and TB_INLINE must match the verilated parameters"
@@ -834,6 +835,7 @@ int Bench::run() {
   }
 
   top_->final();
+  gdr_write_coverage(top_->contextp());
   int statuses = 0;
   for (int s = 0; s < 32; s++) statuses += status_seen_[s] ? 1 : 0;
   std::printf("statuses seen:");

@@ -16,6 +16,7 @@
 #include "gdr_encoder.h"
 #include "gdr_model.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #ifndef TB_LANES
 #error "TB_LANES must be defined"
@@ -234,7 +235,7 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() { top_->final(); gdr_write_coverage(top_->contextp()); }
 
   // runs every job to its readout; returns the number of mismatches
   int run(std::vector<Job>& jobs, uint64_t reset_at_cycle) {

@@ -10,6 +10,7 @@
 
 #include "Vgdr_pool_tb.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #ifndef TB_INLINE
 #error "TB_INLINE must match the verilated INLINE parameter"
@@ -74,7 +75,7 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) share_[q] = 32;
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() { dut_->final(); gdr_write_coverage(dut_->contextp()); }
 
   Stats stats;
 

@@ -11,6 +11,7 @@
 
 #include "Vgdr_out_packer_tb.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #if !defined(TB_LANES) || !defined(TB_INLINE)
 #error "TB_LANES and TB_INLINE must match the verilated parameters"
@@ -934,6 +935,7 @@ int main(int argc, char** argv) {
   bench.prepare();
   bench.run();
   top->final();
+  gdr_write_coverage(top->contextp());
 
   const uint64_t checks = interrupted.stats.checks + bench.stats.checks;
   const uint64_t mismatches = interrupted.stats.mismatches + bench.stats.mismatches;

@@ -13,6 +13,7 @@
 
 #include "Vgdr_queue_mgr.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #if !defined(TB_INLINE)
 #error "TB_INLINE must match the verilated parameter"
@@ -895,6 +896,7 @@ int Bench::run() {
   settle(50);
 
   top_->final();
+  gdr_write_coverage(top_->contextp());
   std::printf("unit-queue_mgr: %llu checks, %llu mismatches (INLINE %d)\n",
               (unsigned long long)stats_.checks, (unsigned long long)stats_.mismatches,
               kInline ? 1 : 0);

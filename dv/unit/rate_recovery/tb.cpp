@@ -14,6 +14,7 @@
 #include "gdr_basegraph.h"
 #include "gdr_ratematch.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #ifndef TB_LANES
 #error "TB_LANES must match the verilated LANES parameter"
@@ -271,6 +272,11 @@ class Bench {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb_rate_recovery>(context_.get());
     for (size_t i = 0; i < jobs_.size(); i++) dispatch_queue_.push_back(static_cast<int>(i));
+  }
+
+  ~Bench() {
+    top_->final();
+    gdr_write_coverage(context_.get());
   }
 
   // stops in mid-traffic, resets the block and starts over with a new job list

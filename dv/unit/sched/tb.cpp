@@ -12,6 +12,7 @@
 
 #include "Vgdr_sched_tb.h"
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #ifndef TB_INLINE
 #error "TB_INLINE must match the verilated INLINE parameter"
@@ -117,7 +118,7 @@ class Bench {
     }
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() { dut_->final(); gdr_write_coverage(dut_->contextp()); }
 
   Stats stats;
   int weight[kQueues];
