@@ -320,3 +320,120 @@ of more than one segment need a lifting size of at least 208. The flood run
 with 2,000 blocks, the other vector files and the BLER sweep are run by hand
 with the commands above. Coverage, formal proofs and mutants are not part of
 the harness.
+
+Formal proofs
+-------------
+
+Each proof is a wrapper in ``dv/formal`` that instantiates one unit at a
+small size and drives every input from a single free stimulus vector. Inputs
+are kept legal by construction (a request that the unit's rules forbid is
+turned into an idle cycle), so the only assumption is a reset in the first
+cycle. Reset may also be asserted at any later cycle. The wrapper holds an
+independent reference and states the properties as clocked one-expression
+``assert property`` statements, which Yosys (``read_slang``) and Verilator
+both accept. The proofs read the RTL with ``SYNTHESIS`` defined, so the
+unit's own assertions are left to simulation. ``make formal-sim`` runs the
+same wrappers in Verilator for 200,000 cycles of random stimulus with a reset
+about every 4,096 cycles, where the unit's assertions are active as well.
+
+A proof is either complete (k-induction or PDR, for every reachable state)
+or bounded, in which case every behaviour up to the stated number of cycles
+after reset is covered. A proof that runs past its time-out of 20 minutes
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - reference and properties
+     - method
+     - result
+   * - ``circ_shifter``
+     - ``gdr_circ_shifter``, 2-bit lanes: 8 lanes at 1, 2 and 4 stages, 13
+       lanes at 3 stages
+     - direct rotation, lane l takes lane (l + shift) mod Zc and lanes from
+       Zc up are zero, for every Zc from 1 to the lane count and every
+       shift up to Zc; output valid exactly STAGES cycles after input
+     - k-induction
+     - proved, 2 to 3 s per task
+   * - ``fifo``
+     - ``gdr_fifo``, 3-bit words, depth 1, 3 and 4
+     - reference queue: count, ready, valid and pop data in push order;
+       flush empties the queue and drops a push of the same cycle
+     - PDR
+     - proved, 2 to 10 s per task
+   * - ``ram``
+     - ``gdr_ram_1r1w`` and ``gdr_ram_1p``, 2-bit words, depth 4 and 5
+     - shadow array: a read returns the last word written to its address
+       since reset, a read in the cycle of a write to the same address
+       returns the old word, read data hold until the next read
+     - PDR
+     - proved, 3 to 4 s per task
+   * - ``crc``
+     - ``gdr_crc``, 8-bit beats, CRC24A, CRC24B and CRC16
+     - bitwise register, data bit 0 first: the remainder equals the bitwise
+       CRC of the beat with bits from ``bits_i`` up taken as zero; while no
+       short beat was followed by more data, ``zero_o`` is set exactly when
+       the bitwise CRC of the bits given is zero
+     - PDR, any length
+     - proved, 9 to 123 s per task
+   * - ``harq_alloc``
+     - ``gdr_harq_alloc``, 4 pages, queues 0 and 15, quotas 0 to 15, page
+       count register 0 to 15
+     - page ownership: no page is handed out while a chain holds it, pages
+       come from the usable range, the free count equals the usable pages
+       less those taken, ``check_ok_o`` matches the quota and pool rule, no
+       queue holds more than its quota, reserved pages are always free
+     - bounded, 12 cycles
+     - no failure up to 12 cycles, 355 s
+   * - ``pool_alloc``
+     - ``gdr_pool_alloc``, 4 pages, prefetch of 2, two chains
+     - page ownership as above, free count, next-page lookups return the
+       link written for that page, a free page reaches the prefetch output
+       within 3 cycles
+     - bounded, 12 cycles
+     - no failure up to 12 cycles, 21 s
+   * - ``out_order``
+     - ``gdr_out_order`` at full size, registrations on queues 0 and 15
+     - per-queue sequence numbers: every release is the oldest job of its
+       queue not yet released (in order, never twice, never unregistered),
+       with its own job identity, and a decoded job leaves only after its
+       engine, fill and HARQ events
+     - bounded, 10 cycles
+     - no failure up to 10 cycles, 388 s
+
+The environments keep these rules of the surrounding units. The HARQ
+allocator gets one reservation at a time whose pages are popped before the
+next, as the process table issues them, and a page is returned only by the
+queue that holds it. Quotas and the page count are fixed after reset. The
+LLR-pool allocator gets chains that the wrapper builds page by page and
+returns whole, in a cycle that does not add to the returned chain. The order
+lists get at most one engine, fill and HARQ event per decoded job and an
+output slot that no other job in flight holds.
+
+The allocator proofs show that a page is never handed out twice when every
+holder returns only its own pages. The chains themselves are kept by
+``gdr_harq_proc`` and ``gdr_llr_pool``, which are not proved. The per-queue
+share of the LLR pool is counted in ``gdr_llr_pool`` and is not proved. The
+CRC unit at 256-bit beats, the shifter at 96 lanes and the allocators at 8
+pages are run in ``make formal-sim`` only.
+
+``make formal`` runs every proof, two at a time, and ``make formal-short``
+runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
+are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
+for the complete proofs. ``make ci`` runs the complete proofs and ``make
+formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
+Every wrapper of ``make formal-sim`` passes except ``formal-sim-fifo_d3``
+(below).
+
+Findings
+~~~~~~~~
+
+``gdr_fifo``'s own ``pop_stable`` assertion fires when ``flush_i`` rises in
+the cycle after a stalled pop, because its consequent requires the pop side
+to stay valid through the flush. The FIFO itself behaves as the reference
+(the proof passes), and every instance in the design ties ``flush_i`` low,
+so the fault is latent. ``formal-sim-fifo_d3`` fails on it and is listed as a
+known failure, and ``formal-sim-fifo_d4_no_flush`` runs the same wrapper with
+the flush tied low as in the design.

@@ -1,18 +1,15 @@
 [tasks]
 pages4
-pages8
 
 [options]
 mode bmc
-pages4: depth 12
-pages8: depth 10
+depth 12
 
 [engines]
 abc bmc3
 
 [script]
 pages4: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_ram_1r1w.sv gdr_harq_alloc.sv gdr_harq_alloc_prop.sv --top gdr_harq_alloc_prop -G PAGE_COUNT=4
-pages8: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_ram_1r1w.sv gdr_harq_alloc.sv gdr_harq_alloc_prop.sv --top gdr_harq_alloc_prop -G PAGE_COUNT=8
 prep -top gdr_harq_alloc_prop
 
 [files]

@@ -82,6 +82,9 @@ make vectors                 # py3gpp-encoded vectors into vec/
 make cycles                  # engine cycles per iteration against 1.15 times the circulants
 make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
+make formal                  # SymbiYosys proofs (make formal-short: the complete proofs only)
+make formal-sim              # the proof wrappers in Verilator on random stimulus
+make coverage                # merged line, branch, toggle and cover-point coverage, per unit
 ```
 
 The harness commands:
@@ -148,8 +151,7 @@ which the test runner reads so they do not fail CI.
    `gdr_axi_wr`, `gdr_llr_fetch`) and the HARQ card-memory back end are not in
    it yet. The tightest unit margins are the LLR pool (+40 ps) and the HARQ
    manager (+81 ps).
-7. Coverage, formal proofs (SymbiYosys) and the gate-level check of a
-   synthesized netlist are not run.
+7. The gate-level check of a synthesized netlist is not run.
 8. The scheduler makes one dispatch or retirement at a time (at least 7
    cycles plus the HARQ reservation per dispatch, 5 per retirement), and the
    HARQ manager serializes its table operations. Neither limits the measured
