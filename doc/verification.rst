@@ -437,3 +437,47 @@ to stay valid through the flush. The FIFO itself behaves as the reference
 so the fault is latent. ``formal-sim-fifo_d3`` fails on it and is listed as a
 known failure, and ``formal-sim-fifo_d4_no_flush`` runs the same wrapper with
 the flush tied low as in the design.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench, the proof wrappers of ``make
+formal-sim`` and both top-level builds with Verilator coverage, runs their
+suites, merges the data with ``verilator_coverage`` and prints one line per
+RTL file (``dv/coverage/report.py``). The builds and runs take place in a
+tree of links under ``build/coverage``, so they never replace the models of
+``make test``. Unit builds collect line, branch and toggle points. The
+384-lane top-level builds collect line and branch points and the cover
+points only, because toggle points make a model that did not finish
+compiling in half an hour. A point counts as hit when any instance of its
+file hit it in any test. The target is 90% of the lines and of the branches
+of every unit. ``build/coverage/annotated`` holds the annotated sources.
+
+Cover points of the job space are bound into ``gdr_core`` in the top-level
+coverage builds (``dv/coverage/gdr_func_cov.sv``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - cover points
+   * - dispatch
+     - each graph with each of the eight lifting-size sets and with Zc 384,
+       Qm 1, 2, 4, 6 and 8, rv 0 to 3, HARQ off, refused, combine and append,
+       a new-data indicator on a retransmission, several code blocks,
+       limited buffer
+   * - decode end
+     - per engine: early termination on and converged, early termination
+       on and stopped at the limit, early termination off
+   * - completion
+     - each of the 18 status codes, code-block CRC failure, transport-block
+       CRC pass and failure, soft bits not stored
+   * - flush and reset
+     - a flush request, a flush while an engine is busy, reset release,
+       reset asserted while an engine is busy
+   * - corner cases of the requirements
+     - rv3 with E above Ncb and fillers inside the circular buffer; a
+       retransmission with another Qm or E than the first; a queue flushed
+       with blocks in both engines and a HARQ access pending; a transport
+       block whose last code block ends before an earlier one and fails the
+       transport-block CRC; a retransmission whose soft bits are not stored

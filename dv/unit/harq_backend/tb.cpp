@@ -10,13 +10,13 @@
 #include <vector>
 
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #if TB_AXI
 #include "Vgdr_harq_axi.h"
 using Top = Vgdr_harq_axi;
 #else
 #include "Vgdr_harq_sram.h"
-#include "../../coverage/gdr_coverage.h"
 using Top = Vgdr_harq_sram;
 #endif
 
