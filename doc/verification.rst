@@ -481,3 +481,355 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
        with blocks in both engines and a HARQ access pending; a transport
        block whose last code block ends before an earlier one and fails the
        transport-block CRC; a retransmission whose soft bits are not stored
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured in this order: ``make coverage-unit`` (every
+unit testbench and proof wrapper, 2,550 s with one job, ``unit-ldpc_core``
+and ``unit-harq_backend`` run again after a fix to the coverage writer) and
+``make coverage-top`` for the look-aside suite (33 targets, 693 s of runs
+after a 31-minute build of the instrumented model), then ``make
+coverage-report``. The top-level suite of the inline build was not run under
+coverage, because its instrumented build did not finish in the time given to
+this run. A Verilator line point is a block of statements, so the counts are
+smaller than the number of source lines. The packages and the two tops have
+no coverage points, and ``gdr_apb_slave`` is used by the inline top only, so
+it is not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+     - toggles
+     - 90% lines and branches
+   * - ``gdr_axi_rd``
+     - 25/25 (100.0%)
+     - 26/26 (100.0%)
+     - 2591/3138 (82.6%)
+     - met
+   * - ``gdr_axi_wr``
+     - 25/25 (100.0%)
+     - 56/56 (100.0%)
+     - 2080/2674 (77.8%)
+     - met
+   * - ``gdr_axil_slave``
+     - 2/2 (100.0%)
+     - 26/26 (100.0%)
+     - -
+     - met
+   * - ``gdr_bg_pkg``
+     - 58/58 (100.0%)
+     - 10/10 (100.0%)
+     - -
+     - met
+   * - ``gdr_bg_rom``
+     - 517/517 (100.0%)
+     - 2/2 (100.0%)
+     - 526/532 (98.9%)
+     - met
+   * - ``gdr_circ_shifter``
+     - 7/7 (100.0%)
+     - 12/12 (100.0%)
+     - 9998/10010 (99.9%)
+     - met
+   * - ``gdr_core``
+     - 2/2 (100.0%)
+     - 2/4 (50.0%)
+     - -
+     - missed
+   * - ``gdr_crc``
+     - 7/11 (63.6%)
+     - 2/4 (50.0%)
+     - 1308/1308 (100.0%)
+     - missed
+   * - ``gdr_fifo``
+     - 7/7 (100.0%)
+     - 10/10 (100.0%)
+     - 1577/1580 (99.8%)
+     - met
+   * - ``gdr_harq_alloc``
+     - 6/6 (100.0%)
+     - 20/20 (100.0%)
+     - 909/1430 (63.6%)
+     - met
+   * - ``gdr_harq_axi``
+     - 15/15 (100.0%)
+     - 32/32 (100.0%)
+     - 2509/3104 (80.8%)
+     - met
+   * - ``gdr_harq_inflight``
+     - 12/12 (100.0%)
+     - 28/28 (100.0%)
+     - 3314/3668 (90.3%)
+     - met
+   * - ``gdr_harq_mgr``
+     - 1/1 (100.0%)
+     - 4/4 (100.0%)
+     - 2537/3092 (82.1%)
+     - met
+   * - ``gdr_harq_prefetch``
+     - 11/11 (100.0%)
+     - 26/26 (100.0%)
+     - 1189/1352 (87.9%)
+     - met
+   * - ``gdr_harq_proc``
+     - 38/38 (100.0%)
+     - 83/84 (98.8%)
+     - 4979/6938 (71.8%)
+     - met
+   * - ``gdr_harq_sram``
+     - 3/3 (100.0%)
+     - 8/8 (100.0%)
+     - 242/244 (99.2%)
+     - met
+   * - ``gdr_harq_wb``
+     - 4/4 (100.0%)
+     - 14/14 (100.0%)
+     - 517/552 (93.7%)
+     - met
+   * - ``gdr_irq_coalesce``
+     - 3/3 (100.0%)
+     - 5/6 (83.3%)
+     - 131/190 (68.9%)
+     - missed
+   * - ``gdr_job_parser``
+     - 60/60 (100.0%)
+     - 58/58 (100.0%)
+     - 477/674 (70.8%)
+     - met
+   * - ``gdr_ldpc_core``
+     - 18/19 (94.7%)
+     - 31/32 (96.9%)
+     - 1408/1422 (99.0%)
+     - met
+   * - ``gdr_ldpc_fetch``
+     - 29/29 (100.0%)
+     - 26/26 (100.0%)
+     - 1030/1040 (99.0%)
+     - met
+   * - ``gdr_ldpc_lane_array``
+     - 27/28 (96.4%)
+     - 54/54 (100.0%)
+     - 2412/2412 (100.0%)
+     - met
+   * - ``gdr_ldpc_readout``
+     - 10/10 (100.0%)
+     - 10/10 (100.0%)
+     - 1143/1158 (98.7%)
+     - met
+   * - ``gdr_ldpc_sched``
+     - 35/35 (100.0%)
+     - 36/36 (100.0%)
+     - 2662/2670 (99.7%)
+     - met
+   * - ``gdr_llr_fetch``
+     - 4/5 (80.0%)
+     - 7/8 (87.5%)
+     - 1629/1738 (93.7%)
+     - missed
+   * - ``gdr_llr_pool``
+     - 54/57 (94.7%)
+     - 115/118 (97.5%)
+     - 4122/4886 (84.4%)
+     - met
+   * - ``gdr_out_cpl``
+     - 3/3 (100.0%)
+     - 6/6 (100.0%)
+     - 856/918 (93.2%)
+     - met
+   * - ``gdr_out_deseg``
+     - 31/31 (100.0%)
+     - 49/50 (98.0%)
+     - 4526/4894 (92.5%)
+     - met
+   * - ``gdr_out_gather``
+     - 12/12 (100.0%)
+     - 30/30 (100.0%)
+     - 2460/2464 (99.8%)
+     - met
+   * - ``gdr_out_order``
+     - 17/17 (100.0%)
+     - 38/38 (100.0%)
+     - 2970/3378 (87.9%)
+     - met
+   * - ``gdr_out_packer``
+     - -
+     - -
+     - 1645/1784 (92.2%)
+     - met
+   * - ``gdr_out_slots``
+     - 5/5 (100.0%)
+     - 10/10 (100.0%)
+     - 1034/1040 (99.4%)
+     - met
+   * - ``gdr_pool_alloc``
+     - 4/4 (100.0%)
+     - 22/22 (100.0%)
+     - 422/430 (98.1%)
+     - met
+   * - ``gdr_queue_fetch``
+     - 16/16 (100.0%)
+     - 43/44 (97.7%)
+     - 3578/3772 (94.9%)
+     - met
+   * - ``gdr_queue_mgr``
+     - 21/21 (100.0%)
+     - 60/64 (93.8%)
+     - 4895/5792 (84.5%)
+     - met
+   * - ``gdr_queue_ring``
+     - 20/20 (100.0%)
+     - 32/32 (100.0%)
+     - 1037/1062 (97.6%)
+     - met
+   * - ``gdr_ram_1p``
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 1588/1588 (100.0%)
+     - met
+   * - ``gdr_ram_1r1w``
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 1652/1812 (91.2%)
+     - met
+   * - ``gdr_rate_recovery``
+     - 11/12 (91.7%)
+     - 19/20 (95.0%)
+     - 4724/4918 (96.1%)
+     - met
+   * - ``gdr_regs``
+     - 75/84 (89.3%)
+     - 21/40 (52.5%)
+     - -
+     - missed
+   * - ``gdr_rr_combine``
+     - 31/32 (96.9%)
+     - 33/34 (97.1%)
+     - 2235/2326 (96.1%)
+     - met
+   * - ``gdr_rr_deinterleave``
+     - 10/10 (100.0%)
+     - 26/26 (100.0%)
+     - 1854/1854 (100.0%)
+     - met
+   * - ``gdr_rr_divider``
+     - 3/3 (100.0%)
+     - 8/8 (100.0%)
+     - 388/392 (99.0%)
+     - met
+   * - ``gdr_rr_gearbox``
+     - 14/14 (100.0%)
+     - 10/10 (100.0%)
+     - 1366/1394 (98.0%)
+     - met
+   * - ``gdr_rr_harq_buf``
+     - 22/23 (95.7%)
+     - 80/80 (100.0%)
+     - 3098/3170 (97.7%)
+     - met
+   * - ``gdr_rr_position``
+     - 46/46 (100.0%)
+     - 58/58 (100.0%)
+     - 3605/3790 (95.1%)
+     - met
+   * - ``gdr_rr_setup``
+     - 21/21 (100.0%)
+     - 40/40 (100.0%)
+     - 3242/3344 (96.9%)
+     - met
+   * - ``gdr_rr_stage``
+     - 17/17 (100.0%)
+     - 18/18 (100.0%)
+     - 1166/1182 (98.6%)
+     - met
+   * - ``gdr_rr_writeback``
+     - 12/13 (92.3%)
+     - 46/48 (95.8%)
+     - 1563/1696 (92.2%)
+     - met
+   * - ``gdr_rst_sync``
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+     - -
+     - met
+   * - ``gdr_sched``
+     - 30/31 (96.8%)
+     - 62/62 (100.0%)
+     - 1965/2496 (78.7%)
+     - met
+   * - ``gdr_sched_admit``
+     - 49/49 (100.0%)
+     - 72/72 (100.0%)
+     - 1732/2634 (65.8%)
+     - met
+   * - ``gdr_sched_dwrr``
+     - 16/16 (100.0%)
+     - 25/30 (83.3%)
+     - 311/408 (76.2%)
+     - missed
+   * - ``gdr_sched_fetch``
+     - 12/12 (100.0%)
+     - 32/32 (100.0%)
+     - 1750/2176 (80.4%)
+     - met
+   * - ``gdr_stream_egress``
+     - 16/16 (100.0%)
+     - 27/28 (96.4%)
+     - 2545/2604 (97.7%)
+     - met
+   * - ``gdr_stream_ingress``
+     - 12/13 (92.3%)
+     - 8/8 (100.0%)
+     - 2252/2270 (99.2%)
+     - met
+   * - all units
+     - 1511/1536 (98.4%)
+     - 1588/1634 (97.2%)
+     - 109749/121400 (90.4%)
+     - 
+
+The target of 90% of lines and branches is missed for ``gdr_core``,
+``gdr_crc``, ``gdr_irq_coalesce``, ``gdr_llr_fetch``, ``gdr_regs`` and
+``gdr_sched_dwrr``. Of 150 cover points, 103 were hit. Every bin of graph,
+Qm, rv, HARQ action, early termination, flush and reset was hit, and so was
+each corner case of the requirements (the flush with blocks in both engines
+on queue 0 only). Not hit were the BG1 lifting-size sets 4, 6 and 7, the
+statuses ``ERR_LLR_COUNT`` and ``ERR_POOL`` of the inline build, the same
+flush corner on queues 1 to 15, and the interrupt timer on most queues.
+
+The 71 line and branch points left uncovered (``build/coverage/uncovered.txt``)
+have these causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - points
+     - cause
+   * - ``gdr_regs``, ``gdr_queue_mgr``, ``gdr_core``, ``gdr_stream_ingress``,
+       ``gdr_stream_egress``
+     - 36
+     - paths of the inline build (APB windows, on-chip rings, the fixed page
+       count, the stream ports), whose top-level suite was not run under
+       coverage; also ring sizes above 2^16, which no test programs
+   * - ``gdr_crc``
+     - 6
+     - the function that builds the CRC matrix, which runs at elaboration only
+   * - ``gdr_sched_dwrr``
+     - 5
+     - saturation of a deficit, which no test drives to its limit
+   * - ``gdr_llr_fetch``
+     - 2
+     - host LLRs below the 6-bit minimum, which no test sends
+   * - ``gdr_llr_pool``, ``gdr_rate_recovery``, ``gdr_rr_*``, ``gdr_ldpc_*``,
+       ``gdr_sched``, ``gdr_queue_fetch``, ``gdr_out_deseg``,
+       ``gdr_harq_proc``, ``gdr_irq_coalesce``
+     - 22
+     - default arms of complete case statements and single branches not yet
+       analysed one by one
+
+No new test was added for these points. Coverage takes over an hour in all
+and does not run in CI.

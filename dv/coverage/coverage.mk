@@ -31,7 +31,9 @@ coverage-tree:
 	@for item in Makefile rtl dv scripts sw syn; do \
 	  ln -sfn $(CURDIR)/$$item $(COVERAGE_DIR)/tree/$$item; done
 	@for variant in la in; do \
-	  { cat rtl/gdr_$$variant.f; echo dv/coverage/gdr_func_cov.sv; } > $(COVERAGE_DIR)/tree/cov_$$variant.f; done
+	  list=$(COVERAGE_DIR)/tree/cov_$$variant.f; \
+	  { cat rtl/gdr_$$variant.f; echo dv/coverage/gdr_func_cov.sv; } > $$list.new; \
+	  cmp -s $$list.new $$list && rm $$list.new || mv $$list.new $$list; done
 
 coverage-top: coverage-tree
 	$(COVERAGE_ENV) VERILATOR="$(VERILATOR) $(COVERAGE_TOP_FLAGS)" $(COVERAGE_SUITE) \
@@ -43,6 +45,7 @@ coverage-unit: coverage-tree
 
 coverage-report:
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
-	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/report.txt
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt > $(COVERAGE_DIR)/report.txt
 	@cat $(COVERAGE_DIR)/report.txt
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null

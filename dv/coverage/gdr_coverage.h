@@ -1,7 +1,6 @@
 #ifndef GDR_COVERAGE_H
 #define GDR_COVERAGE_H
 
-#include <cstdint>
 #include <cstdlib>
 #include <string>
 
@@ -13,13 +12,19 @@
 #endif
 
 // Writes the coverage of a coverage build into $GDR_COVERAGE_DIR, one file per
-// process, so a test that runs several models never overwrites its own data.
+// call, so a test that runs several models never overwrites its own data.
 inline void gdr_write_coverage(VerilatedContext* context) {
 #if VM_COVERAGE
   const char* dir = std::getenv("GDR_COVERAGE_DIR");
   std::string path = dir ? std::string(dir) : std::string(".");
-  path += "/cov_" + std::to_string(getpid()) + "_" + std::to_string(reinterpret_cast<uintptr_t>(context) & 0xffff) + ".dat";
+  static int written = 0;
+  path += "/cov_" + std::to_string(getpid()) + "_" + std::to_string(written++) + ".dat";
+  // keep the scope of every point, so the bins of a cover-point loop stay apart
+  context->coveragep()->forcePerInstance(true);
   context->coveragep()->write(path);
+  // the points of a model are dropped with it, so a later write of a second
+  // model in the same context must not read them
+  context->coveragep()->clear();
 #else
   (void)context;
 #endif

@@ -22,7 +22,15 @@ def read_points(path):
                 continue
             fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if '\x02' in item)
             kind = fields.get('page', '').split('/')[0]
-            key = (fields.get('f', ''), int(fields.get('l', 0)), fields.get('n', ''), kind, fields.get('o', ''))
+            comment = fields.get('o', '')
+            if kind == 'v_user':
+                # cover points of a generate loop differ in their scope only
+                scope = re.sub(r'^TOP\.(gdr_top_\w+\.u_core\.u_func_cov|\w+)\.?', '', fields.get('h', ''))
+                for mangled, plain in (('__BRA__', '['), ('__KET__', ']'), ('__DOT__', '.')):
+                    scope = scope.replace(mangled, plain)
+                scope = scope[:-len(comment)].rstrip('.') if scope.endswith(comment) else scope
+                comment = f'{scope}.{comment}' if scope else comment
+            key = (fields.get('f', ''), int(fields.get('l', 0)), fields.get('n', ''), kind, comment)
             points[key] = max(points[key], int(match.group(2)))
     return points
 
