@@ -3,6 +3,7 @@
 #include "gdr_dut.h"
 #include "gdr_probes.h"
 #include "verilated.h"
+#include "../coverage/gdr_coverage.h"
 
 namespace gdr_tb {
 
@@ -77,7 +78,7 @@ class DutInline : public Dut {
     top_->eval();
   }
 
-  void finish() override { top_->final(); }
+  void finish() override { top_->final(); gdr_write_coverage(top_->contextp()); }
 
  private:
   VerilatedContext* context_;

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "verilated.h"
+#include "../../coverage/gdr_coverage.h"
 
 #if TB_AXI
 #include "Vgdr_harq_axi.h"
@@ -544,5 +545,6 @@ int main(int argc, char** argv) {
   std::printf("unit-harq_backend %s: %llu checks, %llu mismatches\n", TB_AXI ? "axi" : "sram",
               (unsigned long long)bench.stats.checks, (unsigned long long)bench.stats.mismatches);
   top->final();
+  gdr_write_coverage(top->contextp());
   return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;
 }
