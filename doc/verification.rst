@@ -769,8 +769,7 @@ runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
 are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
 for the complete proofs. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
-Every wrapper of ``make formal-sim`` passes except ``formal-sim-fifo_d3``
-(below).
+Every wrapper of ``make formal-sim`` passes.
 
 Findings
 ~~~~~~~~
@@ -779,9 +778,10 @@ Findings
 the cycle after a stalled pop, because its consequent requires the pop side
 to stay valid through the flush. The FIFO itself behaves as the reference
 (the proof passes), and every instance in the design ties ``flush_i`` low,
-so the fault is latent. ``formal-sim-fifo_d3`` fails on it and is listed as a
-known failure, and ``formal-sim-fifo_d4_no_flush`` runs the same wrapper with
-the flush tied low as in the design.
+so the fault was latent. The assertion now lets a flush in the cycle after a
+stall drop the head, and ``formal-sim-fifo_d3`` passes.
+``formal-sim-fifo_d4_no_flush`` runs the same wrapper with the flush tied low
+as in the design.
 
 Coverage
 --------

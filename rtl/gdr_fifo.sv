@@ -70,6 +70,9 @@ module gdr_fifo #(
 
   `GDR_ASSERT(no_overflow, push_valid_i && !push_ready_o |-> !push)
   `GDR_ASSERT(count_in_range, 32'(count_q) <= DEPTH)
-  `GDR_ASSERT_HOLD(pop_stable, pop_valid_o && !flush_i, pop_ready_i || flush_i, pop_data_o)
+  // a flush may drop a stalled head in the next cycle
+  `GDR_ASSERT(pop_stable,
+              (pop_valid_o && !pop_ready_i && !flush_i)
+                  |=> (flush_i || (pop_valid_o && $stable(pop_data_o))))
 
 endmodule

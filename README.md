@@ -132,7 +132,7 @@ build unless stated.
 | deliberate one-line faults (30 drawn, 2 more from the prefetch buffer) | every fault caught, at most two waived | 25 killed by their unit tests, 4 proved equivalent with eqy, 2 waived with reasons, row 19 open: after the HARQ manager's split its proof leaves the partition of the chain unit's mask port unproved | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset, 764 s | `make formal` (outside CI) |
-| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 10 of 11 pass, `formal-sim-fifo_d3` fails (known issue 16) | `make formal-sim` (in CI) |
+| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | all 11 pass | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit suites and the LA top-level suite merged | 90% of lines and branches in every unit | met in 50 of 56 units, missed in `gdr_core`, `gdr_crc`, `gdr_irq_coalesce`, `gdr_llr_fetch`, `gdr_regs`, `gdr_sched_dwrr`; all units 98.4% of lines, 97.2% of branches; IN top-level suite not run under coverage | `make coverage-unit`, `make coverage-top` (LA targets), `make coverage-report` (outside CI) |
 | cover points of the job space and corner cases | every point | 103 of 150 hit, every corner case of the requirements hit | same |
 
@@ -221,9 +221,6 @@ which the test runner reads so they do not fail CI.
     and two queues). A longer bound ran past ten minutes. The per-queue share
     of the LLR pool and the page chains of `gdr_harq_proc` and `gdr_llr_pool`
     are not proved (`doc/verification.rst`).
-16. `formal-sim-fifo_d3` fails. `gdr_fifo`'s own `pop_stable` assertion
-    fires when `flush_i` rises in the cycle after a stalled pop. Every
-    instance ties `flush_i` low, so the fault is latent.
 17. Coverage misses the 90% line and branch target in six units, and the
     IN top-level suite has not been run under coverage (its instrumented
     build did not finish in the time of the run). The uncovered points and
