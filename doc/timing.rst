@@ -202,8 +202,10 @@ worst path of each pair of registers among them is:
 The engine path (``gdr_ldpc_sched``, read slot to pending write slot) did
 not show in the 96-lane engine run of ``syn/synth_engine.tcl`` (+300 ps),
 which maps the engine alone and times it without buffering. It has not been
-worked on yet. The paths that end in the HARQ card-memory back end are the
-64-bit byte-address additions that fail in that unit alone as well.
+worked on yet. The paths that end in the HARQ card-memory back end were the
+64-bit byte-address additions that failed in that unit alone as well. They
+have been shortened since (see Fixes), and the whole top has not been run
+again.
 
 The 384-lane engine has not been synthesized. One engine at 384 lanes holds
 about four times the logic of the 96-lane engine (241,424 cells), which is
@@ -321,10 +323,10 @@ run again.
      - ``u_tail.wr_ptr_q``
    * - ``gdr_harq_axi``
      -
-     - 8,764
-     - -474
-     - ``rd_byte_q``
-     - ``rd_byte_q``
+     - 9,282
+     - 166
+     - ``rd_page_q``
+     - ``rd_page_next_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -421,6 +423,18 @@ Fixes
      - 81
      - The length of the next block is registered when the converter cursor
        moves, so the pop decision starts from a register.
+   * - ``gdr_harq_axi``
+     - read byte address through the burst length and the 64-bit address
+       add back to itself, and the request from the prefetch order into the
+       same add
+     - -474
+     - A read request is registered before its byte address is formed, and
+       the next request is loaded with the last burst of the one before. The
+       address is kept as a 4 KiB page and an offset. A burst adds only to
+       the offset and takes the page's successor, which is registered ahead,
+       on a carry. A write beat keeps only its offset for the burst split,
+       and the full address is added from registers as the burst enters the
+       address queue.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
@@ -443,6 +457,14 @@ and ``block_len_tracks``) that compare each stored value with the value it
 replaces, and ``unit-rate_recovery`` ran with them. The phase A
 rates that the rate-recovery test measures are unchanged, except BG2 Zc 2 at
 Qm 2 (jobs of five beats), which rose from 0.33 to 1.00 beats per cycle.
+
+After the HARQ back-end change ``unit-harq_backend`` passed with 833,280
+checks on the card-memory build, and the LA top tests ``harq_rv0rv2``,
+``harq_written_pages``, ``axi_err_harq`` and ``random_s1`` passed. The read
+rate at 400 cycles of latency was 0.918 words per cycle against the test's
+floor of 0.9 (0.912 before). This rate is set by the 16 outstanding bursts
+and moves by about 0.02 with the testbench seed. With twelve other seeds
+the floor was missed on five seeds before the change and on four after it.
 
 Places where requests meet
 --------------------------

@@ -66,6 +66,7 @@ module gdr_harq_axi
   localparam int unsigned BOUNDARY = 4096;
   localparam int unsigned OFFSET_W = $clog2(BOUNDARY);
   localparam int unsigned LEN_W = 8;
+  localparam int unsigned PAGE_W = ADDR_W - OFFSET_W;
   localparam int unsigned OUTST_W = $clog2(AXI_OUTSTANDING + 1);
   localparam int unsigned INFO_DEPTH = 2 * AXI_OUTSTANDING;
   localparam int unsigned AW_DEPTH = 2;
@@ -96,8 +97,16 @@ module gdr_harq_axi
   logic open_q;
 
   // read side
+  logic req_valid_q;
+  gdr_hm_req_t req_q;
+  logic [ADDR_W-1:0] req_byte;
+  logic [PAGE_W-1:0] req_page_next;
+  logic req_load;
   logic rd_active_q;
-  logic [ADDR_W-1:0] rd_byte_q;
+  logic [PAGE_W-1:0] rd_page_q;
+  logic [PAGE_W-1:0] rd_page_next_q;
+  logic [OFFSET_W-1:0] rd_offset_q;
+  logic [OFFSET_W:0] rd_offset_next;
   logic [6:0] rd_left_q;
   logic ar_valid_q;
   addr_beat_t ar_q;
@@ -114,7 +123,8 @@ module gdr_harq_axi
 
   // write side
   logic a_valid_q;
-  logic [ADDR_W-1:0] a_byte_q;
+  logic [HARQ_ADDR_W-1:0] a_addr_q;
+  logic [OFFSET_W-1:0] a_offset_q;
   logic [5:0] a_word_q;
   logic [DATA_W-1:0] a_data_q;
   logic a_last_q;
@@ -153,10 +163,35 @@ module gdr_harq_axi
     end
   end
 
+  // read requests are registered before their byte address is formed
+  assign rd_req_ready_o = open_q && !req_valid_q;
+  // the next request is loaded with the last burst of the one before
+  assign req_load = req_valid_q && (!rd_active_q || (ar_load && rinfo_in));
+  assign req_byte = harq_base_i + (ADDR_W'(req_q.addr) << BEAT_SHIFT);
+  assign req_page_next = PAGE_W'((harq_base_i + ((ADDR_W'(req_q.addr) + ADDR_W'(BOUNDARY >> BEAT_SHIFT))
+                                                  << BEAT_SHIFT)) >> OFFSET_W);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q <= '0;
+    end else begin
+      if (rd_req_valid_i && rd_req_ready_o) begin
+        req_valid_q <= 1'b1;
+        req_q <= rd_req_i;
+      end else if (req_load) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
   // read bursts
-  assign rd_req_ready_o = open_q && !rd_active_q;
-  assign rd_room = burst_room(rd_byte_q[OFFSET_W-1:0]);
+  // a burst never crosses 4 KiB, so only the offset is added and the page steps to
+  // its registered successor. A request crosses at most one boundary, so the
+  // successor is always settled when it is taken.
+  assign rd_room = burst_room(rd_offset_q);
   assign rd_len = (LEN_W'(rd_left_q) < rd_room) ? LEN_W'(rd_left_q) : rd_room;
+  assign rd_offset_next = (OFFSET_W + 1)'(rd_offset_q) + ((OFFSET_W + 1)'(rd_len) << BEAT_SHIFT);
   assign ar_load = rd_active_q && (!ar_valid_q || axi_arready_i) && rinfo_ready
                 && (32'(rd_outstanding_q) < AXI_OUTSTANDING);
   assign ar_fire = ar_valid_q && axi_arready_i;
@@ -165,25 +200,33 @@ module gdr_harq_axi
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_active_q <= 1'b0;
-      rd_byte_q <= '0;
+      rd_page_q <= '0;
+      rd_page_next_q <= '0;
+      rd_offset_q <= '0;
       rd_left_q <= '0;
       ar_valid_q <= 1'b0;
       ar_q <= '0;
       rd_outstanding_q <= '0;
     end else begin
-      if (rd_req_valid_i && rd_req_ready_o) begin
-        rd_active_q <= (rd_req_i.words != '0);
-        rd_byte_q   <= harq_base_i + (ADDR_W'(rd_req_i.addr) << BEAT_SHIFT);
-        rd_left_q   <= rd_req_i.words;
+      rd_page_next_q <= rd_page_q + 1'b1;
+      if (req_load) begin
+        rd_page_next_q <= req_page_next;
+        rd_active_q <= (req_q.words != '0);
+        rd_page_q <= req_byte[ADDR_W-1:OFFSET_W];
+        rd_offset_q <= req_byte[OFFSET_W-1:0];
+        rd_left_q <= req_q.words;
       end else if (ar_load) begin
-        rd_byte_q   <= rd_byte_q + (ADDR_W'(rd_len) << BEAT_SHIFT);
+        if (rd_offset_next[OFFSET_W]) begin
+          rd_page_q <= rd_page_next_q;
+        end
+        rd_offset_q <= rd_offset_next[OFFSET_W-1:0];
         rd_left_q   <= rd_left_q - 7'(rd_len);
         rd_active_q <= (7'(rd_len) != rd_left_q);
       end
 
       if (ar_load) begin
         ar_valid_q <= 1'b1;
-        ar_q <= '{addr: rd_byte_q, len: rd_len - 1'b1};
+        ar_q <= '{addr: {rd_page_q, rd_offset_q}, len: rd_len - 1'b1};
       end else if (ar_fire) begin
         ar_valid_q <= 1'b0;
       end
@@ -238,7 +281,8 @@ module gdr_harq_axi
           error: axi_rresp_i[1]
       };
 
-  // write beats get their byte address one stage ahead of the burst split
+  // write beats keep only the offset in the 4 KiB block, and the full address
+  // is added from registers as the burst enters the address queue
   assign wr_ready_o = open_q && (!a_valid_q || b_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,16 +295,17 @@ module gdr_harq_axi
 
   always_ff @(posedge clk_i) begin
     if (wr_valid_i && wr_ready_o) begin
-      a_byte_q <= harq_base_i + (ADDR_W'(wr_i.addr) << BEAT_SHIFT);
-      a_word_q <= wr_i.addr[5:0];
-      a_data_q <= wr_i.data;
-      a_last_q <= wr_i.last;
+      a_addr_q   <= wr_i.addr;
+      a_offset_q <= harq_base_i[OFFSET_W-1:0] + (OFFSET_W'(wr_i.addr) << BEAT_SHIFT);
+      a_word_q   <= wr_i.addr[5:0];
+      a_data_q   <= wr_i.data;
+      a_last_q   <= wr_i.last;
     end
   end
 
   // a burst runs to the page end, a 4 KiB boundary or 32 beats, whichever comes first
   always_comb begin
-    wr_len = burst_room(a_byte_q[OFFSET_W-1:0]);
+    wr_len = burst_room(a_offset_q);
     if (LEN_W'(7'd64 - 7'(a_word_q)) < wr_len) begin
       wr_len = LEN_W'(7'd64 - 7'(a_word_q));
     end
@@ -268,7 +313,7 @@ module gdr_harq_axi
 
   assign beats_now = in_burst_q ? beats_left_q : wr_len;
   assign w_end = (beats_now == LEN_W'(1));
-  assign aw_in = '{addr: a_byte_q, len: wr_len - 1'b1};
+  assign aw_in = '{addr: harq_base_i + (ADDR_W'(a_addr_q) << BEAT_SHIFT), len: wr_len - 1'b1};
   assign w_in = '{data: a_data_q, last: w_end};
   assign b_take = a_valid_q && w_push_ready && (in_burst_q || aw_push_ready)
                && (!w_end || binfo_ready);
@@ -413,6 +458,9 @@ module gdr_harq_axi
   `GDR_ASSERT(b_not_exokay, axi_bvalid_i |-> (axi_bresp_i != 2'b01))
   `GDR_ASSERT(r_id, axi_rvalid_i |-> (axi_rid_i == HARQ_ID))
   `GDR_ASSERT(b_id, axi_bvalid_i |-> (axi_bid_i == HARQ_ID))
+  `GDR_ASSERT(rd_page_next_settled,
+              (ar_load && rd_offset_next[OFFSET_W]) |-> (rd_page_next_q == rd_page_q + 1'b1))
+  `GDR_ASSERT(rd_offset_in_block, ar_load |-> (32'(rd_offset_next) <= BOUNDARY))
   `GDR_ASSERT(page_ends_burst, (b_take && a_last_q) |-> w_end)
   `GDR_ASSERT(base_aligned, harq_base_i[BEAT_SHIFT-1:0] == '0)
   `GDR_ASSERT_KNOWN(arvalid_known, axi_arvalid_o)
