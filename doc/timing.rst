@@ -435,6 +435,14 @@ Fixes
        on a carry. A write beat keeps only its offset for the burst split,
        and the full address is added from registers as the burst enters the
        address queue.
+   * - ``gdr_queue_fetch``
+     - round-robin pick of the descriptor fetch through the queue's count to
+       the consumer index and the outstanding count of ``gdr_queue_mgr``
+     - -250
+     - The pick is a one-hot grant, the lowest candidate above the last pick
+       or else the lowest candidate, and the last pick is kept as a mask of
+       the queues above it. The count of every queue is formed beside the
+       grant and selected by it.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
@@ -465,6 +473,18 @@ rate at 400 cycles of latency was 0.918 words per cycle against the test's
 floor of 0.9 (0.912 before). This rate is set by the 16 outstanding bursts
 and moves by about 0.02 with the testbench seed. With twelve other seeds
 the floor was missed on five seeds before the change and on four after it.
+
+The descriptor fetch path belongs to the host-memory build (``INLINE=0``),
+which ``make synth-unit-gdr_queue_mgr`` does not synthesize. It was measured
+by running ``syn/synth_unit.tcl`` and ``syn/sta_unit.tcl`` on
+``gdr_queue_mgr`` with ``GDR_PARAMS=INLINE=0``, which gave -250 ps on the
+same path as in the whole LA top (-495 ps there) before the change. After it
+the unit had 43,638 cells and a worst slack of 141 ps, on the 32-bit error
+counters of ``gdr_queue_mgr`` (99 ps in the run before the change), and the
+fetch path ends at 288 ps or more. ``unit-queue_mgr`` passed with 1,461,897
+checks (``INLINE=0``) and 4,128,052 checks (``INLINE=1``), and the top tests
+``registers`` and ``random_s1`` passed on both builds. ``random_s1`` on LA
+took 40,841 cycles, as it did with the old pick.
 
 Places where requests meet
 --------------------------

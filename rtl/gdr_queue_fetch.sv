@@ -53,10 +53,10 @@ module gdr_queue_fetch
   localparam int unsigned HIGH_W = HIGH_USED + SLOT_W + 1;
 
   // per-queue buffer state
-  logic [     CNT_W-1:0] count_q     [NUM_QUEUES];
-  logic [     CNT_W-1:0] reserved_q  [NUM_QUEUES];
-  logic [     PTR_W-1:0] wr_ptr_q    [NUM_QUEUES];
-  logic [     PTR_W-1:0] rd_ptr_q    [NUM_QUEUES];
+  logic [     CNT_W-1:0] count_q       [NUM_QUEUES];
+  logic [     CNT_W-1:0] reserved_q    [NUM_QUEUES];
+  logic [     PTR_W-1:0] wr_ptr_q      [NUM_QUEUES];
+  logic [     PTR_W-1:0] rd_ptr_q      [NUM_QUEUES];
   logic [NUM_QUEUES-1:0] room;
   logic [NUM_QUEUES-1:0] nonempty;
   logic [NUM_QUEUES-1:0] busy;
@@ -64,7 +64,11 @@ module gdr_queue_fetch
   // pick
   logic [NUM_QUEUES-1:0] candidates;
   logic [NUM_QUEUES-1:0] picked_q;
-  logic [   QUEUE_W-1:0] fetch_rr_q;
+  logic [NUM_QUEUES-1:0] fetch_above_q;
+  logic [NUM_QUEUES-1:0] upper;
+  logic [NUM_QUEUES-1:0] first;
+  logic [NUM_QUEUES-1:0] grant;
+  logic [           2:0] queue_count   [NUM_QUEUES];
   logic                  pick;
   logic [   QUEUE_W-1:0] pick_queue;
   logic [           2:0] pick_count;
@@ -111,14 +115,30 @@ module gdr_queue_fetch
 
   // a queue picked in the previous cycle is masked, its permission is one cycle old
   assign candidates = allow_i & ~block_i & room & ~picked_q & ~busy;
-  assign pick_queue = rr_pick(candidates, fetch_rr_q);
+
+  // round robin as a one-hot grant: the lowest candidate above the last pick, else the lowest
+  assign upper = candidates & fetch_above_q;
+  assign first = (upper != '0) ? upper : candidates;
+  assign grant = first & (~first + 1'b1);
 
   always_comb begin
+    pick_queue = '0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      pick_queue |= grant[q] ? QUEUE_W'(q) : '0;
+    end
+  end
+
+  // every queue's count is formed beside the grant and selected by it
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_count
     logic [2:0] space;
-    space = 3'(CNT_W'(BUF_DEPTH) - reserved_q[pick_queue]);
-    pick_count = 3'd1;
-    if (!INLINE) begin
-      pick_count = (limit_i[pick_queue] < space) ? limit_i[pick_queue] : space;
+    assign space = 3'(CNT_W'(BUF_DEPTH) - reserved_q[q]);
+    assign queue_count[q] = INLINE ? 3'd1 : ((limit_i[q] < space) ? limit_i[q] : space);
+  end
+
+  always_comb begin
+    pick_count = '0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      pick_count |= grant[q] ? queue_count[q] : '0;
     end
   end
 
@@ -129,13 +149,13 @@ module gdr_queue_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      picked_q   <= '0;
-      fetch_rr_q <= '0;
+      picked_q <= '0;
+      fetch_above_q <= ~NUM_QUEUES'(1);
     end else begin
       picked_q <= '0;
       if (pick) begin
-        picked_q[pick_queue] <= 1'b1;
-        fetch_rr_q <= pick_queue;
+        picked_q <= grant;
+        fetch_above_q <= ~((grant << 1) - 1'b1);
       end
     end
   end
@@ -411,6 +431,8 @@ module gdr_queue_fetch
   `GDR_ASSERT_KNOWN(desc_valid_known, desc_valid_o)
   `GDR_ASSERT_KNOWN(fetch_known, fetch_valid_o)
   `GDR_ASSERT(pick_has_room, pick |-> room[pick_queue])
+  `GDR_ASSERT(grant_onehot, $onehot0(grant))
+  `GDR_ASSERT(grant_is_candidate, (grant & ~candidates) == '0)
   `GDR_ASSERT(count_within_reserve, (count_q[fetch_queue_o] <= reserved_q[fetch_queue_o]))
   `GDR_ASSERT(reserve_within_depth, 32'(reserved_q[fetch_queue_o]) <= BUF_DEPTH)
 
