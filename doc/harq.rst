@@ -219,8 +219,10 @@ while the buffer is full, and picks jobs from it round robin over queues, the
 oldest job of a queue first.
 
 A picked job gets an entry when an entry is free and its queue holds fewer
-than ``AHEAD_PER_QUEUE`` entries. A job without ``harq_en`` gets none. The
-entry then goes through these steps, one entry at a time in pick order:
+than ``AHEAD_PER_QUEUE`` entries. A job without ``harq_en`` gets none, and
+``gdr_core`` clears ``harq_en`` on ``ahead_*`` for a job whose status is not
+``OK``, so a malformed job reads nothing ahead. The entry then goes through
+these steps, one entry at a time in pick order:
 
 1. It waits until no job in flight writes the same queue, process and code
    block (COMBINE or APPEND), so every earlier write-back of that code block
@@ -235,15 +237,21 @@ entry then goes through these steps, one entry at a time in pick order:
    order. The reads share the back end with the reads of dispatched jobs,
    which go first.
 
-An entry that waits in one of these steps holds back the entries picked after
-it.
+An entry that waits in step 1 or 2 holds back the entries picked after it. An
+entry that finds too few free pages in step 3 is put back behind the entries
+picked after it, with its lookup result kept, and tries step 3 again in its
+new turn. A large block therefore never stops a smaller one that fits. It
+stays in the order only while another entry is waiting, and otherwise waits
+for pages in place.
 
 When the scheduler reserves the job, the entry is bound to the job's context
-if it is still valid, has issued every read and the action is COMBINE.
-Otherwise it is discarded. When the job comes to the head of the prefetch
-order, a bound entry supplies the header (its written mask) and then its pages
-from the buffer in page-slot order, each page as soon as all its words have
-returned. A buffer page is freed after its last word has been sent. A job
+if it is still valid, has taken its pages and issued every read, and the
+action is COMBINE. Otherwise it is discarded and the job reads the card
+memory at dispatch. An entry still in step 1, 2 or 3 at the reservation is
+discarded in this way, so a reserved job does not wait for buffer pages. When
+the job comes to the head of the prefetch order, a bound entry supplies the
+header (its written mask) and then its pages from the buffer in page-slot
+order, each page as soon as all its words have returned. A buffer page is freed after its last word has been sent. A job
 without a valid bound entry is served from the card memory as described under
 Prefetch.
 
@@ -256,20 +264,25 @@ An entry that is not yet bound is discarded when:
   job, transport-block end, queue flush, failed access),
 * another job of its queue, process and code block is reserved,
 * ``flush_active_i`` of its queue is high,
-* its job is reserved with an action other than COMBINE or with
-  ``geom_error``, or leaves the scheduler without a reservation.
+* its job is reserved before the entry has issued every read, with an action
+  other than COMBINE or with ``geom_error``, or leaves the scheduler without a
+  reservation.
 
 A bound entry is no longer discarded by a detach, because a dispatched job
-keeps reading its old chain (see Freeing pages). Its data is dropped instead
-when the header mask would be zero (job dropped or queue flushing, see
-Prefetch).
+keeps reading its old chain (see Freeing pages). When its job comes to the
+head of the prefetch order with a header mask of zero (job dropped or queue
+flushing, see Prefetch), the entry is discarded before the header is sent and
+sends nothing.
 
 A read that returns with ``error`` set does not discard its entry. Its words
 are stored as zero and marked, and the job that uses the entry receives them
 as it would receive a failed read of the card-memory path, so the job
-completes with ``error`` = 1 and its process is dropped (see Errors).
+completes with ``error`` = 1 and its process is dropped (see Errors). A bound
+job is not moved to the card-memory path after a read error, because the data
+channel carries no job identity and a second header would misalign every later
+job.
 
-A discarded entry stops issuing reads. Its buffer pages and the entry itself
+A discarded entry issues no more reads. Its buffer pages and the entry itself
 are freed once every read it issued has returned, so a late word never lands
 in a page that has been handed out again. The prefetch holds no chain page. A
 chain page freed while a read of it is in flight may be handed out and written
@@ -566,7 +579,17 @@ the soft bits stored when its header is sent, as for the card-memory path. The
 part also runs rv0, rv2 and rv3 of one code block with rv3 posted before rv2
 has completed (written masks 0xF and 0x7F), checks the buffer occupancy
 against its 24 pages in every cycle, requires more than 100 prefetches served
-from the buffer, and requires an empty buffer after every final flush. Read
+from the buffer, and requires an empty buffer after every final flush. A
+directed case holds the reservations while queue 10 reads two blocks of 10
+pages ahead, queue 11 then needs 10 pages and queue 12 needs 2. The buffer
+must reach 22 pages within 1,000 cycles, so the small block passes the waiting
+one, and once reservations resume every job must complete within 40,000
+cycles with at least three jobs served from the buffer. A second directed
+case reads a block of 4 pages ahead at a fixed latency of 400 cycles, reserves
+its job and then raises ``flush_active_i`` of its queue. The header must carry
+a zero mask while the 4 pages stay held, the next entry must take 4 other
+pages and be served from the buffer with correct data, and the buffer must
+return to zero pages once the reads of the dropped entry are back. Read
 errors are not injected in this part, because the testbench cannot tell which
 job a read ahead of dispatch belongs to. Assertions in ``gdr_harq_ahead`` check
 that every buffer page is free or held by exactly one entry, that returned

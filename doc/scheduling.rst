@@ -335,7 +335,9 @@ HARQ prefetch
 The HARQ manager reads the stored soft bits of a queue's next jobs before
 they are dispatched (:doc:`harq`, Prefetch ahead of dispatch). It learns of
 the jobs from the accepted transfers on ``job_*`` and of their departure from
-the transfers on ``register_*``, both taken in ``gdr_core``. The scheduler's
+the transfers on ``register_*``, both taken in ``gdr_core``. A job whose
+status is not ``OK`` is reported with ``harq_en`` clear and gets no prefetch.
+The scheduler's
 decisions do not depend on the prefetch, and a job whose prefetch is not
 complete is dispatched as before. Its front-end load then waits for the card
 memory as it does without a prefetch.

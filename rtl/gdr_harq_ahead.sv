@@ -156,6 +156,9 @@ module gdr_harq_ahead
   logic order_valid;
   logic order_pop;
   logic [ENT_W-1:0] order_ent;
+  logic order_push;
+  logic [ENT_W-1:0] order_push_ent;
+  logic pass;
 
   // buffer page choice and issue
   logic [CB_PAGE_W-1:0] issue_slot;
@@ -297,9 +300,9 @@ module gdr_harq_ahead
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(alloc),
+      .push_valid_i(order_push),
       .push_ready_o(order_push_ready),
-      .push_data_i (open_ent),
+      .push_data_i (order_push_ent),
       .pop_valid_o (order_valid),
       .pop_ready_i (order_pop),
       .pop_data_o  (order_ent),
@@ -331,6 +334,12 @@ module gdr_harq_ahead
     end
   end
 
+  // an entry that waits for buffer pages goes behind the entries picked after it, so a large
+  // block never holds back smaller ones that fit; it is not peeked again
+  assign pass = (state_q == ST_ALLOC) && !discard_q[stage_q] && (free_count < (BUF_W + 1)'(need))
+             && order_valid && !alloc;
+  assign order_push = alloc || pass;
+  assign order_push_ent = alloc ? open_ent : stage_q;
   assign order_pop = (state_q == ST_IDLE) && order_valid;
   assign wait_queue_o = req_q[stage_q].jid.queue;
   assign wait_proc_o = req_q[stage_q].proc;
@@ -352,7 +361,7 @@ module gdr_harq_ahead
         ST_IDLE: begin
           if (order_valid) begin
             stage_q <= order_ent;
-            state_q <= ST_WAIT;
+            state_q <= (written_q[order_ent] != '0) ? ST_ALLOC : ST_WAIT;
           end
         end
         ST_WAIT: begin
@@ -364,7 +373,6 @@ module gdr_harq_ahead
         end
         ST_PEEK: begin
           if (peek_done_i) begin
-            to_issue_q <= peek_written_i;
             state_q <= (peek_written_i == '0) ? ST_END : ST_ALLOC;
           end
         end
@@ -374,7 +382,10 @@ module gdr_harq_ahead
           if (discard_q[stage_q]) begin
             state_q <= ST_END;
           end else if (free_count >= (BUF_W + 1)'(need)) begin
+            to_issue_q <= written_q[stage_q];
             state_q <= ST_ISSUE;
+          end else if (pass) begin
+            state_q <= ST_IDLE;
           end
         end
         ST_ISSUE: begin
@@ -691,6 +702,7 @@ module gdr_harq_ahead
   `GDR_ASSERT(take_on_bound, take_i |-> (job_bound_o && !stream_q))
   `GDR_ASSERT(one_bound_per_job, $countones(job_map) <= 1)
   `GDR_ASSERT(peek_result_staged, peek_done_i |-> (state_q == ST_PEEK))
+  `GDR_ASSERT(pass_has_room, pass |-> order_push_ready)
   `GDR_ASSERT_HOLD(data_hold, data_valid_o, data_ready_i, {data_o, data_error_o, data_last_o})
   `GDR_ASSERT(hint_matches_pick, pick_pend_q |-> (hint.jid == pick_jid_q))
   `GDR_ASSERT_KNOWN(rd_valid_known, rd_valid_o)

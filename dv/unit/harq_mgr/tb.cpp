@@ -188,6 +188,7 @@ struct LagFree {
 struct Knobs {
   double p_hdr = 0.6, p_data = 0.7, p_wb = 0.8, p_rd_req = 0.7, p_wr = 0.7, p_done = 1.0, p_tb = 0.5;
   int latency = 40;
+  bool fixed_latency = false;
   double p_rd_error = 0.0, p_wr_error = 0.0;
   double p_pipeline = 0.3, p_skip = 0.05, p_geom = 0.03, p_no_harq = 0.05, p_suppress = 0.08;
   int queues = 4, procs = 4;
@@ -206,6 +207,29 @@ class Bench {
   uint64_t ahead_hits() const { return ahead_hits_; }
 
   void set_quota(int queue, int pages) { quota_[queue] = pages; }
+  // the scheduler makes no reservation while held; jobs are still reported as they enter it
+  void hold_reservations(bool on) { hold_res_ = on; }
+  // a queue flush in progress; jobs already reserved on the queue store nothing
+  void set_flush_active(int queue, bool on) {
+    if (on) {
+      flush_active_ |= 1u << queue;
+      for (const auto& [jid, id] : live_jid_)
+        if (jobs_[id].queue == queue) jobs_[id].drop_expected = true;
+    } else {
+      flush_active_ &= ~(1u << queue);
+    }
+  }
+  bool wait_header(int id, int limit) {
+    int guard = 0;
+    while (!jobs_[id].hdr_seen && guard++ < limit) step();
+    return jobs_[id].hdr_seen;
+  }
+  uint64_t ahead_pages() const { return top_->ahead_pages_o; }
+  bool wait_ahead_pages(uint64_t pages, int limit) {
+    int guard = 0;
+    while (top_->ahead_pages_o != pages && guard++ < limit) step();
+    return top_->ahead_pages_o == pages;
+  }
 
   void reset(int cycles) {
     top_->rst_ni = 0;
@@ -359,6 +383,8 @@ class Bench {
   std::deque<int> posted_[kQueues];
   // jobs entering and leaving the scheduler, reported only with the prefetch ahead of dispatch on
   bool ahead_ = false;
+  bool hold_res_ = false;
+  uint32_t flush_active_ = 0;
   std::deque<int> accept_fifo_;
   std::deque<int> gone_fifo_;
   uint64_t ahead_busy_cycles_ = 0;
@@ -429,6 +455,7 @@ class Bench {
     wb_presenting_ = false;
     tb_presenting_ = false;
     flush_mask_ = 0;
+    flush_active_ = 0;
   }
 
   int next_slot(int queue) { return slot_counter_[queue]++ % 32; }
@@ -474,7 +501,7 @@ class Bench {
     top_->hm_wr_ack_valid_i = 0;
     top_->hm_wr_ack_error_i = 0;
     top_->flush_free_i = 0;
-    top_->flush_active_i = 0;
+    top_->flush_active_i = flush_active_;
     top_->harq_pages_i = kPages;
     for (int q = 0; q < kQueues; ++q) {
       for (int w = 0; w < 7; ++w) top_->queue_cfg_i[q][w] = 0;
@@ -648,7 +675,7 @@ class Bench {
     idle_inputs();
 
     // reservation request
-    if (req_job_ < 0) {
+    if (req_job_ < 0 && !hold_res_) {
       std::vector<int> ready_queues;
       for (int q = 0; q < kQueues; ++q) {
         if (posted_[q].empty()) continue;
@@ -996,7 +1023,8 @@ class Bench {
     // the prefetch reaches the front end
     if (ahead_) {
       stats.expect(addr / kPageWords < uint32_t(kPages), "read inside the page pool", cycle_, addr);
-      reads_.push_back(ReadOp{-1, 0, addr, cycle_ + uint64_t(pick(1, knobs_.latency))});
+      int latency = knobs_.fixed_latency ? knobs_.latency : pick(1, knobs_.latency);
+      reads_.push_back(ReadOp{-1, 0, addr, cycle_ + uint64_t(latency)});
       return;
     }
     stats.expect(!read_expect_.empty(), "read for a written page", cycle_);
@@ -1227,6 +1255,84 @@ int main(int argc, char** argv) {
     bench.job(bench.tx(rv3).jobs[0]).expect_mask = 0x7f;
     bench.wait_tx(rv3, 40000);
   }
+  bench.flush_all();
+
+  // a block that waits for buffer pages is passed by a smaller one that fits: queue 10 holds 20
+  // of the 24 buffer pages for two jobs not yet reserved, queue 11 needs 10 more, and the 2 pages
+  // of queue 12 must still be read ahead; every job then completes once reservations resume
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    int ncb = 66 * 384;
+    std::vector<int> ten = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9};
+    int a0 = bench.post_tx(10, 0, 1, 384, ncb, {ten, ten}, {}, false);
+    int b0 = bench.post_tx(11, 0, 1, 384, ncb, {ten}, {}, false);
+    int c0 = bench.post_tx(12, 0, 1, 384, 2 * kPageLlrs, {{0, 1}}, {}, false);
+    for (int t : {a0, b0, c0}) bench.wait_tx(t, 40000);
+    bench.run(200, directed);
+    bench.hold_reservations(true);
+    uint64_t hits = bench.ahead_hits();
+    int a1 = bench.post_tx(10, 0, 1, 384, ncb, {ten, ten}, {}, false);
+    bench.stats.expect(bench.wait_ahead_pages(20, 3000), "two large blocks read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    int b1 = bench.post_tx(11, 0, 1, 384, ncb, {ten}, {}, false);
+    bench.run(500, directed);
+    bench.stats.expect(bench.ahead_pages() == 20, "a block larger than the free pages waits", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    int c1 = bench.post_tx(12, 0, 1, 384, 2 * kPageLlrs, {{0, 1}}, {}, false);
+    bench.stats.expect(bench.wait_ahead_pages(22, 1000), "a smaller block passes the waiting one", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    bench.hold_reservations(false);
+    for (int t : {a1, b1, c1}) bench.wait_tx(t, 40000);
+    bench.stats.expect(bench.ahead_hits() >= hits + 3, "read-ahead blocks served from the buffer", bench.cycle(),
+                       static_cast<long>(bench.ahead_hits() - hits));
+  }
+  bench.flush_all();
+
+  // a bound entry whose job is dropped by a queue flush while its reads are in flight keeps its
+  // pages until the last word returns, so the entry read next takes other pages and its data is
+  // intact; the buffer is empty once the reads are back
+  {
+    Knobs far = calm;
+    far.random_traffic = false;
+    far.latency = 400;
+    far.fixed_latency = true;
+    bench.run(0, far);
+    int ncb = 4 * kPageLlrs;
+    int j0 = bench.post_tx(13, 0, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    int k0 = bench.post_tx(14, 0, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    for (int t : {j0, k0}) bench.wait_tx(t, 40000);
+    bench.run(200, far);
+    bench.hold_reservations(true);
+    int j1 = bench.post_tx(13, 0, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    int dropped = bench.tx(j1).jobs[0];
+    bench.stats.expect(bench.wait_ahead_pages(4, 1000), "dropped job read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    bench.hold_reservations(false);
+    bench.wait_reserved(dropped, 1000);
+    bench.hold_reservations(true);
+    bench.set_flush_active(13, true);
+    bench.job(dropped).expect_mask = 0;
+    bench.stats.expect(bench.wait_header(dropped, 1000), "header of the dropped job", bench.cycle());
+    bench.stats.expect(bench.ahead_pages() == 4, "pages held while their reads are in flight", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    uint64_t hits = bench.ahead_hits();
+    int k1 = bench.post_tx(14, 0, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    bench.stats.expect(bench.wait_ahead_pages(8, 1000), "next entry beside the dropped one", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    bench.stats.expect(bench.wait_ahead_pages(4, 2000), "dropped entry freed after its reads", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    bench.hold_reservations(false);
+    for (int t : {j1, k1}) bench.wait_tx(t, 40000);
+    bench.stats.expect(bench.ahead_hits() == hits + 1, "next entry served from the buffer", bench.cycle(),
+                       static_cast<long>(bench.ahead_hits() - hits));
+    bench.stats.expect(bench.wait_ahead_pages(0, 1000), "buffer empty after the flush", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    bench.set_flush_active(13, false);
+  }
+  bench.flush_all();
+
   bench.reset_in_traffic();
   bench.run(30000, slow);
   bench.flush_all();
