@@ -257,8 +257,8 @@ run again.
      - ``u_harq_buf.cv_wr_data_q``
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
-     - 65,556
-     - 268
+     - 65,682
+     - 193
      - ``u_proc.op_proc_q``
      - next-page table macro
    * - ``gdr_harq_sram``

@@ -184,7 +184,7 @@ which the test runner reads so they do not fail CI.
    `make synth` synthesizes and times the units one by one with no wires and
    an ideal clock (`doc/timing.rst`). It fails on the HARQ card-memory back
    end (`gdr_harq_axi`, -474 ps on its 64-bit read byte address). The LLR
-   pool (+477 ps) and the HARQ manager (+268 ps) now have more than the 150 ps margin.
+   pool (+477 ps) and the HARQ manager (+193 ps) now have more than the 150 ps margin.
    The whole LA top fails timing at -951 ps (`make synth-top-la`), with
    every one of its 1,000 reported endpoints below -453 ps, in the
    scheduler's fetch stage, the HARQ manager to its card-memory back end,
