@@ -259,8 +259,8 @@ run again.
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
      - 65,682
      - 193
-     - ``u_proc.op_proc_q``
-     - next-page table macro
+     - ``u_proc.op_queue_q``
+     - ``u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
      - 19,279
