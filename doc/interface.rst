@@ -482,8 +482,11 @@ must accept either order.
      - the prefetched data is discarded and its buffer pages are freed after
        its reads return; no HARQ page is freed twice or leaked
    * - an error response on a HARQ read ahead of dispatch (look-aside build)
-     - the job that uses the prefetch completes with ``ERR_HARQ_BUS`` and its
-       process is dropped, as for an error on a read at dispatch
+     - if the prefetch is already bound to its dispatched job, the job
+       completes with ``ERR_HARQ_BUS`` and its process is dropped, as for an
+       error on a read at dispatch. Otherwise the prefetch is discarded, the
+       error is not reported, and the job reads the card memory again at
+       dispatch
    * - a new-data flush of a process and an in-flight job of it
      - the pages are freed only after the in-flight job's writes are
        acknowledged
