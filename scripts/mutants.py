@@ -204,8 +204,10 @@ def run(ids, units, timeout, jobs):
             return 'not run', 'wall-clock time-out'
         output, code = result.stdout, result.returncode
         shutil.rmtree(work, ignore_errors=True)
+        # a top-level test names its verdict and the cycles it ran
         ran = re.search(r'\d+ checks|\d+ mismatches|\d+ cases|[Aa]ssertion .*failed|'
-                        r'Assertion failed|watchdog', output)
+                        r'Assertion failed|watchdog|FAIL at cycle \d+|'
+                        r'FAIL \S+ on gdr_top_\w+, seed \d+: \d+ cycles', output)
         if code == 0:
             return 'survived', ''
         if not ran:
