@@ -106,9 +106,9 @@ that test has run on the design as it stands and what it showed.
        weight-1 job waits about 1.35 to 1.76 maximum decodes at the 99th
        percentile.
      - target miss
-     - Three banks per engine, at most one spare bank per queue per engine,
-       and the loaded job of the queue with the larger deficit starts at each
-       swap.
+     - Three banks per engine, at most one spare bank per queue per engine.
+       At each swap the oldest loaded sparse job starts, and without one the
+       loaded job of the queue with the largest deficit.
      - ``unit-sched`` (start choice), flood run ``--fair``
      - ``unit-sched`` passes; the flood run misses the latency target (README known issues)
    * - DR-11

@@ -173,14 +173,33 @@ while a queue that offers more stays in debt. A queue that floods the shared
 front end with long jobs that decode quickly is held back by Df even while its
 De allows dispatch.
 
-A job is marked sparse at dispatch when its queue has no other job waiting:
-no other job is stored for the queue, and no bank of either engine is
-reserved or loaded for it. A job of the queue that is decoding does not
-count, because it no longer competes for a start. The mark is kept with the
-bank until the decode starts. A queue that offers no more than its share usually
-dispatches sparse jobs, and a queue with a backlog never does. The mark
-changes the start order and the engine choice only. Every job is still
-charged, so the shares are set by the deficits alone.
+A decision that adds rounds waits one cycle per round, and a queue in debt by
+its largest estimate (11,346 cycles for BG1 at 31 iterations) needs at most
+11,346 / Ce of them. ``quantum_i`` and ``fe_quantum_i`` should therefore be
+1,024 or more, which keeps a decision within 12 rounds. Smaller values are
+used as written. With a ``quantum_i`` of 16, a weight-1 queue that is the only
+ready queue waits 709 cycles after a job at the iteration cap, and the engines
+can run empty. No lower limit is enforced, because a credit of 1,024 times a
+weight of 255 is about 90 maximum decodes, and shares measured over short
+windows then follow the weights only coarsely.
+
+A job is marked sparse at dispatch in two cases. The first is that its queue
+has no other job that waits to start: no other job is stored for the queue,
+and no bank of either engine is reserved or loaded for it. The second covers
+transport blocks of several code blocks, which are parsed together. When the
+first code block of a transport block (``cb_index`` of zero) is parsed, the
+transport block is sparse if its queue holds no job that waits to start, and
+every job of the queue dispatched until its next first block is parsed
+belongs to it and is sparse. A first block parsed while the queue holds such
+a job clears the mark, also for the stored jobs of the earlier transport
+block. A job of the queue that is decoding does not count in either case,
+because it no longer competes for a start.
+
+The mark is kept with the bank until the decode starts. A queue that offers
+no more than its share usually dispatches sparse jobs, and a queue with a
+backlog never does. The mark changes the start order and the engine choice
+only. Every job is still charged, so the shares are set by the deficits
+alone.
 
 Start choice
 ------------
@@ -297,6 +316,19 @@ among the weight-1 queues alone exceeded the target, and these rules measure
 weight-1 queue got its weighted share of engine cycles in every run (0.994 to
 1.000 of the demand).
 
+Transport blocks of several code blocks are marked sparse as a whole, and the
+single-job case is kept. A first version marked sparse jobs by transport block
+only and counted a decoding job of the queue as held. It raised the p99 of
+the weight-1 queues in IN to 18,709 to 23,825 cycles (p50 of the credit wait
+still 0, p99 up to 9,064), because a weight-1 queue whose previous block was
+still decoding lost the mark for its next block and fell behind. The flood
+run posts transport blocks of one code block, for which the rules above give
+the same marks as the single-job case alone, and the IN run measures the same
+p99 of 8,672 to 19,807 cycles. The LA run was not repeated. A flood run whose
+weight-1 queues post transport blocks of two code blocks has not been made,
+because the harness has no option for it. ``unit-sched`` checks the case with two code blocks of
+one transport block parsed against loaded spares of a backlogged queue.
+
 Requests that meet
 ------------------
 
@@ -318,6 +350,10 @@ Requests that meet
      - engine 0
    * - a sparse and an older job loaded on one engine at a swap
      - the sparse job starts
+   * - a first block parsed in the cycle its queue's last stored job is
+       dispatched
+     - the queue still holds that job, so the transport block is not marked
+       sparse
    * - ``flush_active`` rises while a queue has loaded banks
      - the loaded jobs start in their turn and run to the end
    * - ``slot_free`` and a slot reservation in one cycle

@@ -13,6 +13,7 @@ module gdr_sched_admit
 
     // admission per queue, one cycle behind the state
     input  logic [NUM_QUEUES-1:0] head_valid_i,
+    input  logic [NUM_QUEUES-1:0] stored_any_i,
     input  logic [NUM_QUEUES-1:0] stored_one_i,
     input  logic [   CYCLE_W-1:0] head_fe_estimate_i[NUM_QUEUES],
     output logic [NUM_QUEUES-1:0] sparse_o,
@@ -20,6 +21,11 @@ module gdr_sched_admit
     output logic [  ENGINE_W-1:0] admit_engine_o    [NUM_QUEUES],
     output logic [    BANK_W-1:0] admit_bank_o      [NUM_QUEUES],
     output logic [OUT_SLOT_W-1:0] admit_slot_o,
+
+    // parsed job, for the sparse mark of its transport block
+    input logic               parse_valid_i,
+    input logic [QUEUE_W-1:0] parse_queue_i,
+    input logic               parse_first_i,
 
     // reservation at dispatch, and its return after a HARQ geometry error
     input logic                   reserve_valid_i,
@@ -85,6 +91,8 @@ module gdr_sched_admit
   logic            [  NUM_QUEUES-1:0] settle_q          [          3];
   logic            [  NUM_QUEUES-1:0] sooner_q;
   logic            [  NUM_QUEUES-1:0] no_later_q;
+  logic            [  NUM_QUEUES-1:0] tb_sparse_q;
+  logic            [  NUM_QUEUES-1:0] holds_job;
 
   logic            [   OUT_SLOTS-1:0] slot_free_q;
   logic            [     QUEUE_W-1:0] slot_owner_q      [  OUT_SLOTS];
@@ -145,6 +153,31 @@ module gdr_sched_admit
     end
   end
 
+  // jobs a queue holds that have not started: stored, reserved or loaded
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      holds_job[q] = stored_any_i[q];
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if ((bank_owner_q[engine][bank] == QUEUE_W'(q))
+              && ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED))) begin
+            holds_job[q] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A transport block is sparse when its first block is parsed while the queue holds no job
+  // that waits to start. Every later job of the queue belongs to it until the next first block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_sparse_q <= '0;
+    end else if (parse_valid_i && parse_first_i) begin
+      tb_sparse_q[parse_queue_i] <= !holds_job[parse_queue_i];
+    end
+  end
+
   // admission per queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +226,7 @@ module gdr_sched_admit
           engine_pick = ENGINE_W'(0);
           place_ok = !sooner_q[q];
         end
-        sparse_o[q] <= stored_one_i[q] && !waiting;
+        sparse_o[q] <= tb_sparse_q[q] || (stored_one_i[q] && !waiting);
         admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
         admit_engine_o[q] <= engine_pick;
         admit_bank_o[q] <= first_free_bank[engine_pick];

@@ -27,6 +27,7 @@ module gdr_sched_tb
     input  logic [   CYCLE_W-1:0] job_estimate_i,
     input  logic [   CYCLE_W-1:0] job_fe_estimate_i,
     input  logic [     TAG_W-1:0] job_tag_i,
+    input  logic [      CB_W-1:0] job_cb_index_i,
 
     input  logic                   llr_done_valid_i,
     input  logic [      JID_W-1:0] llr_done_jid_i,
@@ -110,6 +111,7 @@ module gdr_sched_tb
     job = '0;
     job.jid = job_jid_i;
     job.tag = job_tag_i;
+    job.cb_index = job_cb_index_i;
     job.status = gdr_status_e'(job_status_i);
     job.e = job_e_i;
     job.beats = job_beats_i;

@@ -62,6 +62,7 @@ struct JobSpec {
   Llr llr = Llr::kGood;
   bool geom = false;
   int llr_delay = 0;
+  int cb_index = 0;  // block of its transport block
   uint64_t not_before = 0;  // earliest cycle the parser presents the job
   int jid() const { return queue * kSlots + (seq % kSlots); }
   int beats() const { return (e + 31) / 32; }
@@ -321,9 +322,11 @@ class Bench {
     return total;
   }
 
-  // the sparse mark the rules give a decision of queue q taken in cycle t; -1 when open
+  // The sparse mark the rules give a decision of queue q taken in cycle t, -1 when open: set
+  // when the queue holds no other job that waits to start, or when the last transport block
+  // whose first block was parsed before the decision is sparse.
   int sparse_at(int q, size_t index, uint64_t t) const {
-    int mark = -2;
+    int alone = -2;
     for (uint64_t c = t - 3; c <= t - 1; ++c) {
       long stored = 0;
       for (uint64_t at : accepted_at_[q]) stored += at < c;
@@ -332,10 +335,46 @@ class Bench {
       for (const Placed& p : placed_)
         if (p.queue == q && spare_at(p, c)) waiting = true;
       int now = stored == 1 && !waiting;
-      if (mark == -2) mark = now;
-      if (mark != now) return -1;
+      if (alone == -2) alone = now;
+      if (alone != now) alone = -1;
     }
-    return mark;
+    int block = 0;
+    for (const auto& [at, parsed] : first_parsed_[q]) {
+      if (at + 6 >= t && at <= t) {
+        block = -1;
+        break;
+      }
+      if (at < t) block = parsed;
+    }
+    if (alone == 1 || block == 1) return 1;
+    if (alone < 0 || block < 0) return -1;
+    return 0;
+  }
+
+  // Whether queue q holds a job that waits to start (stored, reserved or loaded) in this cycle,
+  // as the scheduler sees it. holds_open_ is set where the testbench cannot tell.
+  bool holds_at_parse(int q) {
+    holds_open_ = false;
+    size_t accepted = accepted_at_[q].size() - 1;
+    for (size_t n = registered[q].size(); n < accepted && n < jobs[q].size(); ++n) {
+      if (expected_status(jobs[q][n]) != kOk || flush_expected) {
+        holds_open_ = true;
+        continue;
+      }
+      return true;
+    }
+    for (int e = 0; e < kEngines; ++e) {
+      for (int b = 0; b < kBanks; ++b) {
+        if (bank_owner_[e][b] != q) continue;
+        if (bank_[e][b] == Bank::kResv) return true;
+        if (bank_[e][b] == Bank::kLoaded || bank_[e][b] == Bank::kDecode) {
+          // the testbench may see a start a cycle before the scheduler does
+          if (bank_[e][b] == Bank::kDecode && last_start_[e] + 2 >= cycle_) holds_open_ = true;
+          if (bank_[e][b] == Bank::kLoaded) return true;
+        }
+      }
+    }
+    return false;
   }
 
   // front-end work ahead of a new job: the loads of reserved banks
@@ -540,6 +579,7 @@ class Bench {
       dut_->job_estimate_i = spec.estimate;
       dut_->job_fe_estimate_i = spec.fe_estimate;
       dut_->job_tag_i = spec.tag;
+      dut_->job_cb_index_i = uint32_t(spec.cb_index);
     }
 
     // llr completions from the pool model
@@ -661,6 +701,8 @@ class Bench {
     if (!dut_->rst_ni) return;
     if (dut_->job_valid_i && dut_->job_ready_o) {
       accepted_at_[job_queue_].push_back(cycle_);
+      if (jobs[job_queue_][next_submit[job_queue_]].cb_index == 0)
+        first_parsed_[job_queue_].push_back({cycle_, holds_at_parse(job_queue_) ? 0 : holds_open_ ? -1 : 1});
       stats.expect(jobs[job_queue_][next_submit[job_queue_]].seq == int(next_submit[job_queue_]), cycle_, "parser order");
       ++next_submit[job_queue_];
       job_valid_ = false;
@@ -779,6 +821,7 @@ class Bench {
         if (jid / kSlots != 0 && loaded_at_.count(jid)) light_waits.push_back(cycle_ - loaded_at_[jid]);
         placed_started(jid, cycle_);
         bank_[e][bank] = Bank::kDecode;
+        last_start_[e] = cycle_;
         decode_bank_[e] = bank;
         decode_jid_[e] = jid;
         decode_cycles_[e] = job_for(jid).actual;
@@ -835,6 +878,9 @@ class Bench {
   std::deque<Event> slot_free_queue_;
   size_t fetched_[kQueues] = {};
   std::vector<uint64_t> accepted_at_[kQueues];
+  std::vector<std::pair<uint64_t, int>> first_parsed_[kQueues];
+  uint64_t last_start_[kEngines] = {};
+  bool holds_open_ = false;
   std::map<int, uint64_t> take_cycle_;
   std::vector<Placed> placed_;
   uint64_t flush_cycle_ = kNever;
@@ -1057,6 +1103,57 @@ void test_start_choice(uint32_t seed, Stats& total) {
   total.mismatches += bench.stats.mismatches;
 }
 
+// Two code blocks of one transport block, parsed together, against loaded spares of a
+// backlogged queue: both blocks are sparse and start at the next swap of their engines.
+void test_tb_pair(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  for (int i = 0; i < 12; ++i) {
+    JobSpec spec = plain(bench.rng(), 0);
+    spec.estimate = 20000;
+    spec.actual = 3000;
+    spec.llr_delay = 0;
+    bench.add_job(spec);
+  }
+  bench.ready_percent = 100;
+  bench.reset();
+  for (int i = 0; i < 1200; ++i) bench.step();
+  for (int block = 0; block < 2; ++block) {
+    // a large estimate leaves queue 1 with the smaller deficit, so only the mark can start it
+    JobSpec spec = plain(bench.rng(), 1);
+    spec.estimate = 20000;
+    spec.actual = 100;
+    spec.llr_delay = 0;
+    spec.cb_index = block;
+    bench.add_job(spec);
+  }
+  bench.run_until_done(400000);
+
+  for (int block = 0; block < 2; ++block) {
+    int jid = kSlots + block;
+    bool found = false;
+    for (int e = 0; e < kEngines; ++e) {
+      auto& order = bench.start_order[e];
+      auto it = std::find(order.begin(), order.end(), jid);
+      if (it == order.end()) continue;
+      found = true;
+      uint64_t loaded = bench.loaded_at(jid);
+      for (auto before = order.begin(); before != it; ++before) {
+        if (*before / kSlots != 0) continue;
+        uint64_t started = bench.started_at[*before];
+        bench.stats.expect(started <= loaded + 2, bench.cycle(), "queue-0 spare started ahead of a transport-block job",
+                           long(started), long(loaded));
+      }
+    }
+    bench.stats.expect(found, bench.cycle(), "transport-block job started", jid);
+  }
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the transport-block run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
 // queue 0 floods with long jobs while seven queues post single jobs at their share
 void test_flood(uint32_t seed, Stats& total) {
   auto context = std::make_unique<VerilatedContext>();
@@ -1215,6 +1312,7 @@ int main(int argc, char** argv) {
   test_mixed(seed + 2, total);
   test_flush(seed + 3, total);
   test_start_choice(seed + 4, total);
+  test_tb_pair(seed + 11, total);
   std::printf("unit-sched%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
               (unsigned long long)total.checks, (unsigned long long)total.mismatches);
   return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
