@@ -4,7 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had not
 written it. They worked concrete cases through the plan and reported only
 faults they could show with a failing case. A second review of the plan added
-the findings numbered R2-1 to R2-6. The table records each finding, the fix
+the findings numbered R2-1 to R2-6, and a third review of the new scheduling rules
+and of the HARQ prefetch ahead of dispatch added R3-1 to R3-11. Figures of the
+third review marked (model) come from a cycle model of the scheduling rules
+written for that review and not kept in the project. The table records each finding, the fix
 adopted and the test or run that covers it. The column "status" says whether
 that test has run on the design as it stands and what it showed.
 
@@ -175,3 +178,219 @@ that test has run on the design as it stands and what it showed.
      - built; ``unit-harq_mgr`` passes; the throughput run shows no
        shortfall, because a front-end limit common to both builds sets the
        rate (README known issues)
+   * - R3-1
+     - Weights do not set the shares of backlogged queues. Two weight-1
+       queues post jobs of 380 and 10,555 cycles. Each engine holds a
+       decoding job and one loaded spare of each queue, and at every swap
+       the older spare starts. The freed bank can only go to the queue without a spare
+       on that engine, and because that queue is the only ready one, rule 2
+       adds rounds until it is entitled. The engines alternate one job of
+       each queue, so the shares are 3.4% and 96.6% instead of 50% each
+       (model). With 16 queues of weights 1, 18, 35 and so on up to 255 and
+       equal jobs of 2,735 cycles, weight 255 gets 55% of its share and
+       weights 18 and 35 get 3.6 and 3.7 times theirs, because rule 1 gives
+       every entitled queue one job per visit and rule 2 replaces the unspent
+       credit of a queue that is briefly not ready (model). With the weights
+       4,1,1,1,1,1,1,1 and equal jobs of 695 cycles, queue 0 gets 19.4% of
+       the engine cycles instead of 36.4% (model).
+     - high
+     - Among the entitled ready queues, dispatch the one with the largest
+       De / Ce, with round robin on ties. A round adds Ce to De and Cf to Df
+       of every waiting queue, capped at one credit plus the largest estimate,
+       instead of replacing a positive balance. Loaded banks without a sparse
+       job start in the order of their queues' De, not in load order. In the
+       model this gives 98% and 102% in the first case and 91% for queue 0
+       in the third. In the second, weights of 69 and more come within 5%,
+       while weights 1 to 52 stay off (0.86 to 11 times their share), because
+       one job is large against their credit. The one-spare-per-engine limit
+       still holds queue 0 back in the third case, so this fix is a
+       direction and needs its own measurement.
+     - ``unit-sched`` measuring engine-cycle shares for these three mixes
+       against the testbench's reference; the ``--vectors`` run with weights
+       4,1,1,1,1,1,1,1 printing each queue's engine cycles
+     - open: dispatch is still round robin over the entitled queues and a
+       round still replaces a positive balance; ``unit-sched-early_stop``
+       fails (README known issues)
+   * - R3-2
+     - A queue within its share that posts a transport block of two code
+       blocks never dispatches a sparse job. Both descriptors are parsed
+       together, so block 0 finds block 1 stored and block 1 finds block 0
+       reserved. In the flood run each engine holds a decode of queue 0 with
+       R cycles left and a loaded spare of queue 0 (2,928 estimated, 2,735
+       cycles at 8 iterations). Both blocks wait behind that spare and start
+       no earlier than R + 2,735 cycles, so every such block misses the
+       budget of one maximum decode whenever R is above zero. With light
+       transport blocks of two code blocks the p99 latency is 8,488 and
+       14,617 cycles against 1,351 and 1,651 alone, with a budget of alone
+       plus 2,735 (model).
+     - high
+     - Mark sparse by transport block. A job is sparse when every other job
+       its queue holds in the scheduler (stored, reserved, loaded or
+       decoding) belongs to its own transport block and block 0 of that
+       transport block was parsed while the queue held no job.
+     - flood run with the seven light queues posting transport blocks of
+       two code blocks; ``unit-sched`` case with two blocks of one
+       transport block against a loaded spare of a backlogged queue
+     - partly fixed: every block of a transport block whose block 0 was
+       parsed while its queue held no waiting job is sparse; ``unit-sched``
+       case passes; the flood run posts one code block per transport block,
+       so the measurement of the finding is not reproduced
+   * - R3-3
+     - Chain freeing stops every dispatch. A parked chain is walked onto the
+       free list at one page per cycle before the HARQ manager takes any
+       other work, and the scheduler keeps one decision in progress while it
+       waits for the HARQ response. A flush of a queue that holds 4,000 pages
+       therefore stops the reservations of all queues for about 4,000
+       cycles, and a transport-block end of 100 BG1 code blocks of 10 pages
+       for about 1,000. The engines run only their loaded banks, so a
+       weight-1 job in that window exceeds the budget of one maximum decode
+       at 8 iterations (2,735 cycles).
+     - medium
+     - Serve a pending reservation between any two pages of a free walk.
+       An APPEND counts only the pages already on the free list or still in
+       the page counter.
+     - ``unit-harq_mgr`` measuring reservation latency during the free walk
+       of a 4,000-page flush; top-level ``flush`` with the second queue's
+       latency checked against the budget
+     - open: a free walk still blocks reservations (README known issues)
+   * - R3-4
+     - The prefetch ahead can deadlock the whole block. Queue A has two
+       complete entries of 10 pages each, but its head waits for an output
+       slot behind a 31-iteration decode, so 20 of the 24 buffer pages are
+       held. Queue B's job X (COMBINE, 10 written pages) gets an entry that
+       waits at step 3 for pages, and every later entry waits behind it
+       because the steps run one entry at a time. X is reserved, and its
+       entry is still valid, so it is bound. X's phase B waits for its
+       pages, the front end stops accepting dispatch records two jobs later,
+       the scheduler stops, A's jobs are never dispatched, and their pages
+       are never freed.
+     - high
+     - Bind an entry only when its buffer pages are taken and its reads are
+       issued. An entry still at step 1, 2 or 3 when its job is reserved is
+       discarded, and the job reads the card memory. An entry that waits for
+       pages at step 3 is passed by later entries that fit.
+     - ``unit-harq_mgr`` directed case as described, with a progress bound;
+       LA ``head_stuck`` with HARQ retransmissions at latency 400
+     - fixed: an entry is bound only after its reads are issued, and an
+       entry waiting for pages is passed by later ones; ``unit-harq_mgr``
+       directed case passes (the earlier RTL stalls at 20 pages)
+   * - R3-5
+     - A bound entry whose data is dropped either leaks its buffer pages or
+       frees them too early. Queue q is flushed while its blocks decode on
+       both engines and its next job J3 is dispatched with a bound entry of 4
+       pages whose reads return from t + 400 to t + 656. The header of J3 is
+       prepared at t + 60 with ``flush_active_i`` high, so its mask is zero
+       and the data is dropped. The rules free a buffer page only after its
+       last word has been sent, so the 4 pages are never freed and six such
+       flushes fill the buffer. If they are freed at the drop, another
+       queue's entry takes them at t + 70 and J3's late words overwrite its
+       soft bits. A job that a failed access drops, or a bound entry sent to
+       the card-memory path after a read error, is in the same position.
+     - medium
+     - A bound entry whose header mask is zero, or whose job is moved to
+       the card-memory path, becomes discarded. It issues no more reads, and
+       its pages and the entry are freed once every read it issued has
+       returned.
+     - ``unit-harq_mgr`` flush with a bound entry whose reads are in flight
+       at latency 400, checking ``ahead_pages_o`` back at zero and the data
+       of the next entry; LA ``flush_s2`` probing
+       ``harq_prefetch_pages``
+     - holds in the RTL: a bound entry with a zero mask is discarded and
+       freed after its reads return; ``unit-harq_mgr`` flush case at latency
+       400 passes
+   * - R3-6
+     - A read error of a bound entry after its header has been sent has no
+       defined outcome. A bound entry of 4 pages sends its header and page 0
+       at t + 470, and the burst of page 2 returns SLVERR at t + 600. The rule
+       sends the job to the card-memory path. If that path sends a second
+       header, or resends page 0, every later word on ``pf_data_*`` belongs
+       to the wrong job, because the data channel carries no job identity,
+       and the jobs of all queues combine another job's soft bits.
+     - medium
+     - The move to the card-memory path is allowed only before the header
+       is sent. Afterwards the entry stays the source, the remaining words
+       are sent as received, and the job is marked failed as for a
+       card-memory read error.
+     - ``unit-harq_mgr`` error on the last page of a bound entry after its
+       first page was sent, checking the job's error flag and the data of
+       the next two jobs
+     - holds in the RTL: a bound entry is never moved to the card-memory
+       path and a failed word sets the job's error flag; no unit case
+   * - R3-7
+     - The prefetch picks jobs round robin over queues, but dispatch follows
+       the weights. Two busy queues have weights 4 and 1 and post rv0
+       retransmissions of BG1 Zc 384 at rate 8/9 (4 pages, 297 cycles per
+       job, reads needed 656 cycles ahead). Queue 1 dispatches one job in
+       five, so its entries rise to ``AHEAD_PER_QUEUE`` (16 pages) and wait
+       about 3,000 cycles each. Queue 0 keeps 8 pages, 4 of them held by the
+       job being sent, so its reads start about 340 cycles ahead and the
+       front end waits about 300 cycles on four jobs in five. LA then runs
+       at roughly half of IN. The sizing note also counts two queues with
+       three jobs ahead each (24 pages) without the 4 pages of the job being
+       sent.
+     - high
+     - Pick the next job from the queue with the largest De among the
+       queues below their limit, and limit each queue to its weight's part
+       of ``PREFETCH_PAGES``, but at least the pages of one job.
+     - LA-versus-IN throughput run at latency 400 with weights 4 and 1 on
+       these jobs, and the customer's 8-queue ``--vectors`` command with
+       weights 4,1,1,1,1,1,1,1
+     - open: prefetch picks are round robin with a fixed per-queue limit
+       (README known issues)
+   * - R3-8
+     - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
+       reported on ``ahead_*``, and only a job without ``harq_en`` is
+       skipped. A retransmission with ``ERR_ITER``, ``ERR_E``,
+       ``ERR_CB_SEQ`` or ``ERR_ADDR`` has a valid geometry, passes step 2 and
+       reads up to 10 pages (640 words) from card memory into pages that the
+       next dispatched job needs, until it is retired.
+     - low
+     - A job with a status other than ``OK`` gets no entry, as in the LLR
+       prefetch.
+     - ``unit-harq_mgr`` retransmission with ``ERR_ITER`` and written pages,
+       checking that no read is issued
+     - holds in the RTL: ``gdr_core`` clears ``harq_en`` on the report of a
+       job whose status is not OK; no unit case
+   * - R3-9
+     - An error on a read ahead of dispatch is not reported. The entry is
+       discarded and the job reads the card memory again at dispatch, so an
+       error response on a HARQ access neither fails the job nor drops the
+       process, against the interface's table of errors. The harness
+       attributes a HARQ-master error to the only HARQ job in flight, and
+       in LA ``axi_err_harq`` the injected read error can hit a read ahead of
+       dispatch, after which the job completes ``OK``.
+     - low
+     - State in the interface's table of errors that an error on a read
+       ahead of dispatch is retried at dispatch and not reported, and let
+       the harness attribute HARQ-master errors by address to the job whose
+       pages were read.
+     - LA ``axi_err_harq`` with the error on a read ahead of dispatch and on
+       a read at dispatch
+     - documented in the interface's table of meeting requests; the harness
+       still charges a HARQ-master error to the only HARQ job in flight
+   * - R3-10
+     - A small ``QUANTUM`` stalls dispatch. Rule 2 adds one round per
+       cycle, so with ``QUANTUM`` = 16 a weight-1 queue that is the only
+       ready queue needs 709 cycles after each 31-iteration BG1 job
+       (estimate 11,346) before its next dispatch, and the engines can run
+       empty. The register table sets no lower limit.
+     - low
+     - Give ``QUANTUM`` and ``FE_QUANTUM`` a minimum of 1,024 (smaller
+       values act as 1,024), which bounds the rounds per decision at 12.
+     - ``registers`` test of the clamp; ``unit-sched`` decision latency at
+       the minimum quantum
+     - open: the bound is documented in the scheduling chapter, no minimum
+       is enforced
+   * - R3-11
+     - Two document defects. In the scheduling chapter the table of requests
+       that meet ends without a blank line before the heading "HARQ
+       prefetch", and the build warns that explicit markup ends without a
+       blank line, which fails a build with warnings as errors. The fix of
+       DR-10 says that the loaded job of the queue with the larger deficit
+       starts at each swap, but the start choice takes sparse jobs first and
+       then load order.
+     - low
+     - Add the blank line. Rewrite the DR-10 fix to match the start choice
+       (or the start choice of R3-1).
+     - documentation build with warnings as errors
+     - fixed in the documents
