@@ -149,80 +149,90 @@ which the test runner reads so they do not fail CI.
    0. No queue hangs.
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
    99th-percentile latency target: 8,672 to 19,807 cycles (IN) and 6,956 to
-   21,707 (LA) against about 7,130, down from 19,325 to 22,676. The waits the
-   scheduler controls are short (no credit or bank wait, loaded to start
-   mostly below one decode); the tail is in the time until a job is
-   eligible, in the front-end queue, and in weight-1 jobs that are not
-   sparse because an earlier job of their queue still waits. With the
-   flooding queue idle (`--no-flood`) every queue meets the target (at most
-   6,502 cycles in IN and 7,139 in LA).
-3. `make bler` misses the BLER target for BG1 rate 1/3 (gap -0.32 dB) and
-   BG1 rate 1/2 (-0.2504 dB). The fixed-point model reaches 10% BLER at a lower
-   SNR than py3gpp's normalized min-sum. Against a floating-point offset
-   min-sum the gap is -0.06 dB, so the difference lies in the algorithm.
-   The matrix was run at 2,000 blocks per point, not at the 20,000 of the
-   customer's command.
-4. In the rate-8/9 retransmission mix of `make throughput` both builds
-   complete one block per 500 cycles while each engine decodes for 45% of
-   the time and the two engines almost never decode at once. Phase A of
-   these blocks is 273 beats, so a stage ahead of the engines (the front end
-   or the HARQ path, which reads and writes 4 pages per block), not the
-   engines or the input stream, sets the rate, and LA's memory latency stays
-   hidden behind it. The shortfall of LA may grow once that limit is raised.
-5. The HARQ prefetch ahead of dispatch (second review, R2-6) is built in LA
-   and checked by `make unit-harq_mgr`, but its effect on throughput has not
-   been measured. A queue whose jobs wait long in the scheduler (disabled, or
-   its completion ring full) can hold every page of the prefetch buffer, and
-   the jobs of other queues then read the card memory at dispatch.
-6. No unit layout has finished (`make pnr`, `doc/timing.rst`). Five units are
-   laid out at reduced sizes because they exceed 40,000 cells (engine
+   21,707 (LA) against about 7,130, down from 19,325 to 22,676 before the
+   scheduler's idle credit, sparse-first start and engine choice by start
+   time. The tail is in the time until a job is eligible, in the front-end
+   queue, and in weight-1 jobs that are not sparse because an earlier job of
+   their queue still waits (`doc/scheduling.rst`). With the flooding queue
+   idle (`--no-flood`) every queue meets the target. Two design attempts
+   were made in this round; the LA figure after the second (transport-block
+   sparse mark) was not measured again.
+3. `unit-sched-early_stop` fails. When decodes end far below their
+   estimates, the charge at dispatch keeps a heavy queue in debt until its
+   decodes finish, and the engine shares drift from the weights (weight-4
+   queue 0.239 in IN and 0.243 in LA against 0.274 of the reference). The
+   third design review (R3-1) shows by a cycle model that dispatch round
+   robin over the entitled queues, one spare bank per queue and engine, and
+   rounds that replace a positive balance keep the weights from setting the
+   shares of backlogged queues with unequal jobs; its fix is not built.
+4. `make bler` misses the BLER target for BG1 rate 1/3 (gap -0.32 dB) and
+   BG1 rate 1/2 (-0.2504 dB). The fixed-point model reaches 10% BLER at a
+   lower SNR than py3gpp's normalized min-sum. Against a floating-point
+   offset min-sum the gap is -0.06 dB, so the difference lies in the
+   algorithm. The matrix was run at 2,000 blocks per point, not at the
+   20,000 of the customer's command.
+5. THROUGHPUT_PLACEHOLDER
+6. The HARQ prefetch ahead of dispatch picks jobs round robin over queues
+   with a fixed limit per queue, not in the order the weights dispatch them
+   (third review, R3-7), and a queue whose jobs wait long in the scheduler
+   can hold every page of the buffer. A parked chain is freed at one page
+   per cycle while every reservation waits (R3-3). Neither is fixed.
+7. No unit layout has finished (`make pnr`, `doc/timing.rst`). Five units
+   are laid out at reduced sizes because they exceed 40,000 cells (engine
    LANES=8, rate recovery LANES=16, output packer LANES=32, LLR pool 16
-   pages, HARQ manager four contexts). The queue manager (60,549 cells) and
-   the scheduler (about 82,000) have no size parameter and are not laid out.
-   The first layout of the 256 KiB HARQ storage missed setup by 984 ps at its
-   output ports because its clock insertion delay is 811 to 1,226 ps.
-   `make synth` synthesizes and times the units one by one with no wires and
-   an ideal clock (`doc/timing.rst`). It fails on the HARQ card-memory back
-   end (`gdr_harq_axi`, -474 ps on its 64-bit read byte address). The LLR
-   pool (+477 ps) and the HARQ manager (+193 ps) now have more than the 150 ps margin.
-   The whole LA top fails timing at -951 ps (`make synth-top-la`), with
-   every one of its 1,000 reported endpoints below -453 ps, in the
-   scheduler's fetch stage, the HARQ manager to its card-memory back end,
-   the scheduler to the LLR pool, the engine's write-back scheduler and the
-   queue manager (`doc/timing.rst`). The whole IN top did not finish
-   synthesis, and the 384-lane engine was not synthesized.
-7. The gate-level check covers three unit netlists only (`make gatesim`), with behavioural
-   flip-flop models because Verilator evaluates the platform's flip-flop
-   tables out of order.
-8. The scheduler makes one dispatch or retirement at a time (at least 7
-   cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
-   queue whose head has changed is admitted only three cycles later. The
-   HARQ manager serializes its table operations. Neither limits the measured
-   runs, but a burst of malformed descriptors retires at one per 5 cycles.
-9. The output packer releases one code block at a time, at Zc bits per cycle
-   for Zc below 256.
-10. Verilator 5.052 shares the `$past` state of an assertion placed in a
+   pages, HARQ manager four contexts); the 96-lane engine asked for does
+   not fit this machine's memory. The queue manager and the scheduler have
+   no size parameter and are not laid out. The first layout of the 256 KiB
+   HARQ storage missed setup by 984 ps at its output ports, where the clock
+   insertion delay is 811 to 1,226 ps. The second layout gives the ports a
+   virtual-clock latency of 1,000 ps, which assumes both ends of a port path
+   sit on one balanced clock tree.
+8. The whole LA top fails timing at -951 ps before placement
+   (`make synth-top-la`) in the scheduler's fetch stage, the scheduler to the
+   LLR pool and the engine's read select (`gdr_ldpc_sched`, -501 ps). The
+   HARQ back-end address add and the queue-fetch pick were fixed after that
+   run (unit figures in `doc/timing.rst`), and the top was not run again.
+   The whole IN top did not finish synthesis, and the 384-lane engine was
+   not synthesized. The scheduler unit is at +72 ps, below the 150 ps
+   margin for placement.
+9. Mutant row 19 (`dv/mutants/README.rst`) moved into `gdr_harq_chain` when
+   the HARQ table engine was split. It is believed equivalent (the mutated
+   write lands in a mask bit that is never read), but its repaired eqy proof
+   had not finished when this was written, so `make mutants` reports it.
+10. The gate-level check covers three unit netlists only (`make gatesim`),
+    with behavioural flip-flop models because Verilator evaluates the
+    platform's flip-flop tables out of order.
+11. The proofs of the HARQ and LLR-pool page allocators and of the output
+    order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
+    and two queues). The per-queue share of the LLR pool and the page
+    chains of `gdr_harq_proc` and `gdr_llr_pool` are not proved.
+12. Coverage misses the 90% line and branch target in six units, the IN
+    top-level suite has not been run under coverage, and `make coverage`
+    (over an hour) is not part of CI. The uncovered points and their causes
+    are listed in `doc/verification.rst`; no test was added for them yet.
+13. The scheduler makes one dispatch or retirement at a time (at least 7
+    cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
+    queue whose head has changed is admitted only three cycles later. The
+    HARQ manager serializes its table operations. A burst of malformed
+    descriptors retires at one per 5 cycles.
+14. The output packer releases one code block at a time, at Zc bits per
+    cycle for Zc below 256.
+15. Beats that the stream ingress drops (slot not posted, wrong generation,
+    bad `tkeep`) are counted in `DROP_COUNT` only, because the ingress does
+    not report the queue of a dropped beat; `POOL_DROP` in `E_STATUS`
+    covers drops of the pool.
+16. The HARQ back-end test's read-rate floor (0.9 words per cycle at 400
+    cycles of latency) is met at the fixed seed, but the rate moves by about
+    0.02 with the seed and misses on some seeds.
+17. A flushed job whose write-back finished before the flush completes
+    `FLUSHED` with the HARQ-stored flag set; the interface says a flushed
+    dispatched job stores nothing new, which is true, but the flag's meaning
+    on a `FLUSHED` completion is not specified.
+18. Verilator 5.052 shares the `$past` state of an assertion placed in a
     generate loop across iterations. Handshake-hold checks inside generate
     loops in `gdr_axi_rd` and `gdr_out_slots` are written as explicit
     registered checks instead of the macro.
-11. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
+19. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-15. `unit-sched-early_stop` fails. When decodes end far below their
-    estimates, the charge at dispatch keeps a heavy queue in debt until its
-    decodes finish, and the engine shares drift from the weights (weight-4
-    queue 0.239 in IN and 0.243 in LA against 0.274 of the reference).
-16. Mutant row 19 (`dv/mutants/README.rst`) is open. Its line moved into
-    `gdr_harq_chain` when the HARQ table engine was split, and the
-    equivalence proof fails on the partition of that unit's mask port.
-15. The proofs of the HARQ and LLR-pool page allocators and of the output
-    order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
-    and two queues). A longer bound ran past ten minutes. The per-queue share
-    of the LLR pool and the page chains of `gdr_harq_proc` and `gdr_llr_pool`
-    are not proved (`doc/verification.rst`).
-17. Coverage misses the 90% line and branch target in six units, and the
-    IN top-level suite has not been run under coverage (its instrumented
-    build did not finish in the time of the run). The uncovered points and
-    their causes are listed in `doc/verification.rst`; no test was added for
-    them yet.
