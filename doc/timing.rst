@@ -233,10 +233,10 @@ run again.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 97,197
-     - 109
-     - ``u_dwrr.fe_q``
-     - ``u_dwrr.fe_q``
+     - 97,584
+     - 72
+     - ``u_dwrr.correction_q``
+     - ``u_dwrr.engine_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
