@@ -129,7 +129,7 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, 2 more from the prefetch buffer) | every fault caught, at most two waived | 25 killed by their unit tests, 4 proved equivalent with eqy, 2 waived with reasons, row 19 open: after the HARQ manager's split its proof leaves the partition of the chain unit's mask port unproved | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20` (outside CI) |
+| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 4 proved equivalent with eqy, 2 waived with reasons, 3 open (rows 19, 37 and 40, known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 20` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset, 764 s | `make formal` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | all 11 pass | `make formal-sim` (in CI) |
@@ -195,10 +195,14 @@ which the test runner reads so they do not fail CI.
    The whole IN top did not finish synthesis, and the 384-lane engine was
    not synthesized. The scheduler unit is at +72 ps, below the 150 ps
    margin for placement.
-9. Mutant row 19 (`dv/mutants/README.rst`) moved into `gdr_harq_chain` when
-   the HARQ table engine was split. It is believed equivalent (the mutated
-   write lands in a mask bit that is never read), but its repaired eqy proof
-   had not finished when this was written, so `make mutants` reports it.
+9. `make mutants` is listed as a known failure because three rows survive.
+   Row 19 moved into `gdr_harq_chain` when the HARQ table engine was split,
+   and its eqy proof now fails on two partitions (`lookup_written`,
+   `peek_written`), which may be a cut-point artefact or a real difference.
+   Rows 37 (`gdr_regs`, a default arm that no aligned address reaches) and
+   40 (`gdr_sched_admit`, a take bit that only clears a clear flag) are
+   believed equivalent, and their proofs (`dv/mutants/equiv/37.eqy`,
+   `40.eqy`) had not finished when this was written.
 10. The gate-level check covers three unit netlists only (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
     platform's flip-flop tables out of order.
