@@ -124,7 +124,7 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 2.000 / 2.000 / 0.0%, BG1 and BG2 rate 1/3 1.171 / 1.162 / 0.8%, eight mixed queues 1.612 / 1.581 / 1.9% | `make throughput` |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.586 / 0.8% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
@@ -171,7 +171,10 @@ which the test runner reads so they do not fail CI.
    offset min-sum the gap is -0.06 dB, so the difference lies in the
    algorithm. The matrix was run at 2,000 blocks per point, not at the
    20,000 of the customer's command.
-5. THROUGHPUT_PLACEHOLDER
+5. In the rate-8/9 retransmission mix of `make throughput` each engine
+   decodes 72% of the time, and the two front-end prefetch slots set the
+   rate: the soft bits of job n+2 wait for the write-back of job n. A third
+   slot (about 152 kbit more slot RAM) would move the limit to phase A.
 6. The HARQ prefetch ahead of dispatch picks jobs round robin over queues
    with a fixed limit per queue, not in the order the weights dispatch them
    (third review, R3-7), and a queue whose jobs wait long in the scheduler
