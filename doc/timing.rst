@@ -649,8 +649,9 @@ the virtual clock with 1,000 ps of latency.
 Layout results
 --------------
 
-No unit had finished its layout when these figures were taken, so the table
-gives the stage reached and the last figures the flow printed. Figures after
+No unit has finished its layout. The runs below were stopped before they
+ended, so the table gives the stage reached and the last figures the flow
+printed. Figures after
 global routing use parasitics estimated from the global routes and are the
 worse of the two corners. They are not sign-off figures, and the target of
 every unit (all nets routed, no router DRC or antenna violation, no negative
@@ -666,21 +667,21 @@ prints ``met`` for it.
      - last figures
    * - ``gdr_regs``
      - ``make pnr-regs``
-     - in detailed routing (first pass)
+     - stopped at 60% of the first detailed-routing pass (4,292 violations)
      - after global routing: setup +491 ps, hold +29 ps, no antenna
        violation, 39,146 cells after buffering
    * - ``gdr_harq_sram``
      - ``make pnr-harq_sram``
-     - second layout in placement
+     - second layout stopped in global placement
      - first layout after clock-tree synthesis: setup -984 ps, hold +0.04 ps
    * - ``gdr_harq_mgr``, ``gdr_llr_pool``
      - ``make pnr-harq_mgr``, ``make pnr-llr_pool``
-     - queued behind ``gdr_regs``
+     - not started
      - none
    * - ``gdr_out_packer``, ``gdr_ldpc_core``, ``gdr_rate_recovery``
      - ``make pnr-out_packer``, ``make pnr-ldpc_core``, ``make pnr-rate_recovery``
-     - queued behind ``gdr_harq_sram``
-     - none; the cell counts at the reduced sizes are not yet known
+     - not started
+     - none; the cell counts at the reduced sizes are not known
    * - ``gdr_queue_mgr``, ``gdr_sched``
      - ``make pnr-queue_mgr``, ``make pnr-sched``
      - not run

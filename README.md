@@ -116,7 +116,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | -951 ps worst slack (scheduler fetch stage), 1,193,719 cells, 1,330 register-file macros | `make synth-top-la` |
 | whole IN top at the layout configuration | 1,876 ps, 150 ps margin | not reached | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run | `make synth-engine ENGINE_LANES=384` |
-| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not finished: `gdr_regs` in detailed routing (+491 ps setup, +29 ps hold after global routing); `gdr_harq_sram` -984 ps setup at the output ports in its first layout, second layout running; the other units queued or not run (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
+| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not met, no unit finished: `gdr_regs` was stopped in detailed routing (+491 ps setup, +29 ps hold after global routing); `gdr_harq_sram` -984 ps setup at the output ports in its first layout; the other units not started (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
@@ -180,7 +180,8 @@ which the test runner reads so they do not fail CI.
    (third review, R3-7), and a queue whose jobs wait long in the scheduler
    can hold every page of the buffer. A parked chain is freed at one page
    per cycle while every reservation waits (R3-3). Neither is fixed.
-7. No unit layout has finished (`make pnr`, `doc/timing.rst`). Five units
+7. No unit layout has finished (`make pnr`, `doc/timing.rst`); the runs were
+   stopped before they ended. Five units
    are laid out at reduced sizes because they exceed 40,000 cells (engine
    LANES=8, rate recovery LANES=16, output packer LANES=32, LLR pool 16
    pages, HARQ manager four contexts); the 96-lane engine asked for does
