@@ -77,7 +77,7 @@ mutants:
 # the continuous-integration entry point: the harness builds and the vectors come
 # first, so the parallel runs that use them never build them twice
 ci:
-	$(PYTHON) scripts/run_suite.py --jobs 3 build/la/gdr_harness build/in/gdr_harness vectors :: \
+	$(PYTHON) scripts/run_suite.py --jobs 3 --timeout 3600 build/la/gdr_harness build/in/gdr_harness vectors :: \
 	  mutants elab-la elab-in lint-la lint-in bler-smoke $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in) \
 	  $(addprefix formal-,$(FORMAL_SHORT)) $(FORMAL_SIM_TARGETS)
 
