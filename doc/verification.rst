@@ -769,7 +769,11 @@ runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
 are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
 for the complete proofs. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
-Every wrapper of ``make formal-sim`` passes.
+Every wrapper of ``make formal-sim`` passes except ``formal-sim-harq_alloc_p8``.
+Its reference expects the allocator's quota check in the cycle of the
+request, and the allocator now registers that check for timing, so the
+reference must be updated before the wrapper and the bounded proof of the
+allocator can be run again.
 
 Findings
 ~~~~~~~~
