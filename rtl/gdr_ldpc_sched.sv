@@ -52,16 +52,14 @@ module gdr_ldpc_sched
     return found;
   endfunction
 
-  function automatic logic [POS_W-1:0] lowest_pos(input logic [DEGREE_MAX-1:0] flags);
-    logic [DEGREE_MAX-1:0] isolated;
+  function automatic logic [POS_W-1:0] encode_pos(input logic [DEGREE_MAX-1:0] onehot);
     logic [DEGREE_MAX-1:0] weight;
     logic [POS_W-1:0] found;
-    isolated = flags & (~flags + 1'b1);
     for (int unsigned index = 0; index < POS_W; index++) begin
       for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
         weight[pos] = ((pos >> index) & 1) != 0;
       end
-      found[index] = |(isolated & weight);
+      found[index] = |(onehot & weight);
     end
     return found;
   endfunction
@@ -86,11 +84,19 @@ module gdr_ldpc_sched
   logic [ENG_SLOT_W-1:0] head_q;
   logic [ENG_SLOT_W-1:0] read_slot_q;
 
-  // column scoreboard
+  // column scoreboard, and its copy per edge for the read select
   logic [MAX_COLS-1:0] pending_q;
   logic [ENG_SLOT_W-1:0] pending_slot_q[MAX_COLS];
   logic [POS_W-1:0] pending_pos_q[MAX_COLS];
   logic [MAX_COLS-1:0] wanted_q;
+  logic [DEGREE_MAX-1:0] blocked_q[ENG_SLOTS];
+  logic [DEGREE_MAX-1:0] blocked[ENG_SLOTS];
+  logic new_edge_blocked;
+
+  // write-back issue registers
+  logic [ENG_SLOT_W-1:0] write_slot_q;
+  logic [POS_W-1:0] write_pos_q;
+  logic [COL_W-1:0] write_col_q;
 
   // early termination
   logic [CLEAN_W-1:0] clean_q;
@@ -105,26 +111,46 @@ module gdr_ldpc_sched
 
   // read select
   logic [DEGREE_MAX-1:0] read_candidates;
+  logic [DEGREE_MAX-1:0] read_pick;
   logic read_fire;
   logic [POS_W-1:0] read_pos;
   logic [COL_W-1:0] read_col;
+  logic [SHIFT_W-1:0] read_shift;
   logic read_last;
   logic [ENG_SLOT_W-1:0] cur;
 
   assign cur = read_slot_q;
 
+  // The scoreboard marks a read column pending one cycle late, from the issue registers, and
+  // every edge keeps a blocked bit that folds in the last issued read and write-back. The pick
+  // then reads one bit per position and sees exactly the pending state of the cycle.
   always_comb begin
-    read_candidates = '0;
-    for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
-      read_candidates[pos] = alloc_q[cur] && edge_ok_q[cur][pos] && !read_q[cur][pos] &&
-          !pending_q[edge_col_q[cur][pos]];
+    for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+      for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
+        blocked[slot][pos] = (blocked_q[slot][pos] ||
+            (rd_valid_o && (edge_col_q[slot][pos] == rd_col_o))) &&
+            !(wr_valid_o && (edge_col_q[slot][pos] == write_col_q));
+      end
     end
   end
 
-  assign read_pos  = lowest_pos(read_candidates);
+  assign new_edge_blocked = pending_q[edge_i.col] || (rd_valid_o && (rd_col_o == edge_i.col));
+
+  assign read_candidates = {DEGREE_MAX{alloc_q[cur]}} & edge_ok_q[cur] & ~read_q[cur] &
+      ~blocked[cur];
+  assign read_pick = read_candidates & (~read_candidates + 1'b1);
+  assign read_pos = encode_pos(read_pick);
+
+  always_comb begin
+    read_col   = '0;
+    read_shift = '0;
+    for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
+      read_col   = read_col | ({COL_W{read_pick[pos]}} & edge_col_q[cur][pos]);
+      read_shift = read_shift | ({SHIFT_W{read_pick[pos]}} & edge_shift_q[cur][pos]);
+    end
+  end
 
   assign read_fire = (read_candidates != '0) && !stop_q && !finished_q;
-  assign read_col  = edge_col_q[cur][read_pos];
   assign read_last = (32'(reads_q[cur]) + 1 == 32'(degree_q[cur]));
 
   // write select: columns the reading layer waits for, then the oldest layer, then any
@@ -231,7 +257,7 @@ module gdr_ldpc_sched
       end
 
       if (read_fire) begin
-        read_q[cur][read_pos] <= 1'b1;
+        read_q[cur]  <= read_q[cur] | read_pick;
         reads_q[cur] <= reads_q[cur] + 1'b1;
       end
 
@@ -277,16 +303,35 @@ module gdr_ldpc_sched
       if (write_fire) begin
         pending_q[write_col] <= 1'b0;
       end
-      if (read_fire) begin
-        pending_q[read_col] <= 1'b1;
-        pending_slot_q[read_col] <= cur;
-        pending_pos_q[read_col] <= read_pos;
+      // a column read in the last cycle cannot be written back yet, so the late mark is safe
+      if (rd_valid_o) begin
+        pending_q[rd_col_o] <= 1'b1;
+        pending_slot_q[rd_col_o] <= rd_o.slot;
+        pending_pos_q[rd_col_o] <= rd_o.pos;
       end
       wanted_q <= '0;
       for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
         if (alloc_q[cur] && edge_ok_q[cur][pos] && !read_q[cur][pos]) begin
           wanted_q[edge_col_q[cur][pos]] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // blocked bits per edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+        blocked_q[slot] <= '0;
+      end
+    end else if (start_i) begin
+      for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+        blocked_q[slot] <= '0;
+      end
+    end else begin
+      blocked_q <= blocked;
+      if (edge_valid_i && !halt_o) begin
+        blocked_q[edge_i.slot][edge_i.pos] <= new_edge_blocked;
       end
     end
   end
@@ -352,10 +397,6 @@ module gdr_ldpc_sched
     end
   end
 
-  logic [ENG_SLOT_W-1:0] write_slot_q;
-  logic [POS_W-1:0] write_pos_q;
-  logic [COL_W-1:0] write_col_q;
-
   always_ff @(posedge clk_i) begin
     rd_o.slot <= cur;
     rd_o.pos <= read_pos;
@@ -364,7 +405,7 @@ module gdr_ldpc_sched
     rd_o.last <= read_last;
     rd_o.first_iter <= (iter_q[cur] == ITER_W'(1));
     rd_col_o <= read_col;
-    rd_shift_o <= edge_shift_q[cur][read_pos];
+    rd_shift_o <= read_shift;
     write_slot_q <= pending_slot_q[write_col];
     write_pos_q <= pending_pos_q[write_col];
     write_col_q <= write_col;
@@ -377,7 +418,29 @@ module gdr_ldpc_sched
   assign halt_o = stop_q || finished_q;
 
   // scoreboard invariants
-  `GDR_ASSERT(a_read_not_pending, read_fire |-> !pending_q[read_col])
+`ifndef SYNTHESIS
+  logic [MAX_COLS-1:0] busy;
+  logic blocked_stale;
+
+  always_comb begin
+    busy = pending_q;
+    if (rd_valid_o) begin
+      busy[rd_col_o] = 1'b1;
+    end
+    blocked_stale = 1'b0;
+    for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+      for (int unsigned pos = 0; pos < DEGREE_MAX; pos++) begin
+        if (alloc_q[slot] && edge_ok_q[slot][pos] &&
+            (blocked[slot][pos] != busy[edge_col_q[slot][pos]])) begin
+          blocked_stale = 1'b1;
+        end
+      end
+    end
+  end
+
+  `GDR_ASSERT(a_read_not_pending, read_fire |-> !busy[read_col])
+  `GDR_ASSERT(a_blocked_tracks_pending, !start_i |-> !blocked_stale)
+`endif
   `GDR_ASSERT(
       a_write_after_reads,
       write_fire |-> (reads_q[pending_slot_q[write_col]] == degree_q[pending_slot_q[write_col]]))

@@ -45,7 +45,7 @@ SYNTH_ENDPOINTS_gdr_top_in := 22
 synth-top-la: synth-unit-gdr_top_la
 synth-top-in: synth-unit-gdr_top_in
 
-# one engine alone, 96 lanes unless ENGINE_LANES is given
+# one engine alone, 96 lanes unless ENGINE_LANES is given, failing on negative slack
 ENGINE_LANES ?= 96
 
 .PHONY: synth-engine
@@ -59,4 +59,6 @@ synth-engine:
 	@cells=$$(awk '$$3 == "cells" { print $$1; exit }' build/synth_engine/stat_$(ENGINE_LANES).txt); \
 	  slack=$$(awk '$$1 == "worst" && $$2 == "slack" { print $$3 }' build/synth_engine/sta_$(ENGINE_LANES).log); \
 	  test -n "$$cells" && test -n "$$slack" || { echo "synth engine: no result"; exit 1; }; \
-	  echo "synth engine, $(ENGINE_LANES) lanes: cells $$cells, worst slack $$slack ps"
+	  echo "synth engine, $(ENGINE_LANES) lanes: cells $$cells, worst slack $$slack ps"; \
+	  head -n 12 build/synth_engine/endpoints_$(ENGINE_LANES).txt; \
+	  test "$$slack" -ge 0

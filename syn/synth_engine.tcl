@@ -22,6 +22,8 @@ foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
 }
 yosys read_slang -D GDR_ASAP7_MACROS -D SYNTHESIS -I rtl --top gdr_ldpc_core -G LANES=$lanes {*}$rtl
 yosys synth -top gdr_ldpc_core -flatten
+# name flops after their registers
+yosys rename -wire -suffix _reg {t:$_*DFF*}
 
 set abc_libs {}
 foreach lib [concat $std_libs [list $seq_lib]] {
