@@ -130,11 +130,11 @@ stages (RS to R5) and the write path five (WS to W3).
    * - stage
      - read path
    * - RS
-     - select an unread edge of the reading layer whose column has no pending
-       write-back, lowest position first, and set the column's pending flag
+     - select the lowest unread edge position of the reading layer whose
+       blocked bit is clear
    * - R0
      - bank read, relative rotation from the column rotation, forwarding
-       decision
+       decision, pending flag of the column set
    * - R1
      - bank data or forwarded write-back enters the shifter (2 stages),
        check memory read for the first edge of a layer
@@ -158,7 +158,8 @@ stages (RS to R5) and the write path five (WS to W3).
    * - WS
      - select a column to write back and clear its pending flag
    * - W0
-     - Q buffer read by slot and edge position
+     - Q buffer read by slot and edge position, layer summary of the slot
+       selected into a register
    * - W1
      - new check message, updated posterior with saturation, hard-decision
        change per lane
@@ -170,7 +171,9 @@ stages (RS to R5) and the write path five (WS to W3).
 The running minimum handles one edge per cycle. Ties for min1 are broken by
 edge position, which is the column order of the row, so the result does not
 depend on the read order. The summary of a layer is written to its slot at the
-end of R3 of its last edge.
+end of R3 of its last edge. The first write-back of a layer can be at W0 in
+that same cycle, and it then takes the summary from the running minimum
+instead of the slot.
 
 Check memory and Q buffer
 -------------------------
@@ -210,6 +213,21 @@ of a layer until the write select of its write-back. A read select never picks
 a pending column, so a layer waits only for the columns it shares with the
 layers still writing back. When no edge of the reading layer is ready, the
 read path stalls for that cycle.
+
+The read select does not look columns up in the scoreboard. Every edge of
+every slot keeps a blocked bit, which is loaded from the pending flag of its
+column when the edge arrives from the fetcher. In every later cycle the bit is
+set when the read issued in the cycle before has the same column and cleared
+when the write-back issued in the cycle before has it. A read and a write-back
+of one column are never issued in the same cycle, so the order of the two
+updates does not matter. The select therefore reads one register bit per edge
+position and sees exactly the pending state of the cycle.
+
+The pending flag, slot and position of a read column are written one cycle
+after its read select, from the read issue registers. This is safe because the
+write select can pick the column no earlier than the third cycle after its
+layer's last read select. The selections of both paths are the same in every cycle as they would be
+with the flag written at the read select.
 
 A layer's columns may be written back from the third cycle after its last read
 select. Every cycle one column is chosen, in this order:
@@ -271,13 +289,14 @@ data.
 Assertions
 ----------
 
-The modules check that a read never selects a pending column, that a read at
-R0 never meets a write-back at W0 of the same column, that forwarding sources
-are valid when used, that a write-back belongs to a layer whose reads are
-complete, that no write-back is selected after an early stop, that no load
-targets the decoding bank or the bank in readout, that start requests and
-readout columns are held while stalled, and that the reported iteration count
-is between 1 and the job's limit.
+The modules check that a read never selects a pending column, that the
+blocked bit of every edge in flight equals the pending flag of its column,
+that a read at R0 never meets a write-back at W0 of the same column, that
+forwarding sources are valid when used, that a write-back belongs to a layer
+whose reads are complete, that no write-back is selected after an early stop,
+that no load targets the decoding bank or the bank in readout, that start
+requests and readout columns are held while stalled, and that the reported
+iteration count is between 1 and the job's limit.
 
 Measured results
 ----------------
@@ -290,11 +309,12 @@ of one iteration against 1.15 times the circulants of the active layers. With
 the layer order of :doc:`layer_order` every count met the target. The largest ratios to the circulant count
 were 1.077 for BG1 (39 layers) and 1.081 for BG2 (42 layers).
 
-The 96-lane engine was synthesized with ``syn/synth_engine.tcl`` (Yosys with
-``read_slang``, ASAP7 RVT cells at the slow corner, delay-driven ABC mapping
-with fanout buffering, register files as ``fakeregfile`` macros) and timed
-with ``syn/sta_engine.tcl`` (OpenSTA, ideal clock of 1,876 ps, no wire load,
-data pins only).
+The 96-lane engine is synthesized by ``make synth-engine`` (Yosys with
+``read_slang``, ASAP7 RVT cells at the slow corner, delay-driven ABC mapping,
+register files as ``fakeregfile`` macros) and timed with OpenSTA after
+OpenROAD has buffered high-fanout nets (ideal clock of 1,876 ps, no wire
+load, data pins only). :doc:`timing` gives the conditions and the paths
+before and after the read-select change.
 
 .. list-table::
    :header-rows: 1
@@ -302,15 +322,19 @@ data pins only).
    * - item
      - result
    * - cells
-     - 241,424 standard cells and 118 register-file macros
+     - 238,656 standard cells and 115 register-file macros
    * - flip-flops
-     - about 34,600
+     - 34,251
    * - worst setup slack
-     - +300 ps (1.54 ns arrival)
-   * - worst paths
-     - read and write selection in ``gdr_ldpc_sched``, about 35 levels
+     - +124 ps, in the write selection of ``gdr_ldpc_sched``, below the
+       150 ps margin
+   * - read selection
+     - +284 ps or more
 
 The first run failed by 193 ps in the write selection, where the lowest
 eligible column was found by a 68-deep priority chain. The selection now
 isolates the lowest set bit and encodes it with or-trees, and the stored
 check message of an edge is selected one stage before the running minimum.
+With buffering, the read selection failed by 138 ps until it was given the
+blocked bits, and the layer summary select in front of the posterior update
+was at +72 ps until it was moved to W0.

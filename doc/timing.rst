@@ -200,17 +200,97 @@ worst path of each pair of registers among them is:
      - -495
 
 The engine path (``gdr_ldpc_sched``, read slot to pending write slot) did
-not show in the 96-lane engine run of ``syn/synth_engine.tcl`` (+300 ps),
-which maps the engine alone and times it without buffering. It has not been
-worked on yet. The paths that end in the HARQ card-memory back end were the
-64-bit byte-address additions that failed in that unit alone as well. They
-have been shortened since (see Fixes), and the whole top has not been run
-again.
+not show in the engine run of that time (+300 ps), because the engine was
+timed without the buffering step. It has been shortened since (see Engine).
+The paths that end in the HARQ card-memory back end were the 64-bit
+byte-address additions that failed in that unit alone as well. They have been
+shortened since (see Fixes), and the whole top has not been run again.
 
-The 384-lane engine has not been synthesized. One engine at 384 lanes holds
-about four times the logic of the 96-lane engine (241,424 cells), which is
-the size of a whole top, and the machine could not run it alongside the tops
-within the time available.
+Engine
+------
+
+``make synth-engine`` maps one engine with ``syn/synth_engine.tcl`` and times
+it with ``syn/sta_engine.tcl`` under the conditions above, buffering included.
+It writes ``stat_<lanes>.txt``, ``endpoints_<lanes>.txt`` (the worst 1,000
+endpoints) and ``paths_<lanes>.txt`` to ``build/synth_engine/``, prints its
+twelve worst endpoints and fails on negative slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item (96 lanes)
+     - before the fixes
+     - after the fixes
+   * - cells
+     - 227,896
+     - 238,656
+   * - flip-flops
+     - 32,563
+     - 34,251
+   * - register-file macros
+     - 115
+     - 115
+   * - worst slack before buffering (ps)
+     - 109
+     - 313
+   * - worst slack (ps)
+     - -138
+     - 124
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - before (ps)
+     - after (ps)
+     - change
+   * - ``gdr_ldpc_sched`` read slot to ``pending_slot_q``, ``pending_pos_q``
+       and ``pending_q``
+     - -138, -115, -109
+     - above 369 (not among the worst 1,000 endpoints)
+     - Every edge keeps a blocked bit that follows the read and write-back
+       issued in the cycle before, so the pick reads one bit per position.
+       The scoreboard entry of a read column is written one cycle later
+       from the issue registers (:doc:`engine`).
+   * - ``gdr_ldpc_sched`` read slot to ``read_q``, ``rd_o`` and
+       ``rd_shift_o``
+     - 22, 8, 27
+     - 285 (``read_q``), 284 (``reads_q``), the others above 369
+     - The same change. The chosen position stays one-hot for the read mask,
+       the column and the shift.
+   * - ``gdr_ldpc_lane_array`` write-back slot through the layer summary
+       select to ``write_q``
+     - 72
+     - above 369, and 266 from the running minimum through the bypass
+     - The summary is selected into a register at W0, with a bypass from the
+       running minimum for the first write-back of a layer.
+
+The write select of ``gdr_ldpc_sched`` (``head_q`` to ``write_slot_q``,
+``pending_q`` and ``write_pos_q``) was not changed and is now the worst path
+of the engine, at 124, 131 and 147 ps, below the 150 ps margin. It measured
+37 and 49 ps before the fixes and 245, 242 and 234 ps in a run with only the
+scheduler change, which is the spread of ABC mapping described under Fixes.
+The same spread put the lane-array path at 158 ps in that run. The path runs
+from the head slot through the compare of every column's pending slot with
+it, the three-class pick of the lowest column and the 68-way select of the
+pending slot. A per-column flag for the oldest layer, kept like the blocked
+bits of the read select, would remove the compare from it. This has not been
+done.
+
+The figures before the fixes come from ``make synth-engine`` on the earlier
+RTL with the current scripts, and those after them from one run on the final
+RTL (16 minutes, 1.3 GB at its peak on the shared machine). The engine
+makes the same selections in every cycle as before, and
+``make unit-ldpc_core`` gave the same cycle count for every case on both lane
+counts and for every point of ``make cycles``.
+
+The 384-lane engine (``make synth-engine ENGINE_LANES=384``) has not been
+synthesized. The run is started only while at least 10 GiB of memory is
+available, because the shared machine also runs whole-top synthesis and
+layout. Sampled once a minute for about an hour, the available memory never
+exceeded 9.3 GiB, so the run was not started. With about four times the lane
+logic of the 96-lane engine, it is expected to be close to a whole top in
+size (about a million cells), which took 80 minutes of Yosys and 6.2 GB.
 
 Results
 -------
@@ -602,7 +682,7 @@ synthesis are larger than those of ``make synth`` for the same RTL
    * - ``gdr_ldpc_core``
      - LANES=96
      - LANES=8
-     - 241,424 at LANES=96 (engine synthesis)
+     - 238,656 at LANES=96 (``make synth-engine``)
      - the datapath is LANES wide
    * - ``gdr_queue_mgr``
      - INLINE=1

@@ -145,6 +145,21 @@ module gdr_ldpc_lane_array
   logic [LANES-1:0] hard_d;
 
   gdr_ldpc_summary_t [LANES-1:0] summary_q[ENG_SLOTS];
+  gdr_ldpc_summary_t [LANES-1:0] summary_d;
+  logic summary_we;
+
+  assign summary_we = shifter_valid && read_q[3].last;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      summary_d[lane] = '{
+          min1: min1_d[lane],
+          min2: min2_d[lane],
+          idx: idx_d[lane],
+          sign: sign_d[lane]
+      };
+    end
+  end
 
   // stored check message of the edge, one stage ahead of the shifter output
   logic [LANES-1:0][MAG_W-1:0] old_mag_d;
@@ -228,14 +243,7 @@ module gdr_ldpc_lane_array
         edge_sign_q[lane][read_q[3].pos] <= q_d[lane][POST_W-1];
       end
       if (read_q[3].last) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          summary_q[read_q[3].slot][lane] <= '{
-              min1: min1_d[lane],
-              min2: min2_d[lane],
-              idx: idx_d[lane],
-              sign: sign_d[lane]
-          };
-        end
+        summary_q[read_q[3].slot] <= summary_d;
       end
     end
   end
@@ -331,13 +339,24 @@ module gdr_ldpc_lane_array
   assign qbuf_rd  = qbuf_rd_data;
   assign q_entry  = late_hit ? qbuf_wr : (bypass_hit_q ? bypass_q : qbuf_rd);
 
+  // The summary of a write-back is selected at W0, so the slot select does not sit in front of
+  // the posterior update. The first write-back of a layer can reach W0 in the cycle its summary
+  // is written, and then takes it from the running minimum.
+  gdr_ldpc_summary_t [LANES-1:0] write_summary_q;
+  logic summary_bypass;
+
+  assign summary_bypass = summary_we && (read_q[3].slot == wr_slot_i);
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      write_summary_q <= summary_bypass ? summary_d : summary_q[wr_slot_i];
+    end
+  end
+
   // updated posterior and hard-decision change
   logic [LANES-1:0][POST_W-1:0] post_d;
   logic [LANES-1:0] change_d;
   logic [LANES-1:0] change_q;
-  gdr_ldpc_summary_t [LANES-1:0] summary;
-
-  assign summary = summary_q[write_slot_q[1]];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -345,9 +364,9 @@ module gdr_ldpc_lane_array
       logic negative;
       wide_t post_wide;
 
-      mag =
-          offset_mag((write_pos_q == summary[lane].idx) ? summary[lane].min2 : summary[lane].min1);
-      negative = summary[lane].sign ^ q_entry[lane].q[POST_W-1];
+      mag = offset_mag((write_pos_q == write_summary_q[lane].idx) ?
+          write_summary_q[lane].min2 : write_summary_q[lane].min1);
+      negative = write_summary_q[lane].sign ^ q_entry[lane].q[POST_W-1];
       if (negative) begin
         post_wide = wide_t'(signed'(q_entry[lane].q)) - wide_t'(mag);
       end else begin

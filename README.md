@@ -111,11 +111,11 @@ build unless stated.
 |---|---|---|---|
 | engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | at most 1.15 x circulants | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers) | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
-| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps | +300 ps worst slack, 241,424 cells, 118 register-file macros | `yosys -c syn/synth_engine.tcl`, `sta syn/sta_engine.tcl` |
+| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | +124 ps worst slack (write select, below the margin; read select +284 ps or more), 238,656 cells, 115 register-file macros | `make synth-engine` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | -951 ps worst slack (scheduler fetch stage), 1,193,719 cells, 1,330 register-file macros | `make synth-top-la` |
 | whole IN top at the layout configuration | 1,876 ps, 150 ps margin | not reached | `make synth-top-in` |
-| 384-lane engine synthesis | 1,876 ps | not run | `make synth-engine ENGINE_LANES=384` |
+| 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
 | unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not met, no unit finished: `gdr_regs` was stopped in detailed routing (+491 ps setup, +29 ps hold after global routing); `gdr_harq_sram` -984 ps setup at the output ports in its first layout; the other units not started (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
@@ -194,8 +194,10 @@ which the test runner reads so they do not fail CI.
 8. The whole LA top fails timing at -951 ps before placement
    (`make synth-top-la`) in the scheduler's fetch stage, the scheduler to the
    LLR pool and the engine's read select (`gdr_ldpc_sched`, -501 ps). The
-   HARQ back-end address add and the queue-fetch pick were fixed after that
-   run (unit figures in `doc/timing.rst`), and the top was not run again.
+   HARQ back-end address add, the queue-fetch pick and the engine's read
+   select were fixed after that run (unit and engine figures in
+   `doc/timing.rst`), and the top was not run again. The engine's write
+   select is at +124 ps in `make synth-engine`, below the 150 ps margin.
    The whole IN top did not finish synthesis, and the 384-lane engine was
    not synthesized. The scheduler unit is at +72 ps, below the 150 ps
    margin for placement.
