@@ -241,8 +241,9 @@ the job identity as the tag. A queue's request is issued only while the pages
 of its prefetched jobs plus the job's own pages, ceil(beats / 64), stay within
 its ``pool_share``. Those pages are counted until the job is loaded into its
 bank or released. Queues are served round robin, one request at a time, so a
-queue at its share never holds back another queue. The inline build issues no
-requests.
+queue at its share never holds back another queue. A request is issued only
+while no earlier request waits on ``fetch_req_*``, so at most one request
+leaves in every two cycles. The inline build issues no requests.
 
 Measured latency under a flood
 ------------------------------

@@ -110,13 +110,15 @@ module gdr_sched
   logic                                pick;
   logic                                retire_any;
   logic             [     QUEUE_W-1:0] retire_queue;
-  logic             [     QUEUE_W-1:0] retire_last_q;
+  logic             [  NUM_QUEUES-1:0] retire_above_q;
+  logic             [  NUM_QUEUES-1:0] retire_pool;
+  logic             [  NUM_QUEUES-1:0] retire_grant;
   logic                                grant_valid;
   logic             [     QUEUE_W-1:0] grant_queue;
   logic                                take;
   logic             [     QUEUE_W-1:0] take_queue;
   gdr_jid_t                            take_jid;
-  logic                                take_fetched;
+  logic             [  NUM_QUEUES-1:0] head_fetched;
   logic                                cur_retire_q;
   gdr_status_e                         cur_status_q;
   gdr_jid_t                            cur_jid_q;
@@ -333,15 +335,17 @@ module gdr_sched
     end
   end
 
-  // retires go first, round robin
+  // retires go first, round robin: the lowest retiring queue above the last one, or else the
+  // lowest retiring queue
+  assign retire_any = (retire_q != '0);
+  assign retire_pool = ((retire_q & retire_above_q) != '0) ? (retire_q & retire_above_q) : retire_q;
+  assign retire_grant = retire_pool & (~retire_pool + 1'b1);
+
   always_comb begin
-    retire_any   = retire_q != '0;
     retire_queue = '0;
-    for (int step = NUM_QUEUES; step >= 1; step--) begin
-      logic [QUEUE_W-1:0] queue;
-      queue = retire_last_q + QUEUE_W'(step);
-      if (retire_q[queue]) begin
-        retire_queue = queue;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (retire_grant[q]) begin
+        retire_queue = retire_queue | QUEUE_W'(q);
       end
     end
   end
@@ -435,8 +439,9 @@ module gdr_sched
         .job_llrs_i            (job_i.e),
         .take_valid_i          (take),
         .take_jid_i            (take_jid),
+        .head_slot_i           (base_q),
         .considered_o          (considered),
-        .take_fetched_o        (take_fetched),
+        .head_fetched_o        (head_fetched),
         .retire_release_valid_i(release_valid),
         .retire_release_queue_i(cur_jid_q.queue),
         .retire_release_pages_i(release_pages),
@@ -449,7 +454,7 @@ module gdr_sched
     );
   end else begin : g_no_fetch
     assign considered = '1;
-    assign take_fetched = 1'b0;
+    assign head_fetched = '0;
     assign fetch_req_valid_o = 1'b0;
     assign fetch_req_o = '0;
 
@@ -467,7 +472,7 @@ module gdr_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SC_SETTLE;
-      retire_last_q <= QUEUE_W'(NUM_QUEUES - 1);
+      retire_above_q <= '0;
       cur_retire_q <= 1'b0;
       cur_status_q <= ST_OK;
       cur_jid_q <= '0;
@@ -506,11 +511,11 @@ module gdr_sched
             cur_bank_q <= admit_bank[take_queue];
             cur_slot_q <= admit_slot;
             if (retire_any) begin
-              retire_last_q <= retire_queue;
+              retire_above_q <= ~(retire_grant | (retire_grant - 1'b1));
               pool_free_valid_o <= 1'b1;
               pool_free_jid_o <= take_jid;
               pool_free_gen_o <= head_q[take_queue].generation;
-              release_valid <= take_fetched;
+              release_valid <= ((retire_grant & head_fetched) != '0);
               release_pages <= beats_to_pages(head_q[take_queue].beats);
             end
             state_q <= SC_READ_JOB;
@@ -622,6 +627,7 @@ module gdr_sched
               job_take |-> (count_q[job_i.jid.queue] != QUEUE_JOBS_W'(RING_SLOTS)))
   `GDR_ASSERT(rsp_only_when_waiting, harq_rsp_valid_i |-> harq_rsp_take)
   `GDR_ASSERT(dispatch_eligible, (take && !retire_any) |-> eligible_q[take_queue])
+  `GDR_ASSERT(retire_one_hot, $onehot0(retire_grant))
   `GDR_ASSERT_HOLD(harq_hold, harq_req_valid_o, harq_req_ready_i, harq_req_o)
   `GDR_ASSERT_HOLD(dispatch_hold, dispatch_valid_o, dispatch_ready_i, dispatch_o)
   `GDR_ASSERT_HOLD(register_hold, register_valid_o, register_ready_i, register_o)

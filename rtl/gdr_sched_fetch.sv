@@ -23,8 +23,9 @@ module gdr_sched_fetch
     // queue head taken by a dispatch or a retire
     input  logic                      take_valid_i,
     input  gdr_jid_t                  take_jid_i,
+    input  logic     [    SLOT_W-1:0] head_slot_i   [NUM_QUEUES],
     output logic     [NUM_QUEUES-1:0] considered_o,
-    output logic                      take_fetched_o,
+    output logic     [NUM_QUEUES-1:0] head_fetched_o,
 
     // pool pages given back by a retire or a loaded bank
     input logic                   retire_release_valid_i,
@@ -54,6 +55,7 @@ module gdr_sched_fetch
   fetch_entry_t                    rd_entry;
   fetch_entry_t                    cache_q             [NUM_QUEUES];
   logic         [      SLOT_W-1:0] cache_slot_q        [NUM_QUEUES];
+  logic         [ JOB_PAGES_W-1:0] cache_pages_q       [NUM_QUEUES];
   logic         [  NUM_QUEUES-1:0] cache_valid_q;
   logic         [  NUM_QUEUES-1:0] cache_busy_q;
   logic         [      SLOT_W-1:0] next_slot_q         [NUM_QUEUES];
@@ -69,12 +71,18 @@ module gdr_sched_fetch
   logic         [  NUM_QUEUES-1:0] skip;
   logic         [  NUM_QUEUES-1:0] fits;
   logic         [  NUM_QUEUES-1:0] act;
+  logic         [  NUM_QUEUES-1:0] act_above;
+  logic         [  NUM_QUEUES-1:0] act_pool;
+  logic         [  NUM_QUEUES-1:0] grant;
+  logic         [  NUM_QUEUES-1:0] above_q;
   logic                            act_valid;
   logic         [     QUEUE_W-1:0] act_queue;
-  logic         [     QUEUE_W-1:0] act_last_q;
+  fetch_entry_t                    act_entry;
+  logic         [      SLOT_W-1:0] act_slot;
   logic                            out_free;
   logic                            issue;
-  logic                            skip_take;
+  logic         [  NUM_QUEUES-1:0] skipped_q;
+  logic         [  NUM_QUEUES-1:0] sent_q;
   logic                            out_take;
   logic         [     QUEUE_W-1:0] out_queue;
 
@@ -117,25 +125,35 @@ module gdr_sched_fetch
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       skip[q] = !cache_q[q].ok || flush_active_i[q];
-      fits[q] = (32'(pages_q[q]) + 32'(beats_to_pages(cache_q[q].beats))) <=
-          32'(queue_cfg_i[q].pool_share);
+      fits[q] = (32'(pages_q[q]) + 32'(cache_pages_q[q])) <= 32'(queue_cfg_i[q].pool_share);
     end
-    out_free = !fetch_req_valid_o || fetch_req_ready_i;
     act = cache_valid_q & (skip | (fits & {NUM_QUEUES{out_free}}));
-    act_valid = 1'b0;
+  end
+
+  // A request is issued only into an empty output register. Waiting for the ready of the
+  // request in flight would put the pool's share check in front of the pick.
+  assign out_free = !fetch_req_valid_o;
+
+  // lowest active queue above the last pick, or else the lowest active queue
+  assign act_above = act & above_q;
+  assign act_pool = (act_above != '0) ? act_above : act;
+  assign grant = act_pool & (~act_pool + 1'b1);
+  assign act_valid = (act != '0);
+
+  always_comb begin
     act_queue = '0;
-    for (int step = NUM_QUEUES; step >= 1; step--) begin
-      logic [QUEUE_W-1:0] queue;
-      queue = act_last_q + QUEUE_W'(step);
-      if (act[queue]) begin
-        act_valid = 1'b1;
-        act_queue = queue;
+    act_entry = '0;
+    act_slot  = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (grant[q]) begin
+        act_queue = act_queue | QUEUE_W'(q);
+        act_entry = act_entry | cache_q[q];
+        act_slot  = act_slot | cache_slot_q[q];
       end
     end
   end
 
-  assign issue = act_valid && !skip[act_queue];
-  assign skip_take = act_valid && skip[act_queue];
+  assign issue = |(grant & ~skip);
   assign out_take = fetch_req_valid_o && fetch_req_ready_i;
   assign out_queue = fetch_req_o.tag[JID_W-1-:QUEUE_W];
 
@@ -145,13 +163,16 @@ module gdr_sched_fetch
       cache_busy_q <= '0;
       refill_back_q <= 1'b0;
       refill_back_queue_q <= '0;
-      act_last_q <= QUEUE_W'(NUM_QUEUES - 1);
+      above_q <= '0;
       fetch_req_valid_o <= 1'b0;
       fetch_req_o <= '0;
       fetched_q <= '0;
+      skipped_q <= '0;
+      sent_q <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         cache_q[q] <= '0;
         cache_slot_q[q] <= '0;
+        cache_pages_q[q] <= '0;
         next_slot_q[q] <= '0;
         left_q[q] <= '0;
         considered_q[q] <= '0;
@@ -169,30 +190,47 @@ module gdr_sched_fetch
         cache_busy_q[refill_back_queue_q] <= 1'b0;
         cache_valid_q[refill_back_queue_q] <= 1'b1;
         cache_q[refill_back_queue_q] <= rd_entry;
+        cache_pages_q[refill_back_queue_q] <= beats_to_pages(rd_entry.beats);
       end
 
       if (act_valid) begin
-        act_last_q <= act_queue;
-        cache_valid_q[act_queue] <= 1'b0;
+        above_q <= ~(grant | (grant - 1'b1));
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (grant[q]) begin
+          cache_valid_q[q] <= 1'b0;
+        end
       end
       if (issue) begin
         fetch_req_valid_o <= 1'b1;
-        fetch_req_o.addr <= cache_q[act_queue].addr;
-        fetch_req_o.beats <= BUS_BEATS_W'(cache_q[act_queue].beats);
-        fetch_req_o.llrs <= cache_q[act_queue].llrs;
-        fetch_req_o.tag <= {act_queue, cache_slot_q[act_queue]};
-        fetched_q[{act_queue, cache_slot_q[act_queue]}] <= 1'b1;
+        fetch_req_o.addr  <= act_entry.addr;
+        fetch_req_o.beats <= BUS_BEATS_W'(act_entry.beats);
+        fetch_req_o.llrs  <= act_entry.llrs;
+        fetch_req_o.tag   <= {act_queue, act_slot};
       end else if (out_take) begin
         fetch_req_valid_o <= 1'b0;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (grant[q] && !skip[q]) begin
+          fetched_q[{QUEUE_W'(q), cache_slot_q[q]}] <= 1'b1;
+        end
       end
       if (take_valid_i) begin
         fetched_q[take_jid_i] <= 1'b0;
       end
 
+      // skips and sent requests reach the considered counts one cycle late, keeping the
+      // pool's ready off the count adders
+      skipped_q <= grant & skip;
+      sent_q <= '0;
+      if (out_take) begin
+        sent_q[out_queue] <= 1'b1;
+      end
+
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [QUEUE_JOBS_W-1:0] left;
         logic [QUEUE_JOBS_W-1:0] considered;
-        logic [  LA_PAGES_W-1:0] pages;
+        logic [  LA_PAGES_W-1:0] released;
         left = left_q[q];
         if (job_valid_i && (job_jid_i.queue == QUEUE_W'(q))) begin
           left = left + 1'b1;
@@ -202,30 +240,25 @@ module gdr_sched_fetch
         end
         left_q[q] <= left;
 
-        // a job counts as considered once skipped or once its fetch has left
-        considered = considered_q[q];
-        if (skip_take && (act_queue == QUEUE_W'(q))) begin
-          considered = considered + 1'b1;
-        end
-        if (out_take && (out_queue == QUEUE_W'(q))) begin
-          considered = considered + 1'b1;
-        end
+        considered = considered_q[q] + QUEUE_JOBS_W'(skipped_q[q]) + QUEUE_JOBS_W'(sent_q[q]);
         if (take_valid_i && (take_jid_i.queue == QUEUE_W'(q))) begin
           considered = considered - 1'b1;
         end
         considered_q[q] <= considered;
 
-        pages = pages_q[q];
-        if (issue && (act_queue == QUEUE_W'(q))) begin
-          pages = pages + LA_PAGES_W'(beats_to_pages(cache_q[q].beats));
-        end
+        // the issue only selects between two sums formed in parallel
+        released = '0;
         if (retire_release_valid_i && (retire_release_queue_i == QUEUE_W'(q))) begin
-          pages = pages - LA_PAGES_W'(retire_release_pages_i);
+          released = LA_PAGES_W'(retire_release_pages_i);
         end
         if (load_release_valid_i && (load_release_queue_i == QUEUE_W'(q))) begin
-          pages = pages - LA_PAGES_W'(load_release_pages_i);
+          released = released + LA_PAGES_W'(load_release_pages_i);
         end
-        pages_q[q] <= pages;
+        if (grant[q] && !skip[q]) begin
+          pages_q[q] <= pages_q[q] + LA_PAGES_W'(cache_pages_q[q]) - released;
+        end else begin
+          pages_q[q] <= pages_q[q] - released;
+        end
       end
     end
   end
@@ -236,10 +269,16 @@ module gdr_sched_fetch
     end
   end
 
-  assign take_fetched_o = fetched_q[take_jid_i];
+  // whether the head of each queue has a fetch to give back, ahead of the retire choice
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      head_fetched_o[q] = fetched_q[{QUEUE_W'(q), head_slot_i[q]}];
+    end
+  end
 
   `GDR_ASSERT(take_only_considered, take_valid_i |-> considered_o[take_jid_i.queue])
   `GDR_ASSERT(issue_only_free, issue |-> out_free)
+  `GDR_ASSERT(grant_one_hot, $onehot0(grant))
   `GDR_ASSERT_HOLD(fetch_hold, fetch_req_valid_o, fetch_req_ready_i, fetch_req_o)
 
 endmodule
