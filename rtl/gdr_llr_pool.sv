@@ -100,7 +100,6 @@ module gdr_llr_pool
   gdr_chain_t                           next;
   logic                                 active;
   logic                                 need_page;
-  logic                                 limit_ok;
   logic                                 alloc;
   logic                                 overrun_now;
   logic                                 accept;
@@ -111,8 +110,11 @@ module gdr_llr_pool
   logic                                 st_b1_we;
   gdr_chain_state_e                     st_b1_new;
   logic                                 done_fire;
+  logic                                 alloc_fresh;
+  logic                                 alloc_more;
+  logic             [CHAIN_PAGES_W-1:0] resv_left;
   logic                                 resv_release;
-  logic             [CHAIN_PAGES_W-1:0] resv_release_pages;
+  logic             [CHAIN_PAGES_W-1:0] resv_used;
   logic                                 link_valid;
   logic                                 drop;
   logic             [            E_W:0] llrs_sum;
@@ -276,8 +278,7 @@ module gdr_llr_pool
       .queue_cfg_i          (queue_cfg_i),
       .beat_queue_i         (b1_queue),
       .alloc_i              (alloc),
-      .resv_release_i       (resv_release),
-      .resv_release_pages_i (resv_release_pages),
+      .resv_used_i          (resv_used),
       .splice_valid_i       (splice_valid),
       .splice_queue_i       (splice.queue_id),
       .splice_pages_i       (splice.pages),
@@ -438,8 +439,15 @@ module gdr_llr_pool
 
   assign active = start || append;
   assign need_page = active && !base.overrun && (base.beats[PAGE_OFFSET_W-1:0] == '0);
-  assign limit_ok = INLINE ? share_room[b1_queue] : (base.pages < rv_rd_data);
-  assign alloc = need_page && pop_valid && limit_ok && (base.pages < CHAIN_PAGES_W'(CHAIN_MAX_PAGES));
+
+  // The page decision is formed for a new and for a continued chain from registers, and the
+  // chain state only selects one, so a release in this cycle stays out of the compares.
+  assign alloc_fresh = pop_valid && (INLINE ? share_room[b1_queue] : (rv_rd_data != '0));
+  assign alloc_more = pop_valid && !cur.overrun && (cur.beats[PAGE_OFFSET_W-1:0] == '0)
+                      && (INLINE ? share_room[b1_queue] : (cur.pages < rv_rd_data))
+                      && (cur.pages < CHAIN_PAGES_W'(CHAIN_MAX_PAGES));
+  assign alloc = start ? alloc_fresh : (append && alloc_more);
+  assign resv_left = rv_rd_data - cur.pages;
   assign overrun_now = need_page && !alloc;
   assign accept = active && !base.overrun && !overrun_now;
   assign beat_page = alloc ? pop_page : base.tail;
@@ -474,15 +482,17 @@ module gdr_llr_pool
     st_b1_new = CH_OPEN;
     done_fire = 1'b0;
     resv_release = 1'b0;
-    resv_release_pages = '0;
+    resv_used = '0;
     if (active) begin
       ct_we = 1'b1;
       st_b1_we = 1'b1;
+      resv_used = CHAIN_PAGES_W'(alloc);
       if (close) begin
         st_b1_new = CH_DONE;
         done_fire = 1'b1;
         resv_release = !INLINE;
-        resv_release_pages = rv_rd_data - next.pages;
+        // the page taken by the last beat leaves the reservation either way
+        resv_used = start ? rv_rd_data : resv_left;
       end
     end else if (zombie_hit) begin
       // the first beat after a release of a job with no beats names the stale generation
@@ -495,7 +505,7 @@ module gdr_llr_pool
       end else if (b1_last_q) begin
         st_b1_new = CH_FREE;
         resv_release = 1'b1;
-        resv_release_pages = rv_rd_data;
+        resv_used = rv_rd_data;
       end else begin
         st_b1_new = CH_DISCARD;
       end
@@ -503,7 +513,10 @@ module gdr_llr_pool
       st_b1_we = 1'b1;
       st_b1_new = CH_FREE;
       resv_release = 1'b1;
-      resv_release_pages = rv_rd_data - cur.pages;
+      resv_used = resv_left;
+    end
+    if (INLINE) begin
+      resv_used = '0;
     end
   end
 

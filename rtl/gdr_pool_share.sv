@@ -13,11 +13,11 @@ module gdr_pool_share
     /* verilator lint_on SYNCASYNCNET */
     input gdr_queue_cfg_t queue_cfg_i[NUM_QUEUES],
 
-    // pages taken by the beat of queue beat_queue_i, and reservation left at its last beat
+    // pages taken by the beat of queue beat_queue_i, and pages leaving its reservation
+    // (the page taken, or at the last beat the whole rest)
     input logic [      QUEUE_W-1:0] beat_queue_i,
     input logic                     alloc_i,
-    input logic                     resv_release_i,
-    input logic [CHAIN_PAGES_W-1:0] resv_release_pages_i,
+    input logic [CHAIN_PAGES_W-1:0] resv_used_i,
 
     // pages returned to the free list
     input logic                     splice_valid_i,
@@ -130,8 +130,7 @@ module gdr_pool_share
         resv_add = (fetch_take && (fetch_queue == QUEUE_W'(q))) ? POOL_USED_W'(fetch_pages) : '0;
         resv_sub = '0;
         if (!INLINE && beat_here) begin
-          resv_sub = (alloc_i ? POOL_USED_W'(1) : '0)
-                     + (resv_release_i ? POOL_USED_W'(resv_release_pages_i) : '0);
+          resv_sub = POOL_USED_W'(resv_used_i);
         end
         used_q[q] <= used_q[q] + used_add - used_sub;
         resv_q[q] <= resv_q[q] + resv_add - resv_sub;
@@ -155,8 +154,7 @@ module gdr_pool_share
       used_underflow[q] = splice_valid_i && (splice_queue_i == QUEUE_W'(q))
                           && (used_q[q] < POOL_USED_W'(splice_pages_i));
       resv_underflow[q] = !INLINE && (beat_queue_i == QUEUE_W'(q))
-                          && (resv_q[q] < (POOL_USED_W'(alloc_i) + (resv_release_i ?
-                              POOL_USED_W'(resv_release_pages_i) : '0)));
+                          && (resv_q[q] < POOL_USED_W'(resv_used_i));
     end
   end
 
