@@ -55,44 +55,14 @@ module gdr_sched_dwrr
   logic signed [CORRECTION_W-1:0] correction_q   [NUM_QUEUES];
   logic signed [   DEFICIT_W-1:0] fe_next        [NUM_QUEUES];
 
-  localparam int unsigned LOW_W = SUM_W / 2;
-  localparam int unsigned HIGH_W = SUM_W - LOW_W;
-
-  // The operands are reduced to a carry-save pair, and the upper half is added for both
-  // carries from the lower half, so no carry ripples across the whole sum.
-  function automatic logic [SUM_W-1:0] add3(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
-                                            input logic [SUM_W-1:0] c, input logic carry_in);
-    logic [ SUM_W-1:0] half;
-    logic [ SUM_W-2:0] majority;
-    logic [ SUM_W-1:0] carry;
-    logic [   LOW_W:0] low;
-    logic [HIGH_W-1:0] high_0;
-    logic [HIGH_W-1:0] high_1;
-    half = a ^ b ^ c;
-    majority = (SUM_W - 1)'((a & b) | (a & c) | (b & c));
-    carry = {majority, carry_in};
-    low = {1'b0, half[LOW_W-1:0]} + {1'b0, carry[LOW_W-1:0]};
-    high_0 = half[SUM_W-1:LOW_W] + carry[SUM_W-1:LOW_W];
-    // x - ~y is x + y + 1
-    high_1 = half[SUM_W-1:LOW_W] - ~carry[SUM_W-1:LOW_W];
-    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
-  endfunction
-
-  // The sum fits when its top bits agree, otherwise it clips toward its sign. An idle queue
-  // drops a credit balance here, on every candidate, so the choice among them comes last.
-  function automatic logic signed [DEFICIT_W-1:0] settle(input logic [SUM_W-1:0] value,
-                                                         input logic idle);
+  // the sum fits when its top bits agree, otherwise it clips toward its sign
+  function automatic logic signed [DEFICIT_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
     logic [SUM_W-DEFICIT_W:0] top;
-    logic                     negative;
     top = value[SUM_W-1:DEFICIT_W-1];
-    negative = value[SUM_W-1];
-    if (idle && !negative) begin
-      return '0;
-    end
     if ((top == '0) || (top == '1)) begin
       return value[DEFICIT_W-1:0];
     end
-    return negative ? SUM_MIN[DEFICIT_W-1:0] : SUM_MAX[DEFICIT_W-1:0];
+    return value[SUM_W-1] ? SUM_MIN[DEFICIT_W-1:0] : SUM_MAX[DEFICIT_W-1:0];
   endfunction
 
   // credit per round, a weight of zero counting as one
@@ -182,16 +152,14 @@ module gdr_sched_dwrr
   // the priority between them is free.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic        [    SUM_W-1:0] engine_own;
-      logic        [    SUM_W-1:0] fe_own;
-      logic        [    SUM_W-1:0] engine_debt;
-      logic        [    SUM_W-1:0] fe_debt;
-      logic        [    SUM_W-1:0] correction;
-      logic                        idle;
+      logic signed [SUM_W-1:0] engine_own;
+      logic signed [SUM_W-1:0] fe_own;
+      logic signed [SUM_W-1:0] engine_debt;
+      logic signed [SUM_W-1:0] fe_debt;
+      logic signed [SUM_W-1:0] correction;
       logic signed [DEFICIT_W-1:0] engine_keep;
       logic signed [DEFICIT_W-1:0] engine_charged;
       logic signed [DEFICIT_W-1:0] engine_round;
-      logic signed [DEFICIT_W-1:0] fe_keep;
       logic signed [DEFICIT_W-1:0] fe_charged;
       logic signed [DEFICIT_W-1:0] fe_round;
 
@@ -202,25 +170,31 @@ module gdr_sched_dwrr
       fe_debt = fe_q[q][DEFICIT_W-1] ? fe_own : '0;
       correction = SUM_W'(correction_q[q]);
 
-      // An idle queue drops its credit but its debt is repaid by every round, so a queue that
-      // offers no more than its share comes back from idle with its debt paid.
-      idle = !backlog_i[q];
-
-      engine_keep = settle(add3(engine_own, correction, '0, 1'b0), idle);
-      engine_charged = settle(add3(engine_own, ~SUM_W'(charge_cycles_i), correction, 1'b1), idle);
-      engine_round = settle(add3(engine_debt, SUM_W'(engine_credit_q[q]), correction, 1'b0), idle);
-      fe_keep = settle(fe_own, idle);
-      fe_charged = settle(add3(fe_own, ~SUM_W'(charge_fe_cycles_i), '0, 1'b1), idle);
-      fe_round = settle(add3(fe_debt, SUM_W'(fe_credit_q[q]), '0, 1'b0), idle);
+      engine_keep = saturate(engine_own + correction);
+      engine_charged = saturate(engine_own - SUM_W'(charge_cycles_i) + correction);
+      engine_round = saturate(engine_debt + SUM_W'(engine_credit_q[q]) + correction);
+      fe_charged = saturate(fe_own - SUM_W'(charge_fe_cycles_i));
+      fe_round = saturate(fe_debt + SUM_W'(fe_credit_q[q]));
 
       engine_next[q] = engine_keep;
-      fe_next[q] = fe_keep;
+      fe_next[q] = fe_q[q];
       if (charge_valid_i && (charge_queue_i == QUEUE_W'(q))) begin
         engine_next[q] = engine_charged;
         fe_next[q] = fe_charged;
       end else if (round) begin
         engine_next[q] = engine_round;
         fe_next[q] = fe_round;
+      end
+
+      // An idle queue drops its credit but its debt is repaid by every round, so a queue that
+      // offers no more than its share comes back from idle with its debt paid.
+      if (!backlog_i[q]) begin
+        if (!engine_next[q][DEFICIT_W-1]) begin
+          engine_next[q] = '0;
+        end
+        if (!fe_next[q][DEFICIT_W-1]) begin
+          fe_next[q] = '0;
+        end
       end
     end
   end
