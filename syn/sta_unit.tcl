@@ -1,8 +1,8 @@
-# openroad -exit syn/sta_unit.tcl after syn/synth_unit.tcl, with GDR_TOP set
+# openroad -exit syn/sta_unit.tcl after syn/synth_unit.tcl, with GDR_TOP and GDR_RUN as there
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set top $::env(GDR_TOP)
-set out build/synth/$top
+set out build/synth/[expr {[info exists ::env(GDR_RUN)] ? $::env(GDR_RUN) : $top}]
 
 # standard cells first, so their picosecond units apply
 foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {

@@ -18,23 +18,36 @@ SYNTH_PARAMS_gdr_regs := LANES=96
 
 SYNTH_TARGETS := $(addprefix synth-unit-,$(SYNTH_UNITS))
 
-.PHONY: synth $(SYNTH_TARGETS) synth-top-la synth-top-in synth-unit-gdr_top_la synth-unit-gdr_top_in
+# the look-aside build of the units whose prefetch and reservation logic exists only there
+SYNTH_LA_UNITS := gdr_sched gdr_llr_pool gdr_queue_mgr
+SYNTH_LA_TARGETS := $(patsubst %,synth-unit-%_la,$(SYNTH_LA_UNITS))
 
-synth: $(SYNTH_TARGETS)
+.PHONY: synth $(SYNTH_TARGETS) $(SYNTH_LA_TARGETS) synth-top-la synth-top-in synth-unit-gdr_top_la \
+  synth-unit-gdr_top_in
 
-# a unit with negative slack fails its target after printing its line
+synth: $(SYNTH_TARGETS) $(SYNTH_LA_TARGETS)
+
+# run name, top module, parameters; a run with negative slack fails after printing its line
+define SYNTH_RUN
+@mkdir -p build/synth/$(1)
+@GDR_TOP=$(2) GDR_RUN=$(1) GDR_PARAMS="$(3)" $(YOSYS) -q -l build/synth/$(1)/yosys.log \
+  -c syn/synth_unit.tcl
+@GDR_TOP=$(2) GDR_RUN=$(1) $(OPENROAD) -no_init -no_splash -exit syn/sta_unit.tcl \
+  > build/synth/$(1)/sta.log 2>&1
+@cells=$$(awk '$$3 == "cells" { print $$1; exit }' build/synth/$(1)/stat.txt); \
+  macros=$$(awk '$$NF ~ /^fake(ram|regfile)/ { n += $$1 } END { print n + 0 }' build/synth/$(1)/stat.txt); \
+  slack=$$(awk '$$1 == "worst" && $$2 == "slack" { print $$3 }' build/synth/$(1)/sta.log); \
+  test -n "$$cells" && test -n "$$slack" || { echo "synth $(1): no result"; exit 1; }; \
+  echo "synth $(1): cells $$cells, macros $$macros, worst slack $$slack ps"; \
+  $(if $(SYNTH_ENDPOINTS_$(1)),head -n $(SYNTH_ENDPOINTS_$(1)) build/synth/$(1)/endpoints.txt;) \
+  test "$$slack" -ge 0
+endef
+
 $(SYNTH_TARGETS) synth-unit-gdr_top_la synth-unit-gdr_top_in: synth-unit-%:
-	@mkdir -p build/synth/$*
-	@GDR_TOP=$* GDR_PARAMS="$(SYNTH_PARAMS_$*)" $(YOSYS) -q -l build/synth/$*/yosys.log \
-	  -c syn/synth_unit.tcl
-	@GDR_TOP=$* $(OPENROAD) -no_init -no_splash -exit syn/sta_unit.tcl > build/synth/$*/sta.log 2>&1
-	@cells=$$(awk '$$3 == "cells" { print $$1; exit }' build/synth/$*/stat.txt); \
-	  macros=$$(awk '$$NF ~ /^fake(ram|regfile)/ { n += $$1 } END { print n + 0 }' build/synth/$*/stat.txt); \
-	  slack=$$(awk '$$1 == "worst" && $$2 == "slack" { print $$3 }' build/synth/$*/sta.log); \
-	  test -n "$$cells" && test -n "$$slack" || { echo "synth $*: no result"; exit 1; }; \
-	  echo "synth $*: cells $$cells, macros $$macros, worst slack $$slack ps"; \
-	  $(if $(SYNTH_ENDPOINTS_$*),head -n $(SYNTH_ENDPOINTS_$*) build/synth/$*/endpoints.txt;) \
-	  test "$$slack" -ge 0
+	$(call SYNTH_RUN,$*,$*,$(SYNTH_PARAMS_$*))
+
+$(SYNTH_LA_TARGETS): synth-unit-%_la:
+	$(call SYNTH_RUN,$*_la,$*,$(filter-out INLINE=%,$(SYNTH_PARAMS_$*)) INLINE=0)
 
 # whole tops at the layout configuration, one at a time: each takes several GB
 SYNTH_PARAMS_gdr_top_la := LANES=96

@@ -1,7 +1,8 @@
-# yosys -c syn/synth_unit.tcl from the repository root, with GDR_TOP and GDR_PARAMS set
+# yosys -c syn/synth_unit.tcl from the repository root, with GDR_TOP and GDR_PARAMS set, and
+# GDR_RUN naming the output folder when it is not the top
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set top $::env(GDR_TOP)
-set out build/synth/$top
+set out build/synth/[expr {[info exists ::env(GDR_RUN)] ? $::env(GDR_RUN) : $top}]
 set period 1876
 file mkdir $out
 
