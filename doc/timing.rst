@@ -3,14 +3,18 @@ Timing
 
 Every unit except the engine is synthesized on its own for ASAP7 and timed
 against the 533 MHz clock (1,876 ps). ``make synth`` runs all of them and
-``make synth-unit-<top>`` runs one. ``make synth-top-la`` and
+``make synth-unit-<top>`` runs one. The scheduler, the LLR pool and the queue
+manager are synthesized again in their look-aside build (``INLINE=0``) by
+``make synth-unit-<top>_la``, because their prefetch, reservation and
+descriptor fetch logic exists only there. ``make synth-top-la`` and
 ``make synth-top-in`` synthesize and time a whole build at the layout
 configuration (96-lane engines, and 256 KiB of HARQ storage in IN).
 ``make synth-engine`` synthesizes the engine alone, at 96 lanes unless
 ``ENGINE_LANES`` is given. Each target prints one line with the cell count,
 the macro count and the worst setup slack, and fails when the slack is
 negative or no figure was produced. A whole top also prints its twenty worst
-endpoints. Build output goes to ``build/synth/<top>/``, with the worst path
+endpoints. Build output goes to ``build/synth/<top>/`` (``<top>_la`` for a
+look-aside run), with the worst path
 of every endpoint in ``endpoints.txt`` and the three worst paths in full in
 ``paths.txt``.
 
@@ -207,6 +211,14 @@ worked on yet. The paths that end in the HARQ card-memory back end were the
 have been shortened since (see Fixes), and the whole top has not been run
 again.
 
+The scheduler's fetch stage, the release into the LLR pool and the queue
+manager's fetch pick have also been changed since (see Fixes) and were
+measured only in the look-aside unit runs. In the top, the fetch stage's paths
+began at its request register because the pool's ready, which is formed from
+the request's tag and share, was part of the issue decision. The unit runs
+drive that ready from an input and show the same logic from the cached job
+onward.
+
 The 384-lane engine has not been synthesized. One engine at 384 lanes holds
 about four times the logic of the 96-lane engine (241,424 cells), which is
 the size of a whole top, and the machine could not run it alongside the tops
@@ -217,10 +229,12 @@ Results
 
 Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
-``gdr_llr_fetch`` and ``gdr_harq_axi`` come from their own
-``make synth-unit-<top>`` runs on the current RTL. The other rows come from
+``gdr_llr_fetch``, ``gdr_harq_axi`` and ``gdr_sched`` come from their own
+``make synth-unit-<top>`` runs, and the INLINE=0 rows from
+``make synth-unit-<top>_la``, on the current RTL. The other rows come from
 earlier runs and were not repeated, and ``make synth`` as a whole was not
-run again.
+run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
+to its page decision (see Fixes), which touches the inline build as well.
 
 .. list-table::
    :header-rows: 1
@@ -233,16 +247,28 @@ run again.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 97,584
-     - 72
+     - 99,354
+     - 69
      - ``u_dwrr.correction_q``
      - ``u_dwrr.engine_q``
+   * - ``gdr_sched``
+     - INLINE=0
+     - 120,361
+     - 83
+     - ``u_admit.bank_st_q``
+     - ``u_admit.backlog_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
      - 477
      - ``b1_jid_q``
      - ``u_share.used_q``
+   * - ``gdr_llr_pool``
+     - INLINE=0
+     - 190,301
+     - 382
+     - ``fetch_req_i``
+     - ``st_q``
    * - ``gdr_stream_ingress``
      -
      - 1,525
@@ -297,6 +323,12 @@ run again.
      - 265
      - ``c1_raw_q``
      - ``not_stored_q``
+   * - ``gdr_queue_mgr``
+     - INLINE=0
+     - 43,638
+     - 141
+     - ``g_host.req_pend_q``
+     - ``errors_q``
    * - ``gdr_regs``
      - LANES=96
      - 25,793
@@ -443,6 +475,38 @@ Fixes
        or else the lowest candidate, and the last pick is kept as a mask of
        the queues above it. The count of every queue is formed beside the
        grant and selected by it.
+   * - ``gdr_sched_fetch``
+     - the pool's ready through the prefetch pick to the page counts, the
+       fetched flags, the considered counts and the request register
+     - -951 (LA top), -422 (look-aside unit)
+     - A request is issued only into an empty output register, so the ready
+       of the request in flight no longer reaches the pick. The pick is a
+       one-hot grant kept with a mask of the queues above the last pick, the
+       pages of each cached job are stored with it, and the page count of
+       every queue is formed with and without the issue. Skips and accepted
+       requests reach the considered counts one cycle later. At most one
+       request leaves in every two cycles.
+   * - ``gdr_llr_pool``
+     - release from the scheduler through the beat's chain state, the page
+       decision and the reservation arithmetic to ``u_share.resv_q``
+     - -578 (LA top), 201 (look-aside unit, from ``b1_jid_q``)
+     - The page decision is formed from registers for a new and for a
+       continued chain, and the chain state after the release only selects
+       one. The reservation is reduced by one amount per beat, the page taken
+       or, at the last beat, the reservation less the chain's earlier pages,
+       which is also formed from registers.
+   * - ``gdr_sched``
+     - retire pick through the fetched flag of the chosen head to
+       ``release_valid``
+     - 112 (look-aside unit)
+     - The retire pick is a one-hot grant like the prefetch pick, and the
+       fetched flag of every queue's head is read before the pick.
+   * - ``gdr_sched_dwrr``
+     - weight times quantum into the round credit
+     - 80 (look-aside unit)
+     - The product is formed from the two halves of the weight, registered,
+       and added in the next cycle, so a new weight or quantum takes effect
+       one cycle later.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
@@ -453,6 +517,72 @@ converter path above was at more than 172 ps in one run of
 ``make synth-unit-gdr_rate_recovery`` and at 81 ps in the next, with only
 the other rate-recovery changes in between. A path is counted as fixed only
 where its logic was shortened.
+
+The look-aside scheduler was first synthesized before the fetch stage
+change, with ``make synth-unit-gdr_sched SYNTH_PARAMS_gdr_sched=INLINE=0``,
+which ``make synth-unit-gdr_sched_la`` now runs. The worst slack was
+-422 ps, from the cached job (``cache_q``) to ``pages_q``, with -274 ps to
+``considered_q``, -164 ps to ``fetch_req_o``, -155 ps to ``fetched_q`` and
+-112 ps to ``fetch_req_valid_o``. The deficit update was at -124 ps
+(``cur_job_q`` to ``u_dwrr.engine_q``) in the same run. On the current RTL
+every path that ends in the fetch stage is at 170 ps or more (``fetched_q``,
+from the dispatch choice), and the other fetch stage endpoints are not among
+the 1,000 reported, which end at 180 ps. The paths below 150 ps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack (ps)
+   * - ``u_admit.bank_st_q``
+     - ``u_admit.backlog_q``
+     - 83
+   * - ``u_dwrr.fe_q``
+     - ``u_dwrr.fe_q``
+     - 84
+   * - ``u_dwrr.correction_q``
+     - ``u_dwrr.engine_q``
+     - 93
+   * - ``u_dwrr.engine_q``
+     - ``u_dwrr.engine_q``
+     - 132
+   * - ``u_dwrr.last_q``
+     - ``u_admit.bank_estimate_q``
+     - 147
+
+The deficit update is a 35-bit three-input sum, its saturation, the choice
+among keep, charge and round, and the idle clamp. A carry-save pair with a
+carry-select add, and the clamp applied to every candidate before the choice,
+gave -46 ps at INLINE=1 (``u_dwrr.engine_q`` to itself), because the mapper
+rebuilt the selected upper halves as one carry chain. That change was
+returned to the single add. On the current RTL the inline build is at 69 ps
+on the same update (``correction_q`` to ``engine_q``, 72 ps before any of the
+changes here), with ``fe_q`` at 91 ps, ``engine_q`` at 103 ps and
+``cur_job_q`` at 110 ps. A shorter path needs the sum split across two
+cycles, which has not been done. The admission backlog sum was not changed.
+
+Before the pool change the look-aside pool
+(``make synth-unit-gdr_llr_pool SYNTH_PARAMS_gdr_llr_pool=INLINE=0``) had a
+worst slack of 201 ps, from ``b1_jid_q`` through the same beat decision to
+``u_share.resv_q``. In the unit the release arrives on an input with no delay,
+and no path from ``free_valid_i`` was among the 1,000 worst endpoints, which
+end at 370 ps. After the change (``make synth-unit-gdr_llr_pool_la``) the
+worst path into every ``u_share.resv_q`` bit starts at ``fetch_req_i`` at
+397 ps or more, and neither ``b1_jid_q`` nor ``free_valid_i`` starts one of
+the 1,000 worst endpoints, which end at 457 ps.
+
+After these changes ``unit-sched`` passed with 111,935 checks inline and
+151,107 look-aside (151,140 before the prefetch change), and ``unit-llr_pool`` with 1,448,765 and 24,490 checks, as before.
+``unit-sched-early_stop`` still fails, with the weight-4 queue at 0.239 of
+the engine inline as before and at 0.255 look-aside (0.243 before), against
+0.274. The top tests ``weights``, ``random_s1``, ``fe_flood`` and
+``registers`` passed on both builds, and ``in_share`` and ``pool_full16`` on
+IN. ``random_s1`` took 40,009 cycles on LA and 21,527 on IN, ``weights``
+12,215 and 13,692, and ``fe_flood`` 88,190 and 91,217, each as before.
+``top-la-fair`` and ``top-in-fair`` still fail and printed the same figures
+as before the changes: weight-1 p99 latency 6,920 to 10,667 cycles on LA and
+6,750 to 10,110 on IN, in 395,537 and 396,107 cycles.
 
 After every change the unit's own test was run again and passed with the
 same number of checks as before: ``unit-sched`` (53,648 and 72,490 checks)
@@ -475,13 +605,16 @@ and moves by about 0.02 with the testbench seed. With twelve other seeds
 the floor was missed on five seeds before the change and on four after it.
 
 The descriptor fetch path belongs to the host-memory build (``INLINE=0``),
-which ``make synth-unit-gdr_queue_mgr`` does not synthesize. It was measured
-by running ``syn/synth_unit.tcl`` and ``syn/sta_unit.tcl`` on
-``gdr_queue_mgr`` with ``GDR_PARAMS=INLINE=0``, which gave -250 ps on the
-same path as in the whole LA top (-495 ps there) before the change. After it
+which ``make synth-unit-gdr_queue_mgr_la`` synthesizes. Before the change it
+gave -250 ps on the same path as in the whole LA top (-495 ps there). After it
 the unit had 43,638 cells and a worst slack of 141 ps, on the 32-bit error
 counters of ``gdr_queue_mgr`` (99 ps in the run before the change), and the
-fetch path ends at 288 ps or more. ``unit-queue_mgr`` passed with 1,461,897
+fetch path ends at 288 ps or more. A later run of
+``make synth-unit-gdr_queue_mgr_la`` on the same RTL gave the same figures,
+with the fetch path at 288 ps (``flushing_q`` to ``outstanding_q``) and 304 ps
+(``desc_ci_q``), so the queue manager path of the LA top is gone in the
+unit. The error counters are not part of the fetch path and were not
+changed. ``unit-queue_mgr`` passed with 1,461,897
 checks (``INLINE=0``) and 4,128,052 checks (``INLINE=1``), and the top tests
 ``registers`` and ``random_s1`` passed on both builds. ``random_s1`` on LA
 took 40,841 cycles, as it did with the old pick.

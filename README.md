@@ -113,7 +113,7 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps | +300 ps worst slack, 241,424 cells, 118 register-file macros | `yosys -c syn/synth_engine.tcl`, `sta syn/sta_engine.tcl` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | -951 ps worst slack (scheduler fetch stage), 1,193,719 cells, 1,330 register-file macros | `make synth-top-la` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | -951 ps worst slack (scheduler fetch stage, since changed), 1,193,719 cells, 1,330 register-file macros | `make synth-top-la` |
 | whole IN top at the layout configuration | 1,876 ps, 150 ps margin | not reached | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run | `make synth-engine ENGINE_LANES=384` |
 | unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not met, no unit finished: `gdr_regs` was stopped in detailed routing (+491 ps setup, +29 ps hold after global routing); `gdr_harq_sram` -984 ps setup at the output ports in its first layout; the other units not started (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
@@ -160,7 +160,7 @@ which the test runner reads so they do not fail CI.
 3. `unit-sched-early_stop` fails. When decodes end far below their
    estimates, the charge at dispatch keeps a heavy queue in debt until its
    decodes finish, and the engine shares drift from the weights (weight-4
-   queue 0.239 in IN and 0.243 in LA against 0.274 of the reference). The
+   queue 0.239 in IN and 0.255 in LA against 0.274 of the reference). The
    third design review (R3-1) shows by a cycle model that dispatch round
    robin over the entitled queues, one spare bank per queue and engine, and
    rounds that replace a positive balance keep the weights from setting the
@@ -194,11 +194,14 @@ which the test runner reads so they do not fail CI.
 8. The whole LA top fails timing at -951 ps before placement
    (`make synth-top-la`) in the scheduler's fetch stage, the scheduler to the
    LLR pool and the engine's read select (`gdr_ldpc_sched`, -501 ps). The
-   HARQ back-end address add and the queue-fetch pick were fixed after that
-   run (unit figures in `doc/timing.rst`), and the top was not run again.
+   HARQ back-end address add, the queue-fetch pick, the scheduler's fetch
+   stage and the release into the LLR pool were changed after that run
+   (unit figures in `doc/timing.rst`), and the top was not run again.
    The whole IN top did not finish synthesis, and the 384-lane engine was
-   not synthesized. The scheduler unit is at +72 ps, below the 150 ps
-   margin for placement.
+   not synthesized. The scheduler unit is at +69 ps inline
+   (`make synth-unit-gdr_sched`) and +83 ps look-aside
+   (`make synth-unit-gdr_sched_la`), below the 150 ps margin for placement,
+   on its deficit update and its admission backlog sum.
 9. `make mutants` is listed as a known failure because three rows survive.
    Row 19 moved into `gdr_harq_chain` when the HARQ table engine was split,
    and its eqy proof now fails on two partitions (`lookup_written`,
