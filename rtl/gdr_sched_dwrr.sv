@@ -45,6 +45,8 @@ module gdr_sched_dwrr
   logic signed [   DEFICIT_W-1:0] fe_q           [NUM_QUEUES];
   logic        [    CREDIT_W-1:0] engine_credit_q[NUM_QUEUES];
   logic        [    CREDIT_W-1:0] fe_credit_q    [NUM_QUEUES];
+  logic        [    CREDIT_W-1:0] engine_part_q  [NUM_QUEUES] [2];
+  logic        [    CREDIT_W-1:0] fe_part_q      [NUM_QUEUES] [2];
   logic        [     QUEUE_W-1:0] last_q;
   logic        [  NUM_QUEUES-1:0] entitled;
   logic        [  NUM_QUEUES-1:0] candidates;
@@ -64,9 +66,13 @@ module gdr_sched_dwrr
   endfunction
 
   // credit per round, a weight of zero counting as one
+  // The product is formed over two cycles from the two halves of the weight, which only
+  // delays a change of weight or quantum by one more cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        engine_part_q[q] <= '{default: '0};
+        fe_part_q[q] <= '{default: '0};
         engine_credit_q[q] <= '0;
         fe_credit_q[q] <= '0;
       end
@@ -74,8 +80,12 @@ module gdr_sched_dwrr
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [7:0] weight;
         weight = (queue_cfg_i[q].weight == '0) ? 8'd1 : queue_cfg_i[q].weight;
-        engine_credit_q[q] <= CREDIT_W'(weight) * CREDIT_W'(quantum_i);
-        fe_credit_q[q] <= CREDIT_W'(weight) * CREDIT_W'(fe_quantum_i);
+        engine_part_q[q][0] <= CREDIT_W'(weight[3:0]) * CREDIT_W'(quantum_i);
+        engine_part_q[q][1] <= CREDIT_W'(weight[7:4]) * CREDIT_W'(quantum_i);
+        fe_part_q[q][0] <= CREDIT_W'(weight[3:0]) * CREDIT_W'(fe_quantum_i);
+        fe_part_q[q][1] <= CREDIT_W'(weight[7:4]) * CREDIT_W'(fe_quantum_i);
+        engine_credit_q[q] <= engine_part_q[q][0] + (engine_part_q[q][1] << 4);
+        fe_credit_q[q] <= fe_part_q[q][0] + (fe_part_q[q][1] << 4);
       end
     end
   end
