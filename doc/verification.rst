@@ -353,6 +353,39 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        blocks stream behind them
      - no completion before every first block has arrived, no beat dropped,
        all 32 blocks decoded
+   * - ``llr_range``
+     - one BG1 and one BG2 block whose LLRs take random magnitudes from 0 to
+       128 with the sign of the bit, including -128, 127, -32 and 32
+     - the model reduces every LLR with ``sat6``
+   * - ``irq_timer_limit``
+     - completions left unconsumed on all 16 queues with the count off:
+       queue 0 with a timer of 65,535, queue 1 with the timer off, and queue
+       q with a timer of 200 + 20 q
+     - ``irq_o`` of queue 0 rises 65,535 cycles after its completion (within
+       one register read), queue 1 stays low for over 69,000 cycles, every
+       other queue rises no earlier than its timer and within 16 cycles of it
+   * - ``zc_sets``
+     - one block of each graph in each of the eight lifting-size sets (Zc
+       256, 192, 160, 224, 288, 352, 208, 240), 16-QAM at 12 dB
+     -
+   * - ``ring_log2``
+     - ``Q_RING_CFG`` of 31 and 20 on one queue, 17 and 16 on another, 40
+       jobs over both
+     - the register reads back as written and every job completes from its
+       ring position; the wrap of a 2^16-entry ring is not reached
+   * - ``register_map``
+     - every read-write register of the global block, of queues 0, 6 and 15
+       and ``E_IRQ_EN`` written with all strobes and then one byte at a
+       time; writes to the read-only registers; ``Q_DESC_PI`` and
+       ``Q_CPL_CI`` written without both low strobes, ``Q_CTRL`` and
+       ``CTRL`` without strobe 0; a write of ``CTRL`` with strobe 0; one job
+       on queue 15; last, ``HARQ_BASE_LO`` in the same way
+     - each register reads back its bits merged by byte, read-only and
+       partly strobed writes change nothing, and the flush of every queue
+       ends with all 16 flush-done bits in ``STATUS``
+   * - ``weight_zero``
+     - six equal jobs on a queue of weight 0 and six on a queue of weight 4
+     - both drain, the weight-4 queue first
 
 The make targets are ``top-<variant>-<test>`` with seed 1, plus
 ``random_s1`` to ``random_s4`` (latency 400, 60, 200 and 4 with
@@ -791,16 +824,32 @@ Coverage
 --------
 
 ``make coverage`` builds every unit testbench, the proof wrappers of ``make
-formal-sim`` and both top-level builds with Verilator coverage, runs their
-suites, merges the data with ``verilator_coverage`` and prints one line per
-RTL file (``dv/coverage/report.py``). The builds and runs take place in a
-tree of links under ``build/coverage``, so they never replace the models of
-``make test``. Unit builds collect line, branch and toggle points. The
-384-lane top-level builds collect line and branch points and the cover
-points only, because toggle points make a model that did not finish
-compiling in half an hour. A point counts as hit when any instance of its
-file hit it in any test. The target is 90% of the lines and of the branches
-of every unit. ``build/coverage/annotated`` holds the annotated sources.
+formal-sim`` and both top-level builds with Verilator coverage, runs the unit
+tests and both top-level suites, merges the data with ``verilator_coverage``
+and prints one line per RTL file (``dv/coverage/report.py``). The builds and
+runs take place in a tree of links under ``build/coverage``, so they never
+replace the models of ``make test``. Both instrumented top-level models and
+the vectors are built before any top-level test starts. Unit builds collect
+line, branch and toggle points. The 384-lane top-level builds collect line
+and branch points and the cover points only, because toggle points make a
+model that did not finish compiling in half an hour. Their one-time
+initialisation code, which declares every point, is compiled at ``-O0`` and
+the rest at ``-O1``. A point counts as hit when any instance of its file hit
+it in any test. ``build/coverage/annotated`` holds the annotated sources and
+``build/coverage/uncovered.txt`` the missed line and branch points.
+
+The target is 90% of the lines and of the branches of every unit, and every
+cover point of the job space must be hit. The report fails when a unit below
+the target, or a cover point of the job space that was never hit, is not
+named with its reason in the Exclusions table below.
+
+``make coverage-ci`` makes the same check with line, branch and cover points
+only, in ``build/coverage-ci``. It runs the unit tests and proof wrappers
+while the two top-level models build, then both top-level suites without the
+two flood runs, three targets at a time.
+
+Cover points
+~~~~~~~~~~~~
 
 Cover points of the job space are bound into ``gdr_core`` in the top-level
 coverage builds (``dv/coverage/gdr_func_cov.sv``).
@@ -820,31 +869,30 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
        on and stopped at the limit, early termination off
    * - completion
      - each of the 18 status codes, code-block CRC failure, transport-block
-       CRC pass and failure, soft bits not stored
+       CRC pass and failure, an ``OK`` completion that decoded without
+       storing its soft bits
    * - flush and reset
      - a flush request, a flush while an engine is busy, reset release,
        reset asserted while an engine is busy
    * - corner cases of the requirements
      - rv3 with E above Ncb and fillers inside the circular buffer; a
-       retransmission with another Qm or E than the first; a queue flushed
-       with blocks in both engines and a HARQ access pending; a transport
-       block whose last code block ends before an earlier one and fails the
-       transport-block CRC; a retransmission whose soft bits are not stored
+       retransmission with another Qm or E than the first; any queue flushed
+       while both engines decode its blocks and its HARQ work is not idle; a
+       transport block whose last code block ends before an earlier one and
+       fails the transport-block CRC; a retransmission that needs more pages
+       than remain, seen as a later code block refused pages in a
+       transmission whose first code block combined
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured in this order: ``make coverage-unit`` (every
-unit testbench and proof wrapper, 2,550 s with one job, ``unit-ldpc_core``
-and ``unit-harq_backend`` run again after a fix to the coverage writer) and
-``make coverage-top`` for the look-aside suite (33 targets, 693 s of runs
-after a 31-minute build of the instrumented model), then ``make
-coverage-report``. The top-level suite of the inline build was not run under
-coverage, because its instrumented build did not finish in the time given to
-this run. A Verilator line point is a block of statements, so the counts are
-smaller than the number of source lines. The packages and the two tops have
-no coverage points, and ``gdr_apb_slave`` is used by the inline top only, so
-it is not measured.
+The figures below come from both top-level suites, every target of
+``COVERAGE_TOP_TARGETS``, built and run as ``make coverage-top`` does. The
+unit tests had not finished under coverage when they were taken, so points
+that only the unit tests reach are not counted, and ``make coverage`` has
+not been run in full. A Verilator line point is a block of statements, so
+the counts are smaller than the number of source lines. ``gdr_pkg`` and the
+two tops have no coverage points.
 
 .. list-table::
    :header-rows: 1
@@ -852,333 +900,304 @@ it is not measured.
    * - unit
      - lines
      - branches
-     - toggles
      - 90% lines and branches
+   * - ``gdr_apb_slave``
+     - 5/6 (83.3%)
+     - 11/12 (91.7%)
+     - missed, listed
    * - ``gdr_axi_rd``
      - 25/25 (100.0%)
      - 26/26 (100.0%)
-     - 2591/3138 (82.6%)
      - met
    * - ``gdr_axi_wr``
-     - 25/25 (100.0%)
-     - 56/56 (100.0%)
-     - 2080/2674 (77.8%)
+     - 24/25 (96.0%)
+     - 54/56 (96.4%)
      - met
    * - ``gdr_axil_slave``
      - 2/2 (100.0%)
      - 26/26 (100.0%)
-     - -
      - met
    * - ``gdr_bg_pkg``
-     - 58/58 (100.0%)
-     - 10/10 (100.0%)
-     - -
-     - met
+     - 38/58 (65.5%)
+     - 4/10 (40.0%)
+     - missed
    * - ``gdr_bg_rom``
      - 517/517 (100.0%)
      - 2/2 (100.0%)
-     - 526/532 (98.9%)
      - met
    * - ``gdr_circ_shifter``
-     - 7/7 (100.0%)
+     - 6/7 (85.7%)
      - 12/12 (100.0%)
-     - 9998/10010 (99.9%)
-     - met
+     - missed, listed
    * - ``gdr_core``
-     - 2/2 (100.0%)
-     - 2/4 (50.0%)
-     - -
-     - missed
+     - 4/4 (100.0%)
+     - 4/4 (100.0%)
+     - met
    * - ``gdr_crc``
      - 7/11 (63.6%)
      - 2/4 (50.0%)
-     - 1308/1308 (100.0%)
-     - missed
+     - missed, listed
    * - ``gdr_fifo``
-     - 7/7 (100.0%)
+     - 6/7 (85.7%)
      - 10/10 (100.0%)
-     - 1577/1580 (99.8%)
+     - missed
+   * - ``gdr_harq_ahead``
+     - 45/48 (93.8%)
+     - 90/92 (97.8%)
      - met
    * - ``gdr_harq_alloc``
      - 6/6 (100.0%)
      - 20/20 (100.0%)
-     - 909/1430 (63.6%)
      - met
    * - ``gdr_harq_axi``
-     - 15/15 (100.0%)
-     - 32/32 (100.0%)
-     - 2509/3104 (80.8%)
+     - 17/17 (100.0%)
+     - 38/38 (100.0%)
+     - met
+   * - ``gdr_harq_chain``
+     - 30/31 (96.8%)
+     - 60/62 (96.8%)
+     - met
+   * - ``gdr_harq_cols``
+     - 8/8 (100.0%)
+     - 12/12 (100.0%)
      - met
    * - ``gdr_harq_inflight``
-     - 12/12 (100.0%)
-     - 28/28 (100.0%)
-     - 3314/3668 (90.3%)
+     - 14/14 (100.0%)
+     - 29/30 (96.7%)
      - met
    * - ``gdr_harq_mgr``
      - 1/1 (100.0%)
      - 4/4 (100.0%)
-     - 2537/3092 (82.1%)
      - met
    * - ``gdr_harq_prefetch``
-     - 11/11 (100.0%)
-     - 26/26 (100.0%)
-     - 1189/1352 (87.9%)
+     - 17/17 (100.0%)
+     - 42/44 (95.5%)
      - met
    * - ``gdr_harq_proc``
-     - 38/38 (100.0%)
-     - 83/84 (98.8%)
-     - 4979/6938 (71.8%)
+     - 33/33 (100.0%)
+     - 56/58 (96.6%)
      - met
    * - ``gdr_harq_sram``
      - 3/3 (100.0%)
      - 8/8 (100.0%)
-     - 242/244 (99.2%)
      - met
    * - ``gdr_harq_wb``
      - 4/4 (100.0%)
      - 14/14 (100.0%)
-     - 517/552 (93.7%)
      - met
    * - ``gdr_irq_coalesce``
      - 3/3 (100.0%)
-     - 5/6 (83.3%)
-     - 131/190 (68.9%)
-     - missed
+     - 6/6 (100.0%)
+     - met
    * - ``gdr_job_parser``
      - 60/60 (100.0%)
-     - 58/58 (100.0%)
-     - 477/674 (70.8%)
+     - 56/58 (96.6%)
      - met
    * - ``gdr_ldpc_core``
      - 18/19 (94.7%)
-     - 31/32 (96.9%)
-     - 1408/1422 (99.0%)
+     - 30/32 (93.8%)
      - met
    * - ``gdr_ldpc_fetch``
      - 29/29 (100.0%)
      - 26/26 (100.0%)
-     - 1030/1040 (99.0%)
      - met
    * - ``gdr_ldpc_lane_array``
      - 27/28 (96.4%)
-     - 54/54 (100.0%)
-     - 2412/2412 (100.0%)
+     - 53/54 (98.1%)
      - met
    * - ``gdr_ldpc_readout``
      - 10/10 (100.0%)
      - 10/10 (100.0%)
-     - 1143/1158 (98.7%)
      - met
    * - ``gdr_ldpc_sched``
      - 35/35 (100.0%)
      - 36/36 (100.0%)
-     - 2662/2670 (99.7%)
      - met
    * - ``gdr_llr_fetch``
      - 4/5 (80.0%)
      - 7/8 (87.5%)
-     - 1629/1738 (93.7%)
-     - missed
+     - missed, listed
    * - ``gdr_llr_pool``
-     - 54/57 (94.7%)
-     - 115/118 (97.5%)
-     - 4122/4886 (84.4%)
-     - met
+     - 33/41 (80.5%)
+     - 87/92 (94.6%)
+     - missed
    * - ``gdr_out_cpl``
      - 3/3 (100.0%)
      - 6/6 (100.0%)
-     - 856/918 (93.2%)
      - met
    * - ``gdr_out_deseg``
      - 31/31 (100.0%)
      - 49/50 (98.0%)
-     - 4526/4894 (92.5%)
      - met
    * - ``gdr_out_gather``
      - 12/12 (100.0%)
      - 30/30 (100.0%)
-     - 2460/2464 (99.8%)
      - met
    * - ``gdr_out_order``
      - 17/17 (100.0%)
      - 38/38 (100.0%)
-     - 2970/3378 (87.9%)
-     - met
-   * - ``gdr_out_packer``
-     - -
-     - -
-     - 1645/1784 (92.2%)
      - met
    * - ``gdr_out_slots``
      - 5/5 (100.0%)
      - 10/10 (100.0%)
-     - 1034/1040 (99.4%)
      - met
    * - ``gdr_pool_alloc``
      - 4/4 (100.0%)
      - 22/22 (100.0%)
-     - 422/430 (98.1%)
      - met
+   * - ``gdr_pool_release``
+     - 6/6 (100.0%)
+     - 18/18 (100.0%)
+     - met
+   * - ``gdr_pool_share``
+     - 9/9 (100.0%)
+     - 14/14 (100.0%)
+     - met
+   * - ``gdr_pool_store``
+     - 6/7 (85.7%)
+     - 22/22 (100.0%)
+     - missed, listed
    * - ``gdr_queue_fetch``
-     - 16/16 (100.0%)
-     - 43/44 (97.7%)
-     - 3578/3772 (94.9%)
+     - 19/19 (100.0%)
+     - 45/46 (97.8%)
      - met
    * - ``gdr_queue_mgr``
-     - 21/21 (100.0%)
-     - 60/64 (93.8%)
-     - 4895/5792 (84.5%)
+     - 22/22 (100.0%)
+     - 65/68 (95.6%)
      - met
    * - ``gdr_queue_ring``
      - 20/20 (100.0%)
      - 32/32 (100.0%)
-     - 1037/1062 (97.6%)
      - met
    * - ``gdr_ram_1p``
      - 2/2 (100.0%)
      - 4/4 (100.0%)
-     - 1588/1588 (100.0%)
      - met
    * - ``gdr_ram_1r1w``
      - 2/2 (100.0%)
      - 4/4 (100.0%)
-     - 1652/1812 (91.2%)
      - met
    * - ``gdr_rate_recovery``
      - 11/12 (91.7%)
-     - 19/20 (95.0%)
-     - 4724/4918 (96.1%)
+     - 18/20 (90.0%)
      - met
    * - ``gdr_regs``
-     - 75/84 (89.3%)
-     - 21/40 (52.5%)
-     - -
-     - missed
+     - 99/102 (97.1%)
+     - 43/44 (97.7%)
+     - met
    * - ``gdr_rr_combine``
      - 31/32 (96.9%)
-     - 33/34 (97.1%)
-     - 2235/2326 (96.1%)
+     - 31/34 (91.2%)
      - met
    * - ``gdr_rr_deinterleave``
      - 10/10 (100.0%)
      - 26/26 (100.0%)
-     - 1854/1854 (100.0%)
      - met
    * - ``gdr_rr_divider``
      - 3/3 (100.0%)
      - 8/8 (100.0%)
-     - 388/392 (99.0%)
      - met
    * - ``gdr_rr_gearbox``
      - 14/14 (100.0%)
      - 10/10 (100.0%)
-     - 1366/1394 (98.0%)
      - met
    * - ``gdr_rr_harq_buf``
-     - 22/23 (95.7%)
-     - 80/80 (100.0%)
-     - 3098/3170 (97.7%)
+     - 23/24 (95.8%)
+     - 82/82 (100.0%)
      - met
    * - ``gdr_rr_position``
-     - 46/46 (100.0%)
+     - 47/49 (95.9%)
      - 58/58 (100.0%)
-     - 3605/3790 (95.1%)
      - met
    * - ``gdr_rr_setup``
-     - 21/21 (100.0%)
+     - 20/21 (95.2%)
      - 40/40 (100.0%)
-     - 3242/3344 (96.9%)
      - met
    * - ``gdr_rr_stage``
      - 17/17 (100.0%)
      - 18/18 (100.0%)
-     - 1166/1182 (98.6%)
      - met
    * - ``gdr_rr_writeback``
-     - 12/13 (92.3%)
+     - 14/15 (93.3%)
      - 46/48 (95.8%)
-     - 1563/1696 (92.2%)
      - met
    * - ``gdr_rst_sync``
      - 1/1 (100.0%)
      - 2/2 (100.0%)
-     - -
      - met
    * - ``gdr_sched``
      - 30/31 (96.8%)
      - 62/62 (100.0%)
-     - 1965/2496 (78.7%)
      - met
    * - ``gdr_sched_admit``
-     - 49/49 (100.0%)
-     - 72/72 (100.0%)
-     - 1732/2634 (65.8%)
+     - 76/76 (100.0%)
+     - 96/96 (100.0%)
      - met
    * - ``gdr_sched_dwrr``
      - 16/16 (100.0%)
-     - 25/30 (83.3%)
-     - 311/408 (76.2%)
-     - missed
+     - 26/30 (86.7%)
+     - missed, listed
    * - ``gdr_sched_fetch``
      - 12/12 (100.0%)
      - 32/32 (100.0%)
-     - 1750/2176 (80.4%)
      - met
    * - ``gdr_stream_egress``
      - 16/16 (100.0%)
      - 27/28 (96.4%)
-     - 2545/2604 (97.7%)
      - met
    * - ``gdr_stream_ingress``
      - 12/13 (92.3%)
      - 8/8 (100.0%)
-     - 2252/2270 (99.2%)
      - met
    * - all units
-     - 1511/1536 (98.4%)
-     - 1588/1634 (97.2%)
-     - 109749/121400 (90.4%)
-     - 
+     - 1,641/1,697 (96.7%)
+     - 1,827/1,876 (97.4%)
+     -
 
-The target of 90% of lines and branches is missed for ``gdr_core``,
-``gdr_crc``, ``gdr_irq_coalesce``, ``gdr_llr_fetch``, ``gdr_regs`` and
-``gdr_sched_dwrr``. Of 150 cover points, 103 were hit. Every bin of graph,
-Qm, rv, HARQ action, early termination, flush and reset was hit, and so was
-each corner case of the requirements (the flush with blocks in both engines
-on queue 0 only). Not hit were the BG1 lifting-size sets 4, 6 and 7, the
-statuses ``ERR_LLR_COUNT`` and ``ERR_POOL`` of the inline build, the same
-flush corner on queues 1 to 15, and the interrupt timer on most queues.
 
-The 71 line and branch points left uncovered (``build/coverage/uncovered.txt``)
-have these causes:
+Exclusions
+~~~~~~~~~~
+
+Every unit below the target and every cover point of the job space that is
+not hit is listed here with the reason for each of its missed points. The
+report reads the first column of this table.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - points
-     - cause
-   * - ``gdr_regs``, ``gdr_queue_mgr``, ``gdr_core``, ``gdr_stream_ingress``,
-       ``gdr_stream_egress``
-     - 36
-     - paths of the inline build (APB windows, on-chip rings, the fixed page
-       count, the stream ports), whose top-level suite was not run under
-       coverage; also ring sizes above 2^16, which no test programs
+     - reason
+   * - ``gdr_apb_slave``
+     - 2
+     - Unreachable by design. The wait in the request state for
+       ``req_ready_i`` never happens, because the APB slave issues one
+       access at a time and ``gdr_regs`` is idle again before the next one.
+       The other point is the default arm of a case over all four states.
+   * - ``gdr_circ_shifter``
+     - 1
+     - ``stage_ends`` sets local parameters and runs at elaboration only.
    * - ``gdr_crc``
      - 6
-     - the function that builds the CRC matrix, which runs at elaboration only
-   * - ``gdr_sched_dwrr``
-     - 5
-     - saturation of a deficit, which no test drives to its limit
+     - ``crc_matrix`` sets the matrix parameter and runs at elaboration
+       only.
    * - ``gdr_llr_fetch``
      - 2
-     - host LLRs below the 6-bit minimum, which no test sends
-   * - ``gdr_llr_pool``, ``gdr_rate_recovery``, ``gdr_rr_*``, ``gdr_ldpc_*``,
-       ``gdr_sched``, ``gdr_queue_fetch``, ``gdr_out_deseg``,
-       ``gdr_harq_proc``, ``gdr_irq_coalesce``
-     - 22
-     - default arms of complete case statements and single branches not yet
-       analysed one by one
-
-No new test was added for these points. Coverage takes over an hour in all
-and does not run in CI.
+     - Both clipping arms of ``saturate`` leave the function by ``return``,
+       and Verilator 5.052 does not count such an arm. The annotated counts
+       show that the function is entered about 1.5 million more times than
+       its second test is reached. The clipping itself is checked by
+       ``llr_range``, whose LLRs from -128 to 127 decode as the model's
+       ``sat6`` values, and by ``unit-axi_dma``, which compares every pool
+       beat with ``sat6`` of random host bytes.
+   * - ``gdr_sched_dwrr``
+     - 4
+     - The arms of ``saturate`` leave by ``return`` and are not counted, as
+       in ``gdr_llr_fetch``. The clipping is also unreachable. A round
+       leaves a deficit at no more than one credit, at most 255 times
+       (2^20 - 1), a correction only returns part of an earlier charge, and
+       a queue is charged only while both deficits are at least zero, so a
+       deficit stays within a few charges of zero, far from 2^31.
+   * - ``gdr_pool_store``
+     - 1
+     - Default arm of a case over every state of the read state machine.

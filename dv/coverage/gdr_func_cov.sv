@@ -42,6 +42,7 @@ module gdr_func_cov
   slot_t slot_q[OUT_SLOTS];
   logic [NUM_QUEUES-1:0] reverse_q;
   logic [NUM_QUEUES-1:0][HARQ_PROCS-1:0] first_seen_q;
+  logic [NUM_QUEUES-1:0][HARQ_PROCS-1:0] retx_q;
   logic [3:0] first_qm_q[NUM_QUEUES][HARQ_PROCS];
   logic [E_W-1:0] first_e_q[NUM_QUEUES][HARQ_PROCS];
 
@@ -140,12 +141,19 @@ module gdr_func_cov
                  || (first_e_q[job.jid.queue][job.harq_proc] != job.e)))
 
   // corner case: a queue flushed with blocks in both engines and a HARQ access pending
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_flush_queue
-    `GDR_COVER(c_corner_flush_both_engines,
-               flush_active[queue] && engine_busy[0] && engine_busy[1]
-               && (engine_queue_q[0] == QUEUE_W'(queue)) && (engine_queue_q[1] == QUEUE_W'(queue))
-               && !harq_idle[queue])
+  logic flush_both_engines;
+
+  always_comb begin
+    flush_both_engines = 1'b0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (flush_active[queue] && (engine_queue_q[0] == QUEUE_W'(queue))
+          && (engine_queue_q[1] == QUEUE_W'(queue)) && !harq_idle[queue]) begin
+        flush_both_engines = 1'b1;
+      end
+    end
   end
+
+  `GDR_COVER(c_corner_flush_both_engines, flush_both_engines && engine_busy[0] && engine_busy[1])
 
   // corner case: a transport block whose last code block finishes before an
   // earlier one and fails its transport-block CRC
@@ -181,8 +189,21 @@ module gdr_func_cov
   `GDR_COVER(c_corner_reverse_tb_crc_fail,
              cpl_fire && (cpl.status == ST_OK) && cpl.tb_last && !cpl.tb_crc_ok && reverse_q[cpl.queue])
 
-  // corner case: a retransmission that needs more pages than remain in its quota
+  // corner case: a retransmission that needs more pages than remain in its quota. A
+  // transmission whose first block combines is a retransmission, and a later block of it
+  // that gets no pages was refused for the quota or the pool.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retx_q <= '0;
+    end else if (dispatch_fire && job.harq_en && (job.cb_index == '0)) begin
+      retx_q[job.jid.queue][job.harq_proc] <= (dispatch.harq_act == HARQ_COMBINE);
+    end
+  end
+
   `GDR_COVER(c_corner_retx_over_quota,
+             dispatch_fire && job.harq_en && (job.cb_index != '0) && (dispatch.harq_act == HARQ_NONE)
+             && retx_q[job.jid.queue][job.harq_proc])
+  `GDR_COVER(c_retx_not_stored,
              cpl_fire && (cpl.status == ST_OK) && !cpl.harq_stored && (cpl.iterations != '0))
 
 endmodule

@@ -3,7 +3,9 @@
 
 A point counts as hit when any instance of its module hit it in any test, so
 the figures are per source file. Lines and branches are held against the 90%
-target of the requirements; toggles and cover points are reported as found.
+target of the requirements, and every cover point of the job space must be
+hit. With --exclusions the run fails when a unit or cover point falls short
+and is not named, with a reason, in the Exclusions table of that document.
 """
 import argparse
 import collections
@@ -35,6 +37,43 @@ def read_points(path):
     return points
 
 
+def read_exclusions(path):
+    """Units named in the first cell of the table under the heading 'Exclusions'
+    whose last cell gives a reason."""
+    with open(path, encoding='utf-8') as handle:
+        lines = handle.read().splitlines()
+    start = None
+    for index in range(len(lines) - 1):
+        if lines[index].strip() == 'Exclusions' and re.fullmatch(r'[~^=-]{10,}', lines[index + 1].strip()):
+            start = index + 2
+            break
+    if start is None:
+        raise ValueError(f'no Exclusions section in {path}')
+    rows = []
+    for line in lines[start:]:
+        if line and not line[0].isspace() and not line.startswith('..'):
+            if rows:
+                break
+            continue
+        row = re.match(r'\s*\* - (.*)$', line)
+        cell = re.match(r'\s*- (.*)$', line)
+        if row:
+            rows.append([row.group(1)])
+        elif cell and rows:
+            rows[-1].append(cell.group(1))
+        elif rows and line.strip():
+            rows[-1][-1] += ' ' + line.strip()
+    units = {}
+    for row in rows[1:]:
+        reason = row[-1].strip() if len(row) > 1 else ''
+        for unit in re.findall(r'``(gdr_\w+|[\w\[\].]*c_\w+)``', row[0]):
+            if reason:
+                units[unit] = reason
+    if not units:
+        raise ValueError(f'the Exclusions table of {path} names no unit with a reason')
+    return units
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -43,7 +82,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('data')
     parser.add_argument('--uncovered', help='write every missed line and branch point here')
+    parser.add_argument('--exclusions', help='fail unless every unit below the target is listed here')
     args = parser.parse_args()
+
+    excluded = read_exclusions(args.exclusions) if args.exclusions else {}
 
     points = read_points(args.data)
     if not points:
@@ -67,6 +109,7 @@ def main():
 
     print(f'{"unit":28} {"lines":>15} {"branches":>15} {"toggles":>17}  target {TARGET:.0f}%')
     total = collections.Counter()
+    unlisted = []
     for path in sorted(counts):
         count = counts[path]
         total.update(count)
@@ -76,7 +119,10 @@ def main():
             cells.append(f'{hit}/{points_total} {percent(hit, points_total):5.1f}%' if points_total else '-')
         met = all(percent(count[k + '_hit'], count[k + '_total']) >= TARGET for k in ('v_line', 'v_branch'))
         unit = path[len('rtl/'):].rsplit('.', 1)[0]
-        print(f'{unit:28} {cells[0]:>15} {cells[1]:>15} {cells[2]:>17}  {"met" if met else "missed"}')
+        verdict = 'met' if met else 'missed, listed' if unit in excluded else 'missed'
+        if not met and unit not in excluded:
+            unlisted.append(unit)
+        print(f'{unit:28} {cells[0]:>15} {cells[1]:>15} {cells[2]:>17}  {verdict}')
     cells = []
     for kind in ('v_line', 'v_branch', 'v_toggle'):
         hit, points_total = total[kind + '_hit'], total[kind + '_total']
@@ -89,11 +135,21 @@ def main():
         print(f'{count:10}  {path}:{line} {comment}')
     never = sum(1 for item in cover_points if item[3] == 0)
     print(f'{len(cover_points) - never} of {len(cover_points)} cover points hit')
+    # every cover point of the job space must be hit or listed
+    for path, line, comment, count in cover_points:
+        if path.endswith('gdr_func_cov.sv') and not count and comment not in excluded:
+            unlisted.append(comment)
 
     if args.uncovered:
         with open(args.uncovered, 'w') as handle:
             handle.write('\n'.join(missed) + '\n')
-    return 0
+    if args.exclusions:
+        print()
+        for name in unlisted:
+            what = f'below the {TARGET:.0f}% target' if name.startswith('gdr_') else 'a cover point never hit'
+            print(f'{name} is {what} and not listed in {args.exclusions}')
+        print(f'{len(unlisted)} units or cover points short of the target without a listed reason')
+    return 1 if unlisted else 0
 
 
 if __name__ == '__main__':

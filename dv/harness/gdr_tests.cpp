@@ -1537,6 +1537,7 @@ std::vector<TestCase> build_registry() {
       {"pool_full16", "16 queues each holding a full-size BG1 rate-1/3 block in the pool", false,
        true, test_pool_full16},
   };
+  add_cover_tests(tests);
   return tests;
 }
 

@@ -54,6 +54,8 @@ struct TestCase {
 };
 
 std::vector<TestCase>& test_registry();
+// tests that reach coverage points the suite above misses
+void add_cover_tests(std::vector<TestCase>& tests);
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

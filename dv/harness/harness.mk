@@ -5,7 +5,7 @@ HARNESS_SEED ?= 1
 HARNESS_RUN_ARGS := +verilator+rand+reset+2
 
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
-  gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_traffic.cpp \
+  gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_tests_cover.cpp gdr_traffic.cpp \
   gdr_throughput.cpp gdr_latency.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
@@ -72,6 +72,8 @@ HARNESS_COMMON_TESTS := bg2_single bg1_single qm_all rv_all limited_buffer multi
   harq_mid_malformed head_stuck iteration_cycles registers irq flush_busy fe_flood
 HARNESS_LA_TESTS := axi_err_desc axi_err_llr axi_err_out axi_err_cpl axi_err_harq
 HARNESS_IN_TESTS := in_interleave in_late_beats in_share pool_full16
+# tests that reach coverage points the ones above miss
+HARNESS_COMMON_TESTS += llr_range irq_timer_limit zc_sets ring_log2 register_map weight_zero
 
 $(foreach v,la in,$(foreach t,$(HARNESS_COMMON_TESTS),$(eval $(call HARNESS_TOP_TEST,$(v),$(t),$(t),$(HARNESS_SEED),))))
 $(foreach t,$(HARNESS_LA_TESTS),$(eval $(call HARNESS_TOP_TEST,la,$(t),$(t),$(HARNESS_SEED),)))

@@ -92,6 +92,7 @@ make pnr-harq_sram           # layout of one unit
 make formal                  # SymbiYosys proofs (make formal-short: the complete proofs only)
 make formal-sim              # the proof wrappers in Verilator on random stimulus
 make coverage                # merged line, branch, toggle and cover-point coverage, per unit
+make coverage-ci             # the same without toggles and flood runs, three targets at a time
 ```
 
 The harness commands:
@@ -249,3 +250,9 @@ which the test runner reads so they do not fail CI.
     wrapper's reference expects the quota check in the cycle of the request,
     and the allocator now registers that check for timing. The reference has
     not been updated.
+21. `top-la-register_map` fails. The register table gives all 32 bits of
+    `HARQ_BASE_LO` as read-write, and `gdr_harq_axi` asserts in every cycle
+    that its HARQ base is a multiple of 32, so a write of a base with a low
+    bit set fires `base_aligned` although no HARQ access uses the base.
+    Either the register keeps bits 31:5 only, as `Q_CPL_BASE_LO` does, or
+    the assertion is confined to HARQ accesses.
