@@ -886,13 +886,14 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from both top-level suites, every target of
-``COVERAGE_TOP_TARGETS``, built and run as ``make coverage-top`` does. The
-unit tests had not finished under coverage when they were taken, so points
-that only the unit tests reach are not counted, and ``make coverage`` has
-not been run in full. A Verilator line point is a block of statements, so
-the counts are smaller than the number of source lines. ``gdr_pkg`` and the
-two tops have no coverage points.
+The figures below merge two runs on the shared machine. Both top-level
+suites, every target of ``COVERAGE_TOP_TARGETS``, were built and run as
+``make coverage-top`` does, and the unit tests and proof wrappers as ``make
+coverage-ci`` runs them, with line, branch and cover points only.
+``make coverage`` has not been run in one piece, so no toggle figures are
+given. A Verilator line point is a block of statements, so the counts are
+smaller than the number of source lines. ``gdr_pkg`` and the two tops have no
+coverage points.
 
 .. list-table::
    :header-rows: 1
@@ -910,17 +911,17 @@ two tops have no coverage points.
      - 26/26 (100.0%)
      - met
    * - ``gdr_axi_wr``
-     - 24/25 (96.0%)
-     - 54/56 (96.4%)
+     - 25/25 (100.0%)
+     - 56/56 (100.0%)
      - met
    * - ``gdr_axil_slave``
      - 2/2 (100.0%)
      - 26/26 (100.0%)
      - met
    * - ``gdr_bg_pkg``
-     - 38/58 (65.5%)
-     - 4/10 (40.0%)
-     - missed
+     - 58/58 (100.0%)
+     - 5/10 (50.0%)
+     - missed, listed
    * - ``gdr_bg_rom``
      - 517/517 (100.0%)
      - 2/2 (100.0%)
@@ -938,12 +939,12 @@ two tops have no coverage points.
      - 2/4 (50.0%)
      - missed, listed
    * - ``gdr_fifo``
-     - 6/7 (85.7%)
+     - 7/7 (100.0%)
      - 10/10 (100.0%)
-     - missed
+     - met
    * - ``gdr_harq_ahead``
-     - 45/48 (93.8%)
-     - 90/92 (97.8%)
+     - 47/48 (97.9%)
+     - 92/92 (100.0%)
      - met
    * - ``gdr_harq_alloc``
      - 6/6 (100.0%)
@@ -955,7 +956,7 @@ two tops have no coverage points.
      - met
    * - ``gdr_harq_chain``
      - 30/31 (96.8%)
-     - 60/62 (96.8%)
+     - 62/62 (100.0%)
      - met
    * - ``gdr_harq_cols``
      - 8/8 (100.0%)
@@ -963,7 +964,7 @@ two tops have no coverage points.
      - met
    * - ``gdr_harq_inflight``
      - 14/14 (100.0%)
-     - 29/30 (96.7%)
+     - 30/30 (100.0%)
      - met
    * - ``gdr_harq_mgr``
      - 1/1 (100.0%)
@@ -971,11 +972,11 @@ two tops have no coverage points.
      - met
    * - ``gdr_harq_prefetch``
      - 17/17 (100.0%)
-     - 42/44 (95.5%)
+     - 44/44 (100.0%)
      - met
    * - ``gdr_harq_proc``
      - 33/33 (100.0%)
-     - 56/58 (96.6%)
+     - 58/58 (100.0%)
      - met
    * - ``gdr_harq_sram``
      - 3/3 (100.0%)
@@ -991,7 +992,7 @@ two tops have no coverage points.
      - met
    * - ``gdr_job_parser``
      - 60/60 (100.0%)
-     - 56/58 (96.6%)
+     - 58/58 (100.0%)
      - met
    * - ``gdr_ldpc_core``
      - 18/19 (94.7%)
@@ -1019,7 +1020,7 @@ two tops have no coverage points.
      - missed, listed
    * - ``gdr_llr_pool``
      - 33/41 (80.5%)
-     - 87/92 (94.6%)
+     - 88/92 (95.7%)
      - missed
    * - ``gdr_out_cpl``
      - 3/3 (100.0%)
@@ -1059,11 +1060,11 @@ two tops have no coverage points.
      - missed, listed
    * - ``gdr_queue_fetch``
      - 19/19 (100.0%)
-     - 45/46 (97.8%)
+     - 46/46 (100.0%)
      - met
    * - ``gdr_queue_mgr``
      - 22/22 (100.0%)
-     - 65/68 (95.6%)
+     - 67/68 (98.5%)
      - met
    * - ``gdr_queue_ring``
      - 20/20 (100.0%)
@@ -1079,7 +1080,7 @@ two tops have no coverage points.
      - met
    * - ``gdr_rate_recovery``
      - 11/12 (91.7%)
-     - 18/20 (90.0%)
+     - 19/20 (95.0%)
      - met
    * - ``gdr_regs``
      - 99/102 (97.1%)
@@ -1087,7 +1088,7 @@ two tops have no coverage points.
      - met
    * - ``gdr_rr_combine``
      - 31/32 (96.9%)
-     - 31/34 (91.2%)
+     - 33/34 (97.1%)
      - met
    * - ``gdr_rr_deinterleave``
      - 10/10 (100.0%)
@@ -1106,11 +1107,11 @@ two tops have no coverage points.
      - 82/82 (100.0%)
      - met
    * - ``gdr_rr_position``
-     - 47/49 (95.9%)
+     - 49/49 (100.0%)
      - 58/58 (100.0%)
      - met
    * - ``gdr_rr_setup``
-     - 20/21 (95.2%)
+     - 21/21 (100.0%)
      - 40/40 (100.0%)
      - met
    * - ``gdr_rr_stage``
@@ -1150,17 +1151,38 @@ two tops have no coverage points.
      - 8/8 (100.0%)
      - met
    * - all units
-     - 1,641/1,697 (96.7%)
-     - 1,827/1,876 (97.4%)
+     - 1,668/1,697 (98.3%)
+     - 1,848/1,876 (98.5%)
      -
 
+The target is met in 54 of 62 units. The seven units marked "missed,
+listed" miss it only by the points in the Exclusions table.
+``gdr_llr_pool`` misses 8 line and 4 branch points, among them the arms of ``release_state`` for a reserved
+chain, a fetch that reserves the chain of the beat in the same cycle, the
+LLR count at its limit, a splice wait on a released chain and two default
+arms. They have not been analysed one by one, so the unit is not listed and
+``make coverage-report`` fails on it. All 72 cover points of the job space
+were hit, among them every corner case of the requirements. Of the design's
+own cover points, 142 of 165 were hit. Not hit were the timer restart of the
+interrupt coalescing on 12 queues and the timer interrupt on 9 queues of the
+queue-manager unit test (the top-level tests hit the timer interrupt of
+every queue), a stalled job in the parser and a fetch waiting for the
+descriptor window.
+
+``make coverage-ci`` has not been timed in one piece. On the shared machine,
+under the load of synthesis and layout runs, the two instrumented top-level
+models took 1,395 s (inline) and 1,703 s (look-aside) to build with three
+compile jobs each, the unit tests and proof wrappers 3,632 s with two jobs,
+and the top-level targets without the flood runs about 1,330 s when run one
+after another. Since the builds alone exceed the 20 minutes that CI can
+spare, ``make coverage-ci`` is not part of ``make ci``.
 
 Exclusions
 ~~~~~~~~~~
 
-Every unit below the target and every cover point of the job space that is
-not hit is listed here with the reason for each of its missed points. The
-report reads the first column of this table.
+A unit below the target, or a cover point of the job space that is not
+hit, is listed here with the reason for each missed point. The report reads
+the first column of this table.
 
 .. list-table::
    :header-rows: 1
@@ -1174,6 +1196,12 @@ report reads the first column of this table.
        ``req_ready_i`` never happens, because the APB slave issues one
        access at a time and ``gdr_regs`` is idle again before the next one.
        The other point is the default arm of a case over all four states.
+   * - ``gdr_bg_pkg``
+     - 5
+     - The BG1 arm of each table lookup is an ``if`` arm that ends in
+       ``return``, and Verilator 5.052 does not count such an arm (see
+       ``gdr_llr_fetch``). Every BG1 test takes these arms and decodes as
+       the model.
    * - ``gdr_circ_shifter``
      - 1
      - ``stage_ends`` sets local parameters and runs at elaboration only.
@@ -1183,17 +1211,18 @@ report reads the first column of this table.
        only.
    * - ``gdr_llr_fetch``
      - 2
-     - Both clipping arms of ``saturate`` leave the function by ``return``,
-       and Verilator 5.052 does not count such an arm. The annotated counts
-       show that the function is entered about 1.5 million more times than
-       its second test is reached. The clipping itself is checked by
+     - Both clipping arms of ``saturate`` are ``if`` arms that end in
+       ``return``, and Verilator 5.052 does not count such an arm, while it
+       does count ``case`` arms that return. The annotated counts show that
+       the function is entered about 1.5 million more times than its second
+       test is reached, so the first arm was taken that often. The clipping itself is checked by
        ``llr_range``, whose LLRs from -128 to 127 decode as the model's
        ``sat6`` values, and by ``unit-axi_dma``, which compares every pool
        beat with ``sat6`` of random host bytes.
    * - ``gdr_sched_dwrr``
      - 4
-     - The arms of ``saturate`` leave by ``return`` and are not counted, as
-       in ``gdr_llr_fetch``. The clipping is also unreachable. A round
+     - The arms of ``saturate`` are ``if`` arms that end in ``return`` and
+       are not counted, as in ``gdr_llr_fetch``. The clipping is also unreachable. A round
        leaves a deficit at no more than one credit, at most 255 times
        (2^20 - 1), a correction only returns part of an earlier charge, and
        a queue is charged only while both deficits are at least zero, so a

@@ -134,8 +134,8 @@ build unless stated.
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset, 764 s | `make formal` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 10 of 11 pass; `formal-sim-harq_alloc_p8` fails (known issue 20) | `make formal-sim` (in CI) |
-| line and branch coverage per unit, unit suites and the LA top-level suite merged | 90% of lines and branches in every unit | met in 50 of 56 units, missed in `gdr_core`, `gdr_crc`, `gdr_irq_coalesce`, `gdr_llr_fetch`, `gdr_regs`, `gdr_sched_dwrr`; all units 98.4% of lines, 97.2% of branches; IN top-level suite not run under coverage | `make coverage-unit`, `make coverage-top` (LA targets), `make coverage-report` (outside CI) |
-| cover points of the job space and corner cases | every point | 103 of 150 hit, every corner case of the requirements hit | same |
+| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points, not analysed); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
+| cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
 
 ## Known issues
 
@@ -215,10 +215,16 @@ which the test runner reads so they do not fail CI.
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
     chains of `gdr_harq_proc` and `gdr_llr_pool` are not proved.
-12. Coverage misses the 90% line and branch target in six units, the IN
-    top-level suite has not been run under coverage, and `make coverage`
-    (over an hour) is not part of CI. The uncovered points and their causes
-    are listed in `doc/verification.rst`; no test was added for them yet.
+12. Coverage misses the 90% line and branch target in eight units. Seven
+    of them miss it only by points listed with their reasons in
+    `doc/verification.rst` (elaboration-only functions, `if` arms ending in
+    `return` that Verilator 5.052 does not count, default arms, and a wait
+    that the APB slave never meets). The 12 missed points of `gdr_llr_pool`
+    have not been analysed, so `make coverage-report` fails. `make
+    coverage` has not been run in one piece (the figures merge the two
+    top-level suites with the unit part of `make coverage-ci`), and `make
+    coverage-ci` is not part of CI because its two top-level builds alone
+    took 23 and 28 minutes on the shared machine.
 13. The scheduler makes one dispatch or retirement at a time (at least 7
     cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
     queue whose head has changed is admitted only three cycles later. The
