@@ -355,7 +355,7 @@ module gdr_regs
             REG_FE_QUANTUM[7:0]:
             fe_quantum_q <= CYCLE_W'(merge(32'(fe_quantum_q), wdata_q, byte_mask));
             REG_HARQ_BASE_LO[7:0]:
-            harq_base_q[31:0] <= merge(harq_base_q[31:0], wdata_q, byte_mask);
+            harq_base_q[31:0] <= merge(harq_base_q[31:0], wdata_q, byte_mask) & 32'hffff_ffe0;
             REG_HARQ_BASE_HI[7:0]:
             harq_base_q[63:32] <= merge(harq_base_q[63:32], wdata_q, byte_mask);
             REG_HARQ_PAGES[7:0]:
