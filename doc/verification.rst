@@ -662,8 +662,132 @@ instead of X. Icarus with the platform's models ran the CRC netlist at about
        a reset in mid-traffic
      - 20,097 checks, no mismatch
 
-Only these configurations were simulated at gate level. The 384-lane
+Only these unit configurations were simulated at gate level. The 384-lane
 shifter, the inline build of the packer and the other units were not.
+
+Whole top
+~~~~~~~~~
+
+``make gatesim-top`` synthesizes the whole look-aside top at the fewest lanes
+it accepts and runs two checks on that netlist: reset from X in Icarus, and
+one top-level test in the harness. ``dv/gatesim/synth_top.tcl`` reads the
+build's file list without ``GDR_ASAP7_MACROS`` and maps as the unit script
+does, except for the arrays of the RAM wrappers (``gdr_ram_1r1w``,
+``gdr_ram_1p``). These are left unmapped and written into the netlist as
+behavioural Verilog arrays, so the netlist simulates without macro models and
+at a size that a simulator can hold. Every other array, register and gate is
+a cell of the platform. ``LANES`` is the top's only size parameter. The HARQ
+page count (8,192) and the LLR pool size are fixed inside the look-aside top
+and are synthesized at full size.
+
+``LANES=2`` is the smallest value the top elaborates with (lifting size 2 is
+the smallest in the standard). The inline top was not synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top and parameters
+     - cells
+     - behavioural arrays
+     - flip-flops
+     - Yosys wall-clock time and peak memory
+   * - ``gdr_top_la``, ``LANES=2``
+     - 477,009
+     - 139
+     - 58,728
+     - 2,008 s, 4.5 GB, on a machine shared with other builds
+
+Reset from X
+^^^^^^^^^^^^
+
+``make gatesim-top-la-xcheck`` compiles the netlist in Icarus with every
+``*RVT*.v`` model of the platform and ``empty.v``, flip-flops included, so
+each register and each array word starts at X, as it does at power-up. The
+testbench (``dv/gatesim/gdr_top_la_xcheck.sv``) holds ``rst_ni`` low from
+time zero for 8 cycles with every input at an idle, known level, releases
+it and runs 256 idle cycles. It then reads ``ID`` and ``CAPS`` over AXI4-Lite
+and compares them with the values of the interface specification
+(``0x47445201``, and ``LANES`` with 16 queues). Outputs are sampled on the
+falling clock edge.
+
+The control outputs are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface
+     - control outputs
+   * - AXI4-Lite slave
+     - ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
+       ``rvalid``, ``rresp``
+   * - ``m0_axi`` and ``m1_axi`` masters
+     - ``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``
+   * - interrupts
+     - ``irq_o[15:0]``
+
+Every control output must be 0 or 1 at every sample from the first falling
+edge with reset asserted to the end of the run, so the bound after release is
+zero cycles. As the interface specification requires, every ready output and
+every master valid output must also be low in each reset cycle and ahead of
+the first two rising edges after release, so that no transfer is accepted or
+started at those edges. Address, ID, length, data and strobe outputs are
+payload. They are counted, not checked, and the count of unknown payload bits
+at the end is printed. The target fails on any unknown control bit, on a
+wrong or missing register response, and when Icarus or the log line of the
+result is missing.
+
+Top-level test on the netlist
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make gatesim-top-la-test`` builds the harness with Verilator from the
+netlist and the cell models of the unit runs instead of the RTL file list,
+with ``GDR_LANES`` set to the netlist's lanes. The netlist is flat, so the
+harness's wrapper of the top (``gdr_dut_la.cpp``), which samples named nets
+of ``gdr_core``, is replaced by ``dv/gatesim/gdr_dut_la_gate.cpp``, which
+drives and reads the ports only. Tests that read those nets (``flush_busy``,
+the throughput and trace runs) cannot run on this build.
+
+The test is ``retx_qm_e`` (``GATESIM_TOP_TEST``), a BG1 transport block sent
+as rv0, rv2 and rv3 with Qm 6, 2 and 8 and three values of E, combined
+through the HARQ buffer in card memory, with every completion and output
+compared with the model. At two lanes the harness picks lifting size 2 for
+it. ``bg1_single`` and ``bg2_single`` cannot run at this size, because their
+first code block needs a lifting size of 48 and 28. On the RTL built with
+``HARNESS_LANES=2`` they end with the descriptor error the parser gives for a
+lifting size above ``LANES`` and fail their decode check, which is the
+expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - result
+   * - ``make gatesim-top-la-xcheck``
+     - fails: ``m1_axi_rready_o`` is X in every sample from the third cycle
+       after release to the end (266 checks of 4,980). Every other control
+       output is known from the first sample in reset, and ``ID`` and
+       ``CAPS`` read back as specified. 764 of 982 payload bits are still X
+       at the end.
+   * - ``make gatesim-top-la-test``
+     - not run: the Verilator build of the netlist was stopped after 30
+       minutes, still in Verilator's own passes at 4.7 GB, because the
+       machine's free memory had fallen below 2 GB
+
+The unknown ``rready`` of the card-memory master comes from
+``gdr_harq_prefetch``, where ``hm_rd_data_ready_o`` takes the ``ahead`` bit
+of the head of its page-tracking FIFO without checking that the FIFO holds an
+entry. The FIFO's storage is not reset, so with the FIFO empty after reset
+the bit is X. The RTL simulation is two-state and sees a random 0 or 1 there,
+which is harmless while no read is outstanding. The figures above come from a run of the testbench in which the quiet rule
+was sampled one edge too late, so it also failed at the third rising edge,
+where the AXI4-Lite readies rise as specified. The rule was then corrected to
+the two edges that the specification names, and the corrected testbench has
+not been run again, because the machine's free memory stayed below what
+Icarus needs for this netlist (5.7 GB).
+
+``make gatesim-top`` is not part of CI. The synthesis alone takes over half
+an hour, which is beyond the half hour that CI aims at for all of its
+targets. It belongs with ``make pnr`` among the release checks.
 
 
 Formal proofs

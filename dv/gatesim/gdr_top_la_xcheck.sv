@@ -18,7 +18,7 @@ module gdr_top_la_xcheck;
   localparam int PAYLOAD_W = REG_DATA_W + 2 * (2 * ADDR_CHANNEL_W + DATA_W + STRB_W + 1);
 
   localparam int RESET_CYCLES = 8;
-  localparam int QUIET_CYCLES = 2;
+  localparam int QUIET_EDGES = 2;
   localparam int IDLE_CYCLES = 256;
   localparam int READ_TIMEOUT = 64;
 
@@ -209,7 +209,7 @@ module gdr_top_la_xcheck;
       .irq_o           (irq_o)
   );
 
-  // ready outputs and master valid outputs, low in reset and two cycles after
+  // ready outputs and master valid outputs, low in reset and at two edges after
   wire [12:0] quiet_outputs = {
     s_axil_awready_o,
     s_axil_wready_o,
@@ -395,14 +395,15 @@ module gdr_top_la_xcheck;
     rst_ni = 1'b1;
     phase  = "after release";
     cycle  = 0;
-    for (int i = 0; i < QUIET_CYCLES; i++) begin
-      next_cycle();
+    // sample n is the level that rising edge n + 1 after the release sees
+    for (int i = 0; i < IDLE_CYCLES; i++) begin
+      if (i != 0) begin
+        next_cycle();
+      end
       check_control();
-      check_quiet();
-    end
-    for (int i = QUIET_CYCLES; i < IDLE_CYCLES; i++) begin
-      next_cycle();
-      check_control();
+      if (i < QUIET_EDGES) begin
+        check_quiet();
+      end
     end
 
     phase = "register read";

@@ -74,7 +74,7 @@ Every unit has its own testbench, listed by `make test-list`.
 Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with
 py3gpp 0.6.0 (`pip install py3gpp==0.6.0`) are needed. `make synth` and
 `make gatesim` also need the ASAP7 platform of the OpenROAD flow under
-`$FLOW_HOME`.
+`$FLOW_HOME`, and `make gatesim-top` needs Icarus Verilog as well.
 
 ```
 make ci                      # the CI test command: lint, elab, unit tests and both top-level suites
@@ -87,6 +87,7 @@ make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
 make bler                    # BLER of the model against the float reference, every target configuration (hours)
 make gatesim                 # unit netlists for ASAP7 under their unit tests
+make gatesim-top             # whole LA netlist at two lanes: reset from X in Icarus, one harness test
 make pnr                     # layout of every unit by the OpenROAD flow ($FLOW_HOME), outside CI
 make pnr-harq_sram           # layout of one unit
 make formal                  # SymbiYosys proofs (make formal-short: the complete proofs only)
@@ -124,6 +125,8 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
+| whole LA netlist at two lanes (477,009 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | not met: `m1_axi_rready_o` unknown (known issue 21) | `make gatesim-top-la-xcheck` (outside CI) |
+| the same netlist under one top-level test (`retx_qm_e`) | passes | not run (known issue 21) | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.586 / 0.8% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
@@ -207,9 +210,10 @@ which the test runner reads so they do not fail CI.
    40 (`gdr_sched_admit`, a take bit that only clears a clear flag) are
    believed equivalent, and their proofs (`dv/mutants/equiv/37.eqy`,
    `40.eqy`) had not finished when this was written.
-10. The gate-level check covers three unit netlists only (`make gatesim`),
+10. The gate-level check covers three unit netlists (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
-    platform's flip-flop tables out of order.
+    platform's flip-flop tables out of order, and the reset of the whole LA
+    netlist at two lanes (`make gatesim-top`, known issue 21).
 11. The proofs of the HARQ and LLR-pool page allocators and of the output
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
@@ -249,3 +253,9 @@ which the test runner reads so they do not fail CI.
     wrapper's reference expects the quota check in the cycle of the request,
     and the allocator now registers that check for timing. The reference has
     not been updated.
+21. `gatesim-top-la-xcheck` fails. On the whole LA netlist (two lanes),
+    started from X in Icarus, `m1_axi_rready_o` stays X after reset, because
+    `gdr_harq_prefetch` drives it from the head entry of an empty, unreset
+    FIFO. `gatesim-top-la-test` (one harness test on the netlist) has not
+    been run, because its Verilator build did not finish on the loaded
+    machine, and the inline top has no netlist check.
