@@ -745,7 +745,10 @@ with ``GDR_LANES`` set to the netlist's lanes. The netlist is flat, so the
 harness's wrapper of the top (``gdr_dut_la.cpp``), which samples named nets
 of ``gdr_core``, is replaced by ``dv/gatesim/gdr_dut_la_gate.cpp``, which
 drives and reads the ports only. Tests that read those nets (``flush_busy``,
-the throughput and trace runs) cannot run on this build.
+the throughput and trace runs) cannot run on this build. Linked by hand with
+the RTL model of the harness built at ``HARNESS_LANES=2`` in place of the
+netlist, the port-only wrapper passes ``retx_qm_e`` in the same 6,876 cycles
+as the harness's own wrapper.
 
 The test is ``retx_qm_e`` (``GATESIM_TOP_TEST``), a BG1 transport block sent
 as rv0, rv2 and rv3 with Qm 6, 2 and 8 and three values of E, combined
