@@ -291,7 +291,9 @@ module gdr_harq_prefetch
                    : hm_rd_data_i.error ? '0
                    : {{(DATA_W - HARQ_WORD_LLRS * LLR_W) {1'b0}},
                       hm_rd_data_i.data[HARQ_WORD_LLRS*LLR_W-1:0]};
-  assign hm_rd_data_ready_o = track_out.ahead || ((state_q != ST_STREAM) && pf_data_ready_i);
+  // the track FIFO is not reset, so its head is read only while it holds an entry
+  assign hm_rd_data_ready_o = (track_valid && track_out.ahead)
+      || ((state_q != ST_STREAM) && pf_data_ready_i);
   assign data_fire = hm_rd_data_valid_i && hm_rd_data_ready_o;
   assign ahead_data_ready_o = (state_q == ST_STREAM) && pf_data_ready_i;
   assign stream_fire = ahead_data_valid_i && ahead_data_ready_o;
