@@ -353,6 +353,55 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        blocks stream behind them
      - no completion before every first block has arrived, no beat dropped,
        all 32 blocks decoded
+   * - ``spec_registers``
+     - every register read after reset and again after a reset in
+       mid-traffic; all ones written to the read-only and read-write
+       registers; doorbell, consumer and flush writes without their byte
+       strobes; unaligned accesses
+     - all 32 bits of each register against the register table, listed bits
+       only after writes, ``FREE_PAGES`` at the usable page count, no effect
+       of an access answered with an error
+   * - ``spec_error_status``
+     - a lost completion (``CPL_WR``, look-aside) or a pool share overrun
+       (``POOL_DROP``, inline), then more traffic on the queue
+     - the bit stays set, the error interrupt rises and falls within one
+       cycle of the enabling, disabling and clearing writes, ``ERR_SUMMARY``
+       and ``IRQ_STATUS`` follow
+   * - ``spec_irq_rules``
+     - a timer of 3,000 cycles, a count of two, and a queue with both off,
+       completions left unconsumed
+     - the timer fires no earlier and at most four cycles later than 3,000
+       cycles after the first entry or the last consumer update, the level
+       holds until the ring is empty, nothing fires with both off
+   * - ``spec_flush_doorbell``
+     - two doorbells while queue 0 flushes three long decodes
+     - flushing set and flush done clear on the request, ``Q_DESC_CI``
+       equals ``Q_DESC_PI`` during the flush, the two descriptors never
+       complete, the next job completes at ring index 5
+   * - ``spec_flush_all``
+     - ``CTRL`` written while queues 0 and 1 decode
+     - ``STATUS`` shows both flushing, then flush done on all 16 queues with
+       the enables kept
+   * - ``spec_disable``
+     - a queue disabled after four jobs were fetched, three doorbells after
+     - the fetched jobs complete, ``Q_DESC_CI`` holds for 20,000 cycles, the
+       rest complete after the enable
+   * - ``spec_harq_in_flight``
+     - rv0, rv2, rv3 and then a new-data indicator with rv0, rv2 on one
+       process, all in flight at once, at -3 dB
+     -
+   * - ``spec_ring_wrap``
+     - rings of two entries and of log2 size 20 and 17 (look-aside), 100 jobs
+       through the 32-slot rings (inline)
+     -
+   * - ``spec_desc_reserved``
+     - four descriptors with every reserved bit set, words 12 to 15 (and 8
+       to 11 inline) all ones
+     - the jobs decode as without them
+   * - ``spec_in_window_read`` (inline)
+     - descriptor window reads back to back from the doorbell until every
+       descriptor is fetched
+     - every read returns the written word
 
 The make targets are ``top-<variant>-<test>`` with seed 1, plus
 ``random_s1`` to ``random_s4`` (latency 400, 60, 200 and 4 with
@@ -362,6 +411,109 @@ backpressure 0.3 (and latency 200 and 400 in the look-aside build),
 ``vectors`` (``vec/bg2_single.bin`` on two queues with weights 2 and 1,
 written by ``make vectors`` when missing) and ``fair`` (the flood run with
 240 blocks).
+
+Interface rules
+~~~~~~~~~~~~~~~
+
+Every rule of the interface chapter that can be seen at the ports and
+registers is checked by the tests below. The scoreboard and the bus models
+run in every test, so rules they enforce are checked throughout. A rule
+marked unit is checked only by the unit testbench named, because two
+requests cannot be made to meet in one cycle through the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - ports quiet in reset and for two cycles after it, an access in the
+       first cycle with ready high is accepted
+     - bus models, ``reset_traffic``
+   * - reset returns every register, index, statistic and page to its reset
+       state
+     - ``spec_registers``, ``reset_traffic``
+   * - reset value, access type and listed bits of every register, ``ID``
+       and ``CAPS``
+     - ``spec_registers``, ``registers``
+   * - error response on unmapped and unaligned addresses, with no effect
+     - ``spec_registers``, ``registers``
+   * - byte strobes on read-write registers, event registers only with
+       strobes 1 and 0, ``CTRL`` and ``Q_CTRL`` on byte 0
+     - ``registers``, ``spec_registers``
+   * - usable HARQ pages and ``FREE_PAGES``
+     - ``spec_registers``, end check
+   * - AXI4 burst, outstanding, ID and reset rules of both masters
+     - bus models (look-aside)
+   * - input and output stream formats, ``tuser`` fields and drops
+     - bus models, ``in_late_beats``, ``in_interleave`` (inline); bad
+       ``tkeep`` in ``unit-llr_pool``
+   * - descriptor fields, reserved bits ignored
+     - every test, ``spec_desc_reserved``
+   * - one completion per accepted descriptor, in order on its own queue, with
+       every field
+     - scoreboard
+   * - status codes of the descriptor checks
+     - ``malformed``
+   * - ``ERR_LLR_COUNT``, ``ERR_POOL`` and ``POOL_DROP``
+     - ``in_share`` (inline)
+   * - bus errors of both masters, the lost completion and its ``E_STATUS``
+       bit
+     - ``axi_err_desc``, ``axi_err_llr``, ``axi_err_out``, ``axi_err_cpl``,
+       ``axi_err_harq`` (look-aside)
+   * - HARQ pages refused, CRC failure with data delivered
+     - ``harq_quota``, ``multi_cb``
+   * - ``E_STATUS`` sticky and W1C, ``ERR_SUMMARY``, error interrupt and
+       ``E_IRQ_EN``
+     - ``spec_error_status``, ``axi_err_*``, ``in_share``
+   * - completion interrupt by count and timer, timer never early and restarted
+       by a consumer update, level held until the ring is empty
+     - ``irq``, ``spec_irq_rules``
+   * - statistics
+     - end check
+   * - ring indices modulo the ring size, log2 sizes above 16
+     - ``spec_ring_wrap``, ``cpl_ring_full``
+   * - fetch held while the completion ring is full
+     - ``cpl_ring_full``
+   * - flush of one queue and of every queue, ``FLUSHED``, flush done in
+       ``Q_CTRL`` and ``STATUS``
+     - ``flush``, ``flush_busy``, ``spec_flush_doorbell``, ``spec_flush_all``
+   * - a doorbell and a flush in one cycle, or in the cycle a flush ends
+     - unit: ``unit-queue_mgr``, at random
+   * - a doorbell during a flush
+     - ``spec_flush_doorbell``
+   * - a register write to a queue with jobs in flight
+     - not checked at the top level, because the ports do not show which jobs
+       were parsed at the write
+   * - a queue disabled with jobs in flight
+     - ``spec_disable``
+   * - engines finishing together, heads of two queues ready together
+     - scoreboard (order per queue), not forced
+   * - HARQ prefetch and write-back of one process, also ahead of dispatch,
+       and a new-data indicator with jobs in flight
+     - ``spec_harq_in_flight``, ``harq_rv0rv2``, ``flush_busy``
+   * - an error on a HARQ read ahead of dispatch
+     - ``axi_err_harq``, the case bound to a dispatched job only
+   * - a transport-block CRC pass and a later admitted job of the process
+     - not checked, because the model frees the chain at the transport-block
+       end, so tests keep such jobs apart
+   * - a beat for a slot whose job has completed
+     - ``in_late_beats``
+   * - a window read and a fetch from the on-chip ring
+     - ``spec_in_window_read``
+   * - a consumer-index write and a completion write in one cycle
+     - unit: ``unit-queue_mgr``, at random
+   * - an error event and a W1C write of its bit in one cycle
+     - not checked: the register block has no testbench of its own, and the
+       ports cannot place an event in a chosen cycle
+   * - a queue flush and a dispatched job
+     - ``flush``, ``flush_busy``
+   * - two output beats to one host address, completion after the output
+       write responses
+     - ``multi_cb``, scoreboard (look-aside)
+
+``spec_flush_doorbell`` fails on both builds and ``spec_registers`` on the
+look-aside build (README known issues). Every other ``spec_`` test passes on
+the builds it runs on.
 
 Throughput
 ~~~~~~~~~~
@@ -508,11 +660,48 @@ explain a gap and does not measure the target.
 Results
 ~~~~~~~
 
-Seven configurations at Zc 384, QPSK and 8 iterations, measured with
-``make bler BLER_BLOCKS=2000`` (2,000 blocks per point instead of the 20,000
-of the customer's command, to fit the shared machine). The full 20,000-block
-run has not been made. A run of the first configuration at 5,000 blocks per
-point gave the same gap to 0.01 dB.
+The customer's command, ``gdr_harness --bler --model-only --snr
+0.5:0.25:3.0 --blocks 20000``, was run on two cores of the shared machine and
+stopped after the first configuration, because the seven would have taken
+several hours. ``make bler`` runs the same command with ``--threads 2``. Each
+block draws its noise from a seed of its own, so the thread count does not
+change the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - Es/N0 (dB)
+     - blocks
+     - model BLER
+     - reference BLER
+   * - BG1 rate 1/3 rv0
+     - -1.00
+     - 3,000
+     - 0.92133
+     - 1.00000
+   * -
+     - -0.75
+     - 20,000
+     - 0.08335
+     - 0.98185
+   * -
+     - -0.50
+     - 20,000
+     - 0
+     - 0.29270
+   * -
+     - -0.25
+     - 20,000
+     - 0
+     - 0.00105
+
+The model reaches 10% BLER at -0.769 dB and the reference at -0.452 dB, a gap
+of -0.317 dB, so the target of 0.25 dB is missed in this configuration, as it
+was at 2,000 blocks per point (-0.321 dB). The six other configurations have
+not been run at 20,000 blocks per point. The table below gives all seven from
+``make bler BLER_BLOCKS=2000``. A run of the first configuration at 5,000
+blocks per point gave the same gap to 0.01 dB.
 
 .. list-table::
    :header-rows: 1

@@ -1537,6 +1537,9 @@ std::vector<TestCase> build_registry() {
       {"pool_full16", "16 queues each holding a full-size BG1 rate-1/3 block in the pool", false,
        true, test_pool_full16},
   };
+  for (const TestCase& test : spec_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

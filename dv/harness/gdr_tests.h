@@ -54,6 +54,8 @@ struct TestCase {
 };
 
 std::vector<TestCase>& test_registry();
+// tests written from the interface chapter, in gdr_tests_spec.cpp
+std::vector<TestCase> spec_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -6,7 +6,7 @@ HARNESS_RUN_ARGS := +verilator+rand+reset+2
 
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
   gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_traffic.cpp \
-  gdr_throughput.cpp gdr_latency.cpp)
+  gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
@@ -72,6 +72,10 @@ HARNESS_COMMON_TESTS := bg2_single bg1_single qm_all rv_all limited_buffer multi
   harq_mid_malformed head_stuck iteration_cycles registers irq flush_busy fe_flood
 HARNESS_LA_TESTS := axi_err_desc axi_err_llr axi_err_out axi_err_cpl axi_err_harq
 HARNESS_IN_TESTS := in_interleave in_late_beats in_share pool_full16
+# tests written from the interface chapter
+HARNESS_COMMON_TESTS += spec_registers spec_error_status spec_irq_rules spec_flush_doorbell \
+  spec_flush_all spec_disable spec_harq_in_flight spec_ring_wrap spec_desc_reserved
+HARNESS_IN_TESTS += spec_in_window_read
 
 $(foreach v,la in,$(foreach t,$(HARNESS_COMMON_TESTS),$(eval $(call HARNESS_TOP_TEST,$(v),$(t),$(t),$(HARNESS_SEED),))))
 $(foreach t,$(HARNESS_LA_TESTS),$(eval $(call HARNESS_TOP_TEST,la,$(t),$(t),$(HARNESS_SEED),)))
