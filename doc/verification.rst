@@ -662,7 +662,7 @@ Results
 
 The customer's command, ``gdr_harness --bler --model-only --snr
 0.5:0.25:3.0 --blocks 20000``, was run on two cores of the shared machine and
-stopped after the first configuration, because the seven would have taken
+stopped during the third configuration, because the seven would have taken
 several hours. ``make bler`` runs the same command with ``--threads 2``. Each
 block draws its noise from a seed of its own, so the thread count does not
 change the result.
@@ -695,11 +695,44 @@ change the result.
      - 20,000
      - 0
      - 0.00105
+   * - BG1 rate 3/4 rv0
+     - 4.25
+     - 3,000
+     - 0.71533
+     - 0.91500
+   * -
+     - 4.50
+     - 20,000
+     - 0.03270
+     - 0.17240
+   * -
+     - 4.75
+     - 20,000
+     - 0.00005
+     - 0.00050
 
-The model reaches 10% BLER at -0.769 dB and the reference at -0.452 dB, a gap
-of -0.317 dB, so the target of 0.25 dB is missed in this configuration, as it
-was at 2,000 blocks per point (-0.321 dB). The six other configurations have
-not been run at 20,000 blocks per point. The table below gives all seven from
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - model, Es/N0 at 10% (dB)
+     - reference (dB)
+     - gap (dB)
+     - target 0.25 dB
+   * - BG1 rate 1/3 rv0
+     - -0.769
+     - -0.452
+     - -0.317
+     - missed
+   * - BG1 rate 3/4 rv0
+     - 4.409
+     - 4.523
+     - -0.114
+     - met
+
+Both agree with the runs at 2,000 blocks per point (-0.321 and -0.115 dB).
+The five other configurations have not been run at 20,000 blocks per
+point. The table below gives all seven from
 ``make bler BLER_BLOCKS=2000``. A run of the first configuration at 5,000
 blocks per point gave the same gap to 0.01 dB.
 
