@@ -1538,6 +1538,9 @@ std::vector<TestCase> build_registry() {
        true, test_pool_full16},
   };
   add_cover_tests(tests);
+  for (const TestCase& test : spec_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 
