@@ -39,7 +39,7 @@ define SYNTH_RUN
   slack=$$(awk '$$1 == "worst" && $$2 == "slack" { print $$3 }' build/synth/$(1)/sta.log); \
   test -n "$$cells" && test -n "$$slack" || { echo "synth $(1): no result"; exit 1; }; \
   echo "synth $(1): cells $$cells, macros $$macros, worst slack $$slack ps"; \
-  $(if $(SYNTH_ENDPOINTS_$(1)),head -n $(SYNTH_ENDPOINTS_$(1)) build/synth/$(1)/endpoints.txt;) \
+  $(if $(SYNTH_ENDPOINTS_$(1)),awk '$$NF ~ /^-?[0-9.]+$$/ { print $$NF " " $$1 " " $$3 }' build/synth/$(1)/endpoints.txt | sort -g | head -n $(SYNTH_ENDPOINTS_$(1));) \
   test "$$slack" -ge 0
 endef
 
@@ -52,8 +52,8 @@ $(SYNTH_LA_TARGETS): synth-unit-%_la:
 # whole tops at the layout configuration, one at a time: each takes several GB
 SYNTH_PARAMS_gdr_top_la := LANES=96
 SYNTH_PARAMS_gdr_top_in := LANES=96 HARQ_BYTES=262144
-SYNTH_ENDPOINTS_gdr_top_la := 22
-SYNTH_ENDPOINTS_gdr_top_in := 22
+SYNTH_ENDPOINTS_gdr_top_la := 20
+SYNTH_ENDPOINTS_gdr_top_in := 20
 
 synth-top-la: synth-unit-gdr_top_la
 synth-top-in: synth-unit-gdr_top_in
