@@ -268,12 +268,6 @@ which the test runner reads so they do not fail CI.
     wrapper's reference expects the quota check in the cycle of the request,
     and the allocator now registers that check for timing. The reference has
     not been updated.
-21. `top-la-register_map` fails. The register table gives all 32 bits of
-    `HARQ_BASE_LO` as read-write, and `gdr_harq_axi` asserts in every cycle
-    that its HARQ base is a multiple of 32, so a write of a base with a low
-    bit set fires `base_aligned` although no HARQ access uses the base.
-    Either the register keeps bits 31:5 only, as `Q_CPL_BASE_LO` does, or
-    the assertion is confined to HARQ accesses.
 22. `gatesim-top-la-xcheck` fails. On the whole LA netlist (two lanes),
     started from X in Icarus, `m1_axi_rready_o` stays X after reset, because
     `gdr_harq_prefetch` drives it from the head entry of an empty, unreset
