@@ -728,8 +728,10 @@ fails.
        count register 0 to 15
      - page ownership: no page is handed out while a chain holds it, pages
        come from the usable range, the free count equals the usable pages
-       less those taken, ``check_ok_o`` matches the quota and pool rule, no
-       queue holds more than its quota, reserved pages are always free
+       less those taken, ``check_ok_o`` one cycle after a request matches
+       the quota and pool rule for that request and the counts of its
+       cycle, no queue holds more than its quota, reserved pages are always
+       free
      - bounded, 12 cycles
      - no failure up to 12 cycles, 355 s
    * - ``pool_alloc``
@@ -751,7 +753,10 @@ fails.
 The environments keep these rules of the surrounding units. The HARQ
 allocator gets one reservation at a time whose pages are popped before the
 next, as the process table issues them, and a page is returned only by the
-queue that holds it. Quotas and the page count are fixed after reset. The
+queue that holds it. Because the allocator registers its quota check, a
+reservation is charged only when its request was presented unchanged in the
+cycle before and no page moved and nothing was charged in that cycle, as the
+process table holds a request until its decision. Quotas and the page count are fixed after reset. The
 LLR-pool allocator gets chains that the wrapper builds page by page and
 returns whole, in a cycle that does not add to the returned chain. The order
 lists get at most one engine, fill and HARQ event per decoded job and an
@@ -769,11 +774,6 @@ runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
 are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
 for the complete proofs. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
-Every wrapper of ``make formal-sim`` passes except ``formal-sim-harq_alloc_p8``.
-Its reference expects the allocator's quota check in the cycle of the
-request, and the allocator now registers that check for timing, so the
-reference must be updated before the wrapper and the bounded proof of the
-allocator can be run again.
 
 Findings
 ~~~~~~~~

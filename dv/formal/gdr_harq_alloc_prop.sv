@@ -45,6 +45,11 @@ module gdr_harq_alloc_prop
   logic [COUNT_W-1:0] credit_total;
   logic [COUNT_W-1:0] model_free;
   logic model_check_ok;
+  logic model_check_ok_q;
+  logic [QUEUE_W-1:0] check_queue_q;
+  logic [CB_PAGE_W-1:0] check_pages_q;
+  logic moved_q;
+  logic check_current;
 
   logic check_ok;
   logic charge_valid;
@@ -92,8 +97,12 @@ module gdr_harq_alloc_prop
                            <= (COUNT_W + 1)'(quota[check_queue]))
                        && (COUNT_W'(check_pages) <= model_free);
 
+  // The check is registered, so a charge waits for a request held since the cycle before, with
+  // no page moved and nothing charged in that cycle, as the process table holds its request.
+  assign check_current = (check_queue == check_queue_q) && (check_pages == check_pages_q) && !moved_q;
+
   // one reservation at a time, its pages popped before the next, as the process table does
-  assign charge_valid = charge_raw && check_ok && (credit_total == '0);
+  assign charge_valid = charge_raw && check_ok && check_current && (credit_total == '0);
   assign pop = pop_raw && (credit_q[pop_queue] != '0);
   assign push_valid = push_raw && held_q[push_index];
   assign push_page = HARQ_PAGE_W'(push_index);
@@ -132,7 +141,15 @@ module gdr_harq_alloc_prop
       pop_pending_q <= 1'b0;
       pop_queue_q <= '0;
       taken_q <= '0;
+      model_check_ok_q <= 1'b0;
+      check_queue_q <= '0;
+      check_pages_q <= '0;
+      moved_q <= 1'b0;
     end else begin
+      model_check_ok_q <= model_check_ok;
+      check_queue_q <= check_queue;
+      check_pages_q <= check_pages;
+      moved_q <= charge_valid || pop || push_valid;
       taken_q <= taken_q + COUNT_W'(pop) - COUNT_W'(push_valid);
       pop_pending_q <= pop;
       if (pop) begin
@@ -162,7 +179,7 @@ module gdr_harq_alloc_prop
   `GDR_PROVE(p_pop_follows, pop_valid == pop_pending_q)
   `GDR_PROVE(p_free_count, free_pages == model_free)
   `GDR_PROVE(p_reservation_backed, credit_total <= free_pages)
-  `GDR_PROVE(p_check, check_ok == model_check_ok)
+  `GDR_PROVE(p_check, check_ok == model_check_ok_q)
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_quota_checks
     `GDR_PROVE(p_quota, {1'b0, used_q[queue]} <= (COUNT_W + 1)'(quota[queue]))
