@@ -787,6 +787,41 @@ stall drop the head, and ``formal-sim-fifo_d3`` passes.
 ``formal-sim-fifo_d4_no_flush`` runs the same wrapper with the flush tied low
 as in the design.
 
+Deliberate faults
+-----------------
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the
+RTL and runs the row's test there (``dv/mutants/README.rst``). A row that
+survives its test must be proved equivalent to the original or waived with a
+reason in ``dv/mutants/resolved.tsv``. The three rows that were open are now
+proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - change
+     - proof
+     - result
+   * - 19
+     - ``gdr_harq_chain`` raises ``collect_q`` while a walk skips blocks
+     - ``equiv/19.sby``, the unit against its copy with k-induction of depth 2
+       and the register match stated in the wrapper
+     - proved, 11 minutes
+   * - 37
+     - ``gdr_regs`` sets ``read_hit`` in the default arm of the queue area
+     - ``equiv/37.ys``, sequential miters of the LA and IN builds, ABC
+       ``dprove``
+     - proved, 9 and 11 s
+   * - 40
+     - ``gdr_sched_admit`` sets every take bit when no correction is pending
+     - ``equiv/40.ys``, sequential miter, ABC ``dprove``
+     - proved, 1 s
+
+Each of the three rows survived its test on the current RTL. The whole table
+has not been run since the proofs, so ``mutants`` is still listed in
+``dv/known_failures.txt``.
+
 Coverage
 --------
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Proves a row of the mutant table equivalent with eqy or sby.
+"""Proves a row of the mutant table equivalent with eqy, sby or ABC.
 
 The RTL is copied twice under build/equiv/<id>: gold as it is, gate with the
 row applied the same way scripts/mutants.py applies it. eqy then runs
@@ -10,6 +10,11 @@ build/equiv/<id>. The mutated module is renamed with the suffix _gold in the
 gold copy and _gate in the gate copy, so that a wrapper can instantiate both,
 and a file of the [files] section of the .sby file that is not in the copies
 is taken from dv/mutants/equiv.
+
+A row with dv/mutants/equiv/<id>.ys is proved by ABC. The module is renamed
+in both copies in the same way, the Yosys script writes one sequential miter
+per configuration as an AIGER file in build/equiv/<id>, and ABC's dprove must
+report every miter equivalent.
 """
 import argparse
 import csv
@@ -90,6 +95,26 @@ def run_sby(ident, work, row):
     return proved, result.stdout
 
 
+def run_dprove(ident, work, row):
+    for side in ('gold', 'gate'):
+        rename_module(os.path.join(work, side, os.path.basename(row['file'])), side)
+    script = os.path.abspath(os.path.join(EQUIV, f'{ident}.ys'))
+    result = subprocess.run(['yosys', '-q', '-l', f'{ident}_yosys.log', script], cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    output = result.stdout
+    miters = sorted(name for name in os.listdir(work) if name.endswith('.aig'))
+    if result.returncode != 0 or not miters:
+        return False, output + 'no miter written\n'
+    proved = True
+    for miter in miters:
+        check = subprocess.run(['yosys-abc', '-c', f'read_aiger {miter}; print_stats; dprove -v'],
+                               cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True)
+        output += f'== {miter}\n' + check.stdout
+        proved = proved and check.returncode == 0 and 'Networks are equivalent' in check.stdout
+    return proved, output
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('ids', nargs='+')
@@ -106,10 +131,12 @@ def main():
         print(f"row {ident}: {row['file']}:{number} {row['old']!r} -> {row['new']!r}", flush=True)
         if os.path.exists(os.path.join(EQUIV, f'{ident}.sby')):
             proved, output = run_sby(ident, work, row)
+        elif os.path.exists(os.path.join(EQUIV, f'{ident}.ys')):
+            proved, output = run_dprove(ident, work, row)
         elif os.path.exists(os.path.join(EQUIV, f'{ident}.eqy')):
             proved, output = run_eqy(ident, work, args.jobs)
         else:
-            print(f'row {ident}: no eqy or sby configuration', flush=True)
+            print(f'row {ident}: no eqy, sby or Yosys configuration', flush=True)
             failed += 1
             continue
         log = os.path.join(work, f'{ident}.log')

@@ -129,7 +129,7 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 4 proved equivalent with eqy, 2 waived with reasons, 3 open (rows 19, 37 and 40, known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 20` (outside CI) |
+| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table was last run before rows 19, 37 and 40 were proved (known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset, 764 s | `make formal` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
@@ -199,14 +199,11 @@ which the test runner reads so they do not fail CI.
    The whole IN top did not finish synthesis, and the 384-lane engine was
    not synthesized. The scheduler unit is at +72 ps, below the 150 ps
    margin for placement.
-9. `make mutants` is listed as a known failure because three rows survive.
-   Row 19 moved into `gdr_harq_chain` when the HARQ table engine was split,
-   and its eqy proof now fails on two partitions (`lookup_written`,
-   `peek_written`), which may be a cut-point artefact or a real difference.
-   Rows 37 (`gdr_regs`, a default arm that no aligned address reaches) and
-   40 (`gdr_sched_admit`, a take bit that only clears a clear flag) are
-   believed equivalent, and their proofs (`dv/mutants/equiv/37.eqy`,
-   `40.eqy`) had not finished when this was written.
+9. `make mutants` stays listed as a known failure until the whole table is
+   run again. Rows 19, 37 and 40 survive their tests on the current RTL and
+   are now proved equivalent to the original (`dv/mutants/equiv/19.sby`,
+   `37.ys`, `40.ys`). Only those three rows were run on this RTL, and each
+   survived its test, so it now counts as equivalent.
 10. The gate-level check covers three unit netlists only (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
     platform's flip-flop tables out of order.
