@@ -733,7 +733,8 @@ fails.
        cycle, no queue holds more than its quota, reserved pages are always
        free
      - bounded, 12 cycles
-     - no failure up to 12 cycles, 355 s
+     - no failure up to 12 cycles, 11 s; a run to 20 cycles passed 16
+       cycles in 6 minutes and was stopped
    * - ``pool_alloc``
      - ``gdr_pool_alloc``, 4 pages, prefetch of 2, two chains
      - page ownership as above, free count, next-page lookups return the
@@ -772,7 +773,10 @@ pages are run in ``make formal-sim`` only.
 ``make formal`` runs every proof, two at a time, and ``make formal-short``
 runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
 are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
-for the complete proofs. ``make ci`` runs the complete proofs and ``make
+for the complete proofs, except the allocator proof, which was run alone with
+``make formal-harq_alloc.pages4`` after its reference was changed. An
+unbounded proof of the allocator with PDR (``abc pdr``) reached frame 21 in
+20 minutes without closing and was stopped. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
 
 Findings

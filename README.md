@@ -131,7 +131,7 @@ build unless stated.
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
 | deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table was last run before rows 19, 37 and 40 were proved (known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
-| bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset, 764 s | `make formal` (outside CI) |
+| bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit suites and the LA top-level suite merged | 90% of lines and branches in every unit | met in 50 of 56 units, missed in `gdr_core`, `gdr_crc`, `gdr_irq_coalesce`, `gdr_llr_fetch`, `gdr_regs`, `gdr_sched_dwrr`; all units 98.4% of lines, 97.2% of branches; IN top-level suite not run under coverage | `make coverage-unit`, `make coverage-top` (LA targets), `make coverage-report` (outside CI) |
 | cover points of the job space and corner cases | every point | 103 of 150 hit, every corner case of the requirements hit | same |
