@@ -811,7 +811,7 @@ proved.
      - ``gdr_harq_chain`` raises ``collect_q`` while a walk skips blocks
      - ``equiv/19.sby``, the unit against its copy with k-induction of depth 2
        and the register match stated in the wrapper
-     - proved, 11 minutes
+     - proved, 6 to 11 minutes
    * - 37
      - ``gdr_regs`` sets ``read_hit`` in the default arm of the queue area
      - ``equiv/37.ys``, sequential miters of the LA and IN builds, ABC
