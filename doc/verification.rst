@@ -1110,10 +1110,13 @@ fails.
        count register 0 to 15
      - page ownership: no page is handed out while a chain holds it, pages
        come from the usable range, the free count equals the usable pages
-       less those taken, ``check_ok_o`` matches the quota and pool rule, no
-       queue holds more than its quota, reserved pages are always free
+       less those taken, ``check_ok_o`` one cycle after a request matches
+       the quota and pool rule for that request and the counts of its
+       cycle, no queue holds more than its quota, reserved pages are always
+       free
      - bounded, 12 cycles
-     - no failure up to 12 cycles, 355 s
+     - no failure up to 12 cycles, 11 s; a run to 20 cycles passed 16
+       cycles in 6 minutes and was stopped
    * - ``pool_alloc``
      - ``gdr_pool_alloc``, 4 pages, prefetch of 2, two chains
      - page ownership as above, free count, next-page lookups return the
@@ -1133,7 +1136,10 @@ fails.
 The environments keep these rules of the surrounding units. The HARQ
 allocator gets one reservation at a time whose pages are popped before the
 next, as the process table issues them, and a page is returned only by the
-queue that holds it. Quotas and the page count are fixed after reset. The
+queue that holds it. Because the allocator registers its quota check, a
+reservation is charged only when its request was presented unchanged in the
+cycle before and no page moved and nothing was charged in that cycle, as the
+process table holds a request until its decision. Quotas and the page count are fixed after reset. The
 LLR-pool allocator gets chains that the wrapper builds page by page and
 returns whole, in a cycle that does not add to the returned chain. The order
 lists get at most one engine, fill and HARQ event per decoded job and an
@@ -1149,13 +1155,11 @@ pages are run in ``make formal-sim`` only.
 ``make formal`` runs every proof, two at a time, and ``make formal-short``
 runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
 are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
-for the complete proofs. ``make ci`` runs the complete proofs and ``make
+for the complete proofs, except the allocator proof, which was run alone with
+``make formal-harq_alloc.pages4`` after its reference was changed. An
+unbounded proof of the allocator with PDR (``abc pdr``) reached frame 21 in
+20 minutes without closing and was stopped. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
-Every wrapper of ``make formal-sim`` passes except ``formal-sim-harq_alloc_p8``.
-Its reference expects the allocator's quota check in the cycle of the
-request, and the allocator now registers that check for timing, so the
-reference must be updated before the wrapper and the bounded proof of the
-allocator can be run again.
 
 Findings
 ~~~~~~~~
@@ -1168,6 +1172,41 @@ so the fault was latent. The assertion now lets a flush in the cycle after a
 stall drop the head, and ``formal-sim-fifo_d3`` passes.
 ``formal-sim-fifo_d4_no_flush`` runs the same wrapper with the flush tied low
 as in the design.
+
+Deliberate faults
+-----------------
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the
+RTL and runs the row's test there (``dv/mutants/README.rst``). A row that
+survives its test must be proved equivalent to the original or waived with a
+reason in ``dv/mutants/resolved.tsv``. The three rows that were open are now
+proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - change
+     - proof
+     - result
+   * - 19
+     - ``gdr_harq_chain`` raises ``collect_q`` while a walk skips blocks
+     - ``equiv/19.sby``, the unit against its copy with k-induction of depth 2
+       and the register match stated in the wrapper
+     - proved, 6 to 11 minutes
+   * - 37
+     - ``gdr_regs`` sets ``read_hit`` in the default arm of the queue area
+     - ``equiv/37.ys``, sequential miters of the LA and IN builds, ABC
+       ``dprove``
+     - proved, 9 and 11 s
+   * - 40
+     - ``gdr_sched_admit`` sets every take bit when no correction is pending
+     - ``equiv/40.ys``, sequential miter, ABC ``dprove``
+     - proved, 1 s
+
+Each of the three rows survived its test on the current RTL. The whole table
+has not been run since the proofs, so ``mutants`` is still listed in
+``dv/known_failures.txt``.
 
 Coverage
 --------

@@ -134,10 +134,10 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 4 proved equivalent with eqy, 2 waived with reasons, 3 open (rows 19, 37 and 40, known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 20` (outside CI) |
+| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table was last run before rows 19, 37 and 40 were proved (known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
-| bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset, 764 s | `make formal` (outside CI) |
-| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 10 of 11 pass; `formal-sim-harq_alloc_p8` fails (known issue 20) | `make formal-sim` (in CI) |
+| bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
+| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points, not analysed); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
 
@@ -211,15 +211,12 @@ which the test runner reads so they do not fail CI.
    (`make synth-unit-gdr_sched`) and +83 ps look-aside
    (`make synth-unit-gdr_sched_la`), below the 150 ps margin for placement,
    on its deficit update and its admission backlog sum.
-9. `make mutants` is listed as a known failure because three rows survive.
-   Row 19 moved into `gdr_harq_chain` when the HARQ table engine was split,
-   and its eqy proof now fails on two partitions (`lookup_written`,
-   `peek_written`), which may be a cut-point artefact or a real difference.
-   Rows 37 (`gdr_regs`, a default arm that no aligned address reaches) and
-   40 (`gdr_sched_admit`, a take bit that only clears a clear flag) are
-   believed equivalent, and their proofs (`dv/mutants/equiv/37.eqy`,
-   `40.eqy`) had not finished when this was written.
-10. The gate-level check covers three unit netlists (`make gatesim`),
+9. `make mutants` stays listed as a known failure until the whole table is
+   run again. Rows 19, 37 and 40 survive their tests on the current RTL and
+   are now proved equivalent to the original (`dv/mutants/equiv/19.sby`,
+   `37.ys`, `40.ys`). Only those three rows were run on this RTL, and each
+   survived its test, so it now counts as equivalent.
+10. The gate-level check covers three unit netlists only (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
     platform's flip-flop tables out of order, and the reset of the whole LA
     netlist at two lanes (`make gatesim-top`, known issue 21).
@@ -263,11 +260,6 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-20. `formal-sim-harq_alloc_p8` fails, and the bounded proof of the HARQ
-    page allocator in `make formal` has not been run since. The proof
-    wrapper's reference expects the quota check in the cycle of the request,
-    and the allocator now registers that check for timing. The reference has
-    not been updated.
 22. `gatesim-top-la-xcheck` fails. On the whole LA netlist (two lanes),
     started from X in Icarus, `m1_axi_rready_o` stays X after reset, because
     `gdr_harq_prefetch` drives it from the head entry of an empty, unreset
@@ -283,11 +275,3 @@ which the test runner reads so they do not fail CI.
     `--keep-going`, LA writes to host address 0 and both builds hang. The
     interface says that descriptors posted after flush done are fetched
     normally, so a doorbell during a flush leaves the queue unusable.
-22. `top-la-spec_registers` fails. `HARQ_BASE_LO` is specified as 32
-    read-write bits without an alignment rule, but holding a value that is
-    not a multiple of 32 fires the `base_aligned` assertion of
-    `gdr_harq_axi`, with no HARQ access made. Either the register should
-    hold bits 31:5 only, as `Q_CPL_BASE_LO` does, or the interface should
-    state the rule and the assertion should check accesses only. Every other
-    check of the test passes on LA (run with `--keep-going`), and the test
-    passes on IN.
