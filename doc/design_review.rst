@@ -251,7 +251,12 @@ that test has run on the design as it stands and what it showed.
      - ``unit-harq_mgr`` measuring reservation latency during the free walk
        of a 4,000-page flush; top-level ``flush`` with the second queue's
        latency checked against the budget
-     - open: a free walk still blocks reservations (README known issues)
+     - fixed in the manager: the walk runs beside every other operation and
+       takes the next-page table only in cycles no operation reads it;
+       work that would detach a chain waits while all 17 slots are in use.
+       ``unit-harq_mgr`` case passes at 64, 1,024 and 8,192 pages (every
+       reservation within 64 cycles during a 4,000-page walk, against 4,018
+       cycles before); the top-level ``flush`` latency check was not added
    * - R3-4
      - The prefetch ahead can deadlock the whole block. Queue A has two
        complete entries of 10 pages each, but its head waits for an output
@@ -334,8 +339,11 @@ that test has run on the design as it stands and what it showed.
      - LA-versus-IN throughput run at latency 400 with weights 4 and 1 on
        these jobs, and the customer's 8-queue ``--vectors`` command with
        weights 4,1,1,1,1,1,1,1
-     - open: prefetch picks are round robin with a fixed per-queue limit
-       (README known issues)
+     - partly fixed: a queue takes buffer pages only up to its weight's share
+       of the 24 pages among the busy queues, and always one job;
+       ``unit-harq_mgr`` case with weights 8 and 1 passes (20 pages held,
+       24 before). Picks are still round robin, and the throughput runs with
+       weights 4 and 1 and the 8-queue ``--vectors`` command were not run
    * - R3-8
      - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
        reported on ``ahead_*``, and only a job without ``harq_en`` is

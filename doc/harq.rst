@@ -113,7 +113,10 @@ The scheduler presents one ``gdr_harq_req_t`` per dispatched job on
 ``req_*``. The request is accepted in the cycle in which ``rsp_valid_o``
 pulses, and its latency is not fixed (three cycles at the least, more when a
 chain is walked or other work of the manager is queued). The reservation
-never waits for pages. It waits only while all 16 job contexts are in use.
+never waits for pages, and a chain being freed does not delay it (see
+Freeing pages). It waits while all 16 job contexts are in use, while a flush
+of its queue is pending, and, when it would detach a chain (new data), while
+every parked-chain slot is in use.
 
 For a job with ``harq_en`` = 1 the entry of its queue and process is updated
 as follows, in this order:
@@ -232,17 +235,27 @@ these steps, one entry at a time in pick order:
    geometry match, the code block k is below S and at least one of its pages
    is written. The chain is walked to block k as for a reservation, and the
    page numbers and written flags are recorded.
-3. When the buffer has a free page for every written page of the block, those
-   pages are taken and one read of 64 words is issued for each, in page-slot
-   order. The reads share the back end with the reads of dispatched jobs,
-   which go first.
+3. When the buffer has a free page for every written page of the block and
+   the queue's share allows them (see below), those pages are taken and one
+   read of 64 words is issued for each, in page-slot order. The reads share
+   the back end with the reads of dispatched jobs, which go first.
+
+Dispatch follows the queue weights and the picks do not, so the pages a
+queue may hold in the buffer are limited to its weight's share. Queue q,
+holding H pages, may take P more only when H is zero or
+(H + P) W <= 24 w(q), where w(q) is its weight and W the sum of the weights
+of the busy queues (a weight of zero counts as one). A queue is busy while it
+has jobs in the scheduler not yet picked, entries, or buffer pages. A queue
+that holds no pages may therefore always read one job ahead. Pages of bound
+entries count until they are sent. With weights 4 and 1 and two busy queues,
+the weight-4 queue may hold 19 pages and the weight-1 queue 4.
 
 An entry that waits in step 1 or 2 holds back the entries picked after it. An
-entry that finds too few free pages in step 3 is put back behind the entries
-picked after it, with its lookup result kept, and tries step 3 again in its
-new turn. A large block therefore never stops a smaller one that fits. It
-stays in the order only while another entry is waiting, and otherwise waits
-for pages in place.
+entry that finds too few free pages, or too small a share, in step 3 is put
+back behind the entries picked after it, with its lookup result kept, and
+tries step 3 again in its new turn. A large block therefore never stops a
+smaller one that fits. It stays in the order only while another entry is
+waiting, and otherwise waits for pages in place.
 
 When the scheduler reserves the job, the entry is bound to the job's context
 if it is still valid, has taken its pages and issued every read, and the
@@ -323,8 +336,9 @@ dispatch plus the job whose pages are being sent.
      - 24 (pages of the job being sent are freed as it is sent)
 
 ``PREFETCH_PAGES`` is 24 (1,536 words of 252 bits), with 8 entries
-(``AHEAD_ENTRIES``) and at most 4 per queue (``AHEAD_PER_QUEUE``), so two busy
-queues can each keep the three jobs of the first row ahead.
+(``AHEAD_ENTRIES``) and at most 4 per queue (``AHEAD_PER_QUEUE``). Two busy
+queues of equal weight can each keep the three jobs of the first row ahead,
+and unequal weights divide the pages by the share rule above.
 
 Observing a prefetch
 ~~~~~~~~~~~~~~~~~~~~
@@ -402,9 +416,9 @@ Queue flush
 Every cycle in which ``flush_free_i[q]`` is high marks queue q for a flush.
 The flush detaches the chain of each of the queue's processes that holds one,
 one process at a time, and marks the jobs of those processes as dropped.
-Flushes are served before reservations, so a reservation presented from the
-cycle after the pulse sees the empty processes. The queue manager raises
-``flush_free_i[q]`` only when ``harq_idle_o[q]`` is high.
+A reservation of queue q waits while its flush is pending, so a reservation
+presented from the cycle after the pulse sees the empty processes. The queue
+manager raises ``flush_free_i[q]`` only when ``harq_idle_o[q]`` is high.
 
 ``harq_idle_o[q]`` is high when no job of queue q holds a context (reserved
 and not yet completed) and no reservation of queue q is presented or being
@@ -423,13 +437,30 @@ dropped completes with ``stored`` = 0 and its own ``error`` flag.
 Freeing pages
 -------------
 
-A detached chain is parked until every job of its process that was in flight
-at the time of the detach has completed, because those jobs may still read or
-write its pages. When a second chain of the same process is detached while the
-first is still parked, it is linked in front of it. A parked chain whose jobs
-are done is walked onto the free list at one page per cycle before the
-manager takes any other work. Pages leave the quota count of their queue as
-they reach the free list.
+A detached chain is parked in one of 17 slots until every job of its process
+that was in flight at the time of the detach has completed, because those
+jobs may still read or write its pages. When a second chain of the same
+process is detached while the first is still parked, it is linked in front of
+it, unless the first is already being walked. A parked chain whose jobs are
+done is walked onto the free list, one chain at a time. Pages leave the quota
+count of their queue as they reach the free list.
+
+The walk runs beside the other work of the manager. It frees one page in
+every cycle in which no other operation reads the next-page table, and every
+other operation proceeds as though no walk were running. A reservation
+therefore has the same latency during a walk as without one, and an APPEND
+counts only the pages already on the free list or still in the page counter.
+The unit test answers every reservation within 64 cycles while a flush of
+4,000 pages is walked, where each reservation waited for the whole walk
+before (4,018 cycles, ``make unit-harq_mgr``).
+
+A detach takes a slot, so the work that may detach (a failed job's
+completion, a transport-block end with ``crc_ok``, a queue flush, and a
+reservation with new data for a process that holds a chain) starts only
+while a slot is free. A reservation with new data that finds no free slot is
+taken again later, and the other work goes ahead of it meanwhile. At most 16
+slots hold chains with jobs in flight, one per job context, so a slot with
+no jobs always exists while all are in use, and the walk frees it.
 
 Pages return to the free list in exactly these cases: a new-data flush, a
 transport-block end with ``crc_ok``, a queue flush, and a failed access. Every
@@ -461,6 +492,14 @@ Where requests meet
      - the front end sends the younger write-back after the older job's prefetch data, so the read sees the older contents
    * - write-back of a job and a parked chain freed under it
      - cannot happen, the chain stays parked until the job completes
+   * - free walk and any other operation on the next-page table
+     - the operation goes first and the walk waits for a cycle in which the table is not read
+   * - free walk and a reservation, a completion or a lookup
+     - served at the same time; the walk's pages reach an APPEND only once they are on the free list
+   * - detach of a chain while every parked-chain slot is in use
+     - the work that would detach waits, and other work goes ahead of it until the walk frees a slot
+   * - detach of a chain of the process whose parked chain is being walked
+     - the new chain takes a slot of its own
    * - new-data flush and jobs in flight on the old chain
      - the old jobs keep their pages, combine and store normally, and the old chain is freed after them
    * - queue flush and a job in flight of that queue
@@ -468,7 +507,7 @@ Where requests meet
    * - two transport-block ends, or an end and a reservation, of one process
      - served one at a time in arrival order, and the end frees the chain only when no job was admitted after its last block
    * - flush pulse and a reservation of the same queue
-     - the flush is served first
+     - the flush is served first, and the reservation waits while it is pending
    * - read and write of the same SRAM bank in one cycle
      - the write goes first and the read follows one cycle later
    * - failed job and other jobs of its chain
@@ -495,7 +534,7 @@ Manager limits
    * - job contexts (``NUM_CTX``)
      - 16, reservations wait while all are in use
    * - parked chains
-     - 17
+     - 17 slots, one chain walked at a time
    * - page writes awaiting acknowledgement
      - 16
    * - page reads in flight
@@ -503,7 +542,8 @@ Manager limits
    * - largest quota
      - 8,192 pages (the width of ``harq_quota``)
    * - prefetch buffer (LA)
-     - 24 pages of 64 words, 8 entries, at most 4 per queue
+     - 24 pages of 64 words, 8 entries, at most 4 per queue and a
+       queue's weight share of the pages
 
 Storage back end
 ----------------
@@ -555,7 +595,10 @@ bursts and 16 write bursts are outstanding. W data of a burst is sent only
 after its AW transfer. Because one ID is used, responses return in order. A
 response of SLVERR or DECERR sets ``error`` on every read word of the burst or
 in the acknowledgement of the page that contains the write burst. An EXOKAY
-response is a slave fault.
+response is a slave fault. Both request ports take their ready from a
+register, so no path of the back end reaches into the manager. A write beat
+that arrives while the burst split holds the one before waits in a skid
+register.
 
 Unit tests
 ----------
@@ -569,7 +612,15 @@ every prefetch, completion only after acknowledgement, the error and stored
 flags, no page in two chains, and every page free after the final flush. The
 test includes rv0, rv3 and rv2 on one code block whose pages another queue
 used before (written mask 0x30F), a retransmission of three code blocks with
-block 1 skipped, and a reset in mid traffic.
+block 1 skipped, and a reset in mid traffic. A directed case builds one chain
+on each of the 16 processes of queue 15 (4,000 pages at 8,192 pages, 820 at
+1,024 and 40 at 64), flushes the queue and reserves 16 jobs of queue 5
+(4 at 64 pages) during the walk. Every reservation must be answered within 64
+cycles of being presented, at least 8 of them (one at 64 pages) while more
+than half of the flushed pages are still parked, and every page must be free
+at the end. The assertions ``pop_of_free_page`` and ``push_of_held_page`` of
+``gdr_harq_mgr`` check in simulation that no page is handed out while held
+and none is freed twice.
 
 A second part of the same test reports every job to ``ahead_*`` as it is
 posted and to ``gone_*`` as it is reserved or skipped, so the prefetch buffer
@@ -589,13 +640,18 @@ case reads a block of 4 pages ahead at a fixed latency of 400 cycles, reserves
 its job and then raises ``flush_active_i`` of its queue. The header must carry
 a zero mask while the 4 pages stay held, the next entry must take 4 other
 pages and be served from the buffer with correct data, and the buffer must
-return to zero pages once the reads of the dropped entry are back. Read
-errors are not injected in this part, because the testbench cannot tell which
-job a read ahead of dispatch belongs to. Assertions in ``gdr_harq_ahead`` check
-that every buffer page is free or held by exactly one entry, that returned
-words land only in pages held by an entry with reads outstanding, that a page
-is sent only after all its words have returned, and the stability of the data
-channel under backpressure.
+return to zero pages once the reads of the dropped entry are back. A third
+directed case gives queue 11 weight 8 and queue 10 weight 1, holds the
+reservations and posts four 4-page retransmissions on each. The buffer must
+reach 20 pages (16 for queue 11, one job for queue 10, whose share is 2.7
+pages) and stay at 20 for 2,000 cycles, where round-robin picks alone fill all
+24. Read errors are not injected in this part, because the testbench cannot
+tell which job a read ahead of dispatch belongs to. Assertions in
+``gdr_harq_ahead`` check that every buffer page is free or held by exactly one
+entry, that returned words land only in pages held by an entry with reads
+outstanding, that a page is sent only after all its words have returned, that
+the pages counted per queue for the shares match the pages its entries hold,
+and the stability of the data channel under backpressure.
 
 ``make unit-harq_backend`` runs the SRAM back end at 128 and 1,024 pages and
 the AXI back end against a C++ AXI slave with latency up to 400 cycles,

@@ -10,12 +10,13 @@ module gdr_harq_ahead
     localparam int unsigned CTX_W     = $clog2(NUM_CTX),
     localparam int unsigned BUF_W     = $clog2(PAGES)
 ) (
-    input logic                  clk_i,
+    input logic                       clk_i,
     // the assertion macros sample rst_ni in disable iff, which verilator counts as a sync use
     /* verilator lint_off SYNCASYNCNET */
-    input logic                  rst_ni,
+    input logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic [NUM_QUEUES-1:0] flush_active_i,
+    input logic [NUM_QUEUES-1:0]      flush_active_i,
+    input logic [NUM_QUEUES-1:0][7:0] weight_i,
 
     // jobs entering and leaving the scheduler, in ring order per queue
     input logic          accept_valid_i,
@@ -81,6 +82,10 @@ module gdr_harq_ahead
   localparam int unsigned STORE_W = HARQ_WORD_LLRS * LLR_W;
   localparam int unsigned WAITING_W = SLOT_W + 1;
   localparam int unsigned OUT_W = CB_PAGE_W + 1;
+  localparam int unsigned TOTAL_W = 8 + QUEUE_W;
+  localparam int unsigned SHARE_W = BUF_W + 2 + TOTAL_W;
+  localparam int unsigned GROUPS = NUM_QUEUES / 4;
+  localparam int unsigned GROUP_W = 8 + 2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -159,6 +164,29 @@ module gdr_harq_ahead
   logic order_push;
   logic [ENT_W-1:0] order_push_ent;
   logic pass;
+
+  // pages each queue holds and its share of the buffer
+  logic [BUF_W:0] queue_pages_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] busy;
+  logic [7:0] busy_weight_q[NUM_QUEUES];
+  logic [GROUP_W-1:0] group_weight_q[GROUPS];
+  logic [TOTAL_W-1:0] weight_total_q;
+  logic [7:0] weight[NUM_QUEUES];
+  logic [BUF_W+1:0] want_q;
+  logic held_none_q;
+  logic [SHARE_W-1:0] limit_q;
+  logic alloc_seen_q;
+  logic share_ok_q;
+  logic share_fresh_q;
+  logic [QUEUE_W-1:0] stage_queue;
+  logic [CB_PAGE_W:0] release_pages;
+  // pages that leave a queue are subtracted a cycle late, for timing, which only overstates them
+  logic sent_late_q;
+  logic [QUEUE_W-1:0] sent_queue_q;
+  logic release_late_q;
+  logic [QUEUE_W-1:0] release_queue_q;
+  logic [CB_PAGE_W:0] release_pages_q;
+  logic fits;
 
   // buffer page choice and issue
   logic [CB_PAGE_W-1:0] issue_slot;
@@ -265,6 +293,27 @@ module gdr_harq_ahead
                      || (gone_valid_i && (gone_jid_i.queue == QUEUE_W'(queue))
                          && (waiting_q[queue] != '0) && (gone_jid_i.slot == next_slot_q[queue]));
 
+    logic page_taken;
+    logic page_sent;
+    logic page_released;
+
+    assign page_taken = issue && (stage_queue == QUEUE_W'(queue));
+    assign page_sent = sent_late_q && (sent_queue_q == QUEUE_W'(queue));
+    assign page_released = release_late_q && (release_queue_q == QUEUE_W'(queue));
+    assign busy[queue] = (waiting_q[queue] != '0) || (queue_count_q[queue] != '0)
+                      || (queue_pages_q[queue] != '0);
+    assign weight[queue] = (weight_i[queue] == '0) ? 8'd1 : weight_i[queue];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        queue_pages_q[queue] <= '0;
+      end else begin
+        queue_pages_q[queue] <= queue_pages_q[queue] + (BUF_W + 1)'(page_taken)
+                              - (BUF_W + 1)'(page_sent)
+                              - (page_released ? (BUF_W + 1)'(release_pages_q) : '0);
+      end
+    end
+
     assign count_up = alloc && (pick_jid_q.queue == QUEUE_W'(queue));
     assign count_bind = (bound_now != '0) && (res_i.jid.queue == QUEUE_W'(queue));
     assign count_release = release_valid && !bound_q[release_ent]
@@ -332,11 +381,61 @@ module gdr_harq_ahead
     for (int slot = 0; slot < MAX_CB_PAGES; slot++) begin
       need = need + (CB_PAGE_W + 1)'(written_q[stage_q][slot]);
     end
+    release_pages = '0;
+    for (int page = 0; page < PAGES; page++) begin
+      release_pages = release_pages + (CB_PAGE_W + 1)'(held_q[release_ent][page]);
+    end
   end
+
+  // A queue takes buffer pages only up to its weight's share of the buffer among the busy queues,
+  // (pages + need) * total weight <= PAGES * weight, and a queue that holds no pages may always
+  // take one job. The weight sum takes three register stages and the check two, and the check
+  // counts only once the entry has waited in ST_ALLOC for both. Late figures are safe because the
+  // pages of the staged queue only fall while it waits there.
+  assign stage_queue = req_q[stage_q].jid.queue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        busy_weight_q[queue] <= '0;
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        group_weight_q[group] <= '0;
+      end
+      weight_total_q <= '0;
+      want_q <= '0;
+      held_none_q <= 1'b0;
+      limit_q <= '0;
+      alloc_seen_q <= 1'b0;
+      share_ok_q <= 1'b0;
+      share_fresh_q <= 1'b0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        busy_weight_q[queue] <= busy[queue] ? weight[queue] : '0;
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        group_weight_q[group] <= GROUP_W'(busy_weight_q[4*group])
+                               + GROUP_W'(busy_weight_q[4*group+1])
+                               + GROUP_W'(busy_weight_q[4*group+2])
+                               + GROUP_W'(busy_weight_q[4*group+3]);
+      end
+      weight_total_q <= TOTAL_W'(group_weight_q[0]) + TOTAL_W'(group_weight_q[1])
+                      + TOTAL_W'(group_weight_q[2]) + TOTAL_W'(group_weight_q[3]);
+
+      want_q <= (BUF_W + 2)'(queue_pages_q[stage_queue]) + (BUF_W + 2)'(need);
+      held_none_q <= (queue_pages_q[stage_queue] == '0);
+      limit_q <= SHARE_W'(PAGES) * SHARE_W'(weight[stage_queue]);
+      alloc_seen_q <= (state_q == ST_ALLOC);
+      share_ok_q <= held_none_q || (SHARE_W'(want_q) * SHARE_W'(weight_total_q) <= limit_q);
+      share_fresh_q <= alloc_seen_q && (state_q == ST_ALLOC);
+    end
+  end
+
+  assign fits = share_fresh_q && share_ok_q && (free_count >= (BUF_W + 1)'(need));
 
   // an entry that waits for buffer pages goes behind the entries picked after it, so a large
   // block never holds back smaller ones that fit; it is not peeked again
-  assign pass = (state_q == ST_ALLOC) && !discard_q[stage_q] && (free_count < (BUF_W + 1)'(need))
+  assign pass = (state_q == ST_ALLOC) && !discard_q[stage_q] && share_fresh_q && !fits
              && order_valid && !alloc;
   assign order_push = alloc || pass;
   assign order_push_ent = alloc ? open_ent : stage_q;
@@ -381,7 +480,7 @@ module gdr_harq_ahead
         ST_ALLOC: begin
           if (discard_q[stage_q]) begin
             state_q <= ST_END;
-          end else if (free_count >= (BUF_W + 1)'(need)) begin
+          end else if (fits) begin
             to_issue_q <= written_q[stage_q];
             state_q <= ST_ISSUE;
           end else if (pass) begin
@@ -550,6 +649,11 @@ module gdr_harq_ahead
       pick_pend_q <= 1'b0;
       pick_gone_q <= 1'b0;
       pick_jid_q <= '0;
+      sent_late_q <= 1'b0;
+      sent_queue_q <= '0;
+      release_late_q <= 1'b0;
+      release_queue_q <= '0;
+      release_pages_q <= '0;
     end else begin
       free_map_q <= (free_map_q & ~(issue ? (PAGES'(1) << free_page) : '0))
                   | ((stream_rd && stream_page_end) ? (PAGES'(1) << stream_page) : '0)
@@ -567,6 +671,11 @@ module gdr_harq_ahead
       if (ret_valid_i) begin
         ret_word_q <= ret_word_q + 1'b1;
       end
+      sent_late_q <= stream_rd && stream_page_end;
+      sent_queue_q <= req_q[stream_ent_q].jid.queue;
+      release_late_q <= release_valid;
+      release_queue_q <= req_q[release_ent].jid.queue;
+      release_pages_q <= release_pages;
       pick_pend_q <= pick;
       // the picked job may leave in the cycle it is picked
       pick_gone_q <= pick && gone_valid_i && (gone_jid_i == hint_rd_addr);
@@ -686,6 +795,31 @@ module gdr_harq_ahead
       end
       held_count = held_count + (BUF_W + 1)'(seen);
     end
+  end
+
+  logic [BUF_W:0] queue_held[NUM_QUEUES];
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_held[queue] = '0;
+    end
+    for (int ent = 0; ent < ENTRIES; ent++) begin
+      for (int page = 0; page < PAGES; page++) begin
+        if (held_q[ent][page]) begin
+          queue_held[req_q[ent].jid.queue] = queue_held[req_q[ent].jid.queue] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_held
+    logic [BUF_W:0] leaving;
+
+    assign leaving = ((sent_late_q && (sent_queue_q == QUEUE_W'(queue))) ? (BUF_W + 1)'(1) : '0)
+                   + ((release_late_q && (release_queue_q == QUEUE_W'(queue)))
+                      ? (BUF_W + 1)'(release_pages_q) : '0);
+
+    `GDR_ASSERT(queue_pages_match, queue_pages_q[queue] == queue_held[queue] + leaving)
   end
 
   logic unused;

@@ -70,7 +70,8 @@ module gdr_harq_alloc
   assign pop_ring = pop_i && (ring_count_q != '0);
 
   // The quota and pool check is registered for timing. The table engine holds the request from
-  // the cycle it accepts it to its decision, and no page moves or is charged in between.
+  // the cycle it accepts it to its decision, and no page is handed out or charged in between.
+  // A freeing walk may push pages meanwhile, which only makes the registered check conservative.
   assign check_total = {1'b0, used_q[check_queue_i]} + (COUNT_W + 1)'(check_pages_i);
   assign check_ok = (check_total <= (COUNT_W + 1)'(quota_i[check_queue_i]))
                  && (COUNT_W'(check_pages_i) <= free_pages_o);
@@ -104,7 +105,7 @@ module gdr_harq_alloc
     end else begin
       pop_valid_q <= pop_i;
       check_ok_q <= check_ok;
-      moved_q <= charge_valid_i || pop_i || push_valid_i;
+      moved_q <= charge_valid_i || pop_i;
       if (pop_i) begin
         from_ring_q <= pop_ring;
       end

@@ -122,6 +122,11 @@ module gdr_harq_axi
   logic rinfo_in;
 
   // write side
+  logic skid_valid_q;
+  gdr_hm_wdata_t skid_q;
+  logic stage_valid;
+  gdr_hm_wdata_t stage;
+  logic a_load;
   logic a_valid_q;
   logic [HARQ_ADDR_W-1:0] a_addr_q;
   logic [OFFSET_W-1:0] a_offset_q;
@@ -281,25 +286,39 @@ module gdr_harq_axi
           error: axi_rresp_i[1]
       };
 
-  // write beats keep only the offset in the 4 KiB block, and the full address
-  // is added from registers as the burst enters the address queue
-  assign wr_ready_o = open_q && (!a_valid_q || b_take);
+  // The write ready comes from a register, so the burst split below never reaches back into
+  // the manager. A beat that arrives while the beat stage is held waits in the skid register.
+  assign wr_ready_o = open_q && !skid_valid_q;
+  assign a_load = !a_valid_q || b_take;
+  assign stage_valid = skid_valid_q || (wr_valid_i && wr_ready_o);
+  assign stage = skid_valid_q ? skid_q : wr_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
-    end else if (wr_ready_o) begin
-      a_valid_q <= wr_valid_i;
+    end else begin
+      if (a_load) begin
+        a_valid_q <= stage_valid;
+        skid_valid_q <= 1'b0;
+      end else if (wr_valid_i && wr_ready_o) begin
+        skid_valid_q <= 1'b1;
+      end
     end
   end
 
+  // write beats keep only the offset in the 4 KiB block, and the full address
+  // is added from registers as the burst enters the address queue
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i && wr_ready_o) begin
-      a_addr_q   <= wr_i.addr;
-      a_offset_q <= harq_base_i[OFFSET_W-1:0] + (OFFSET_W'(wr_i.addr) << BEAT_SHIFT);
-      a_word_q   <= wr_i.addr[5:0];
-      a_data_q   <= wr_i.data;
-      a_last_q   <= wr_i.last;
+    if (wr_valid_i && wr_ready_o && !a_load) begin
+      skid_q <= wr_i;
+    end
+    if (a_load && stage_valid) begin
+      a_addr_q   <= stage.addr;
+      a_offset_q <= harq_base_i[OFFSET_W-1:0] + (OFFSET_W'(stage.addr) << BEAT_SHIFT);
+      a_word_q   <= stage.addr[5:0];
+      a_data_q   <= stage.data;
+      a_last_q   <= stage.last;
     end
   end
 
@@ -462,6 +481,7 @@ module gdr_harq_axi
               (ar_load && rd_offset_next[OFFSET_W]) |-> (rd_page_next_q == rd_page_q + 1'b1))
   `GDR_ASSERT(rd_offset_in_block, ar_load |-> (32'(rd_offset_next) <= BOUNDARY))
   `GDR_ASSERT(page_ends_burst, (b_take && a_last_q) |-> w_end)
+  `GDR_ASSERT(skid_only_when_held, (wr_valid_i && wr_ready_o && !a_load) |-> a_valid_q)
   `GDR_ASSERT(base_aligned, harq_base_i[BEAT_SHIFT-1:0] == '0)
   `GDR_ASSERT_KNOWN(arvalid_known, axi_arvalid_o)
   `GDR_ASSERT_KNOWN(awvalid_known, axi_awvalid_o)

@@ -54,10 +54,8 @@ module gdr_harq_chain
     input logic             release_valid_i,
     input logic [CTX_W-1:0] release_ctx_i,
 
-    // freeing walk, started by the process engine when it is idle
-    output logic free_req_o,
-    input  logic free_grant_i,
-    output logic free_done_o,
+    // a parked-chain slot is open for the next detach
+    output logic slot_open_o,
 
     output logic                   push_valid_o,
     output logic [HARQ_PAGE_W-1:0] push_page_o,
@@ -118,6 +116,9 @@ module gdr_harq_chain
   logic [COUNT_W-1:0] free_count_q;
   logic [QUEUE_W-1:0] free_queue_q;
   logic [HARQ_PAGE_W-1:0] free_page;
+  logic free_start;
+  logic free_step;
+  logic free_done;
 
   logic free_pick_valid;
   logic [PARK_W-1:0] free_pick;
@@ -126,6 +127,9 @@ module gdr_harq_chain
   logic open_valid;
   logic [PARK_W-1:0] open_slot;
   logic link;
+  logic merge_write_q;
+  logic [HARQ_PAGE_W-1:0] merge_tail_q;
+  logic [HARQ_PAGE_W-1:0] merge_next_q;
 
   logic rd_en;
   logic [HARQ_PAGE_W-1:0] rd_addr;
@@ -331,27 +335,34 @@ module gdr_harq_chain
     end
   end
 
-  // a second chain of the same process is linked in front of the parked one
+  // A second chain of the same process is linked in front of the parked one. The link is
+  // written one cycle after the detach, for timing. No command writes in that cycle, and
+  // nothing reads the new tail's link before the cycle after it.
   assign link = detach_i && merge_valid;
+
+  // The freeing walk reads the next-page table only in cycles in which no command reads it, so
+  // the other work of the process engine goes on during a walk. A page's link is read in the
+  // cycle it is pushed, before the page can be handed out and relinked.
+  assign free_step = free_active_q && !rd_en;
 
   always_comb begin
     ram_rd_en   = rd_en;
     ram_rd_addr = rd_addr;
-    if (free_active_q) begin
+    if (free_step) begin
       ram_rd_en   = 1'b1;
       ram_rd_addr = free_page;
     end
     ram_wr_en   = wr_en;
     ram_wr_addr = wr_addr;
     ram_wr_data = wr_data;
-    if (link) begin
+    if (merge_write_q) begin
       ram_wr_en   = 1'b1;
-      ram_wr_addr = detach_tail_i;
-      ram_wr_data = '{written: 1'b0, next: slot_head_q[merge_slot]};
+      ram_wr_addr = merge_tail_q;
+      ram_wr_data = '{written: 1'b0, next: merge_next_q};
     end
   end
 
-  // slot search
+  // slot search; the slot being walked takes no more chains
   always_comb begin
     free_pick_valid = 1'b0;
     free_pick = '0;
@@ -365,7 +376,8 @@ module gdr_harq_chain
         free_pick = PARK_W'(slot);
       end
       if (slot_valid_q[slot] && (slot_queue_q[slot] == detach_queue_i)
-          && (slot_proc_q[slot] == detach_proc_i)) begin
+          && (slot_proc_q[slot] == detach_proc_i)
+          && !(free_active_q && (free_slot_q == PARK_W'(slot)))) begin
         merge_valid = 1'b1;
         merge_slot  = PARK_W'(slot);
       end
@@ -376,9 +388,11 @@ module gdr_harq_chain
     end
   end
 
-  assign free_req_o = free_pick_valid && !free_active_q;
-  assign free_done_o = free_active_q && (free_count_q == COUNT_W'(1));
-  assign push_valid_o = free_active_q;
+  // a walk does not start in a detach cycle, which may merge into the slot it would take
+  assign free_start = free_pick_valid && !free_active_q && !detach_i;
+  assign free_done = free_step && (free_count_q == COUNT_W'(1));
+  assign slot_open_o = open_valid;
+  assign push_valid_o = free_step;
   assign push_page_o = free_page;
   assign push_queue_o = free_queue_q;
   assign pending_pages_o = pending_pages_q;
@@ -392,9 +406,9 @@ module gdr_harq_chain
     slot_mask_d = slot_mask_q;
     pending_pages_d = pending_pages_q;
 
-    if (free_active_q) begin
+    if (free_step) begin
       pending_pages_d = pending_pages_d - 1'b1;
-      if (free_done_o) begin
+      if (free_done) begin
         slot_valid_d[free_slot_q] = 1'b0;
       end
     end
@@ -427,6 +441,7 @@ module gdr_harq_chain
     if (!rst_ni) begin
       slot_valid_q <= '0;
       pending_pages_q <= '0;
+      merge_write_q <= 1'b0;
       free_active_q <= 1'b0;
       free_slot_q <= '0;
       free_from_ram_q <= 1'b0;
@@ -435,18 +450,22 @@ module gdr_harq_chain
     end else begin
       slot_valid_q <= slot_valid_d;
       pending_pages_q <= pending_pages_d;
-      if (free_grant_i) begin
+      merge_write_q <= link;
+      if (free_start) begin
         free_active_q <= 1'b1;
         free_slot_q <= free_pick;
         free_from_ram_q <= 1'b0;
         free_count_q <= slot_count_q[free_pick];
         free_queue_q <= slot_queue_q[free_pick];
-      end else if (free_active_q) begin
+      end else if (free_step) begin
         free_from_ram_q <= 1'b1;
         free_count_q <= free_count_q - 1'b1;
-        if (free_done_o) begin
+        if (free_done) begin
           free_active_q <= 1'b0;
         end
+      end else begin
+        // paused: the link read in the last step is kept in free_ptr_q
+        free_from_ram_q <= 1'b0;
       end
     end
   end
@@ -458,7 +477,9 @@ module gdr_harq_chain
     slot_head_q  <= slot_head_d;
     slot_count_q <= slot_count_d;
     slot_mask_q  <= slot_mask_d;
-    if (free_grant_i) begin
+    merge_tail_q <= detach_tail_i;
+    merge_next_q <= slot_head_q[merge_slot];
+    if (free_start) begin
       free_ptr_q <= slot_head_q[free_pick];
     end else if (free_active_q) begin
       free_ptr_q <= free_page;
@@ -467,9 +488,12 @@ module gdr_harq_chain
 
   `GDR_ASSERT(slot_available, detach_i |-> (merge_valid || open_valid))
   `GDR_ASSERT(detach_not_empty, detach_i |-> (detach_count_i != '0))
-  `GDR_ASSERT(grant_on_request, free_grant_i |-> free_req_o)
-  `GDR_ASSERT(port_free_while_freeing, free_active_q |-> !rd_en && (state_q == CH_IDLE))
-  `GDR_ASSERT(one_writer, link |-> !wr_en)
+  `GDR_ASSERT(walk_slot_idle,
+              free_active_q |-> (slot_valid_q[free_slot_q] && (slot_mask_q[free_slot_q] == '0)))
+  `GDR_ASSERT(no_merge_into_walk, (link && free_active_q) |-> (merge_slot != free_slot_q))
+  `GDR_ASSERT(one_writer, merge_write_q |-> !wr_en)
+  `GDR_ASSERT(merge_written_before_walk,
+              merge_write_q |-> !(free_step && (free_page == merge_tail_q)))
   `GDR_ASSERT(one_command, $countones({walk_i, flags_i, append_i}) <= 1)
   `GDR_ASSERT(command_when_idle, (walk_i || flags_i || append_i) |-> (state_q == CH_IDLE))
   `GDR_ASSERT(pop_in_alloc, pop_valid_i |-> (state_q == CH_ALLOC))

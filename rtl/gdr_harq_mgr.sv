@@ -80,6 +80,7 @@ module gdr_harq_mgr
   localparam int unsigned BUF_W = (PREFETCH_PAGES > 1) ? $clog2(PREFETCH_PAGES) : 1;
 
   logic [HARQ_PAGE_W:0] quota[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0][7:0] weight;
 
   // job table
   logic [NUM_CTX-1:0] ctx_valid;
@@ -194,7 +195,8 @@ module gdr_harq_mgr
   logic ack_error;
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_quota
-    assign quota[queue] = queue_cfg_i[queue].harq_quota;
+    assign quota[queue]  = queue_cfg_i[queue].harq_quota;
+    assign weight[queue] = queue_cfg_i[queue].weight;
   end
 
   gdr_harq_alloc #(
@@ -505,6 +507,7 @@ module gdr_harq_mgr
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .flush_active_i   (flush_active_i),
+        .weight_i         (weight),
         .accept_valid_i   (ahead_valid_i),
         .accept_i         (ahead_i),
         .gone_valid_i     (gone_valid_i),
@@ -556,7 +559,7 @@ module gdr_harq_mgr
   end else begin : g_no_ahead
     logic unused_ahead;
 
-    assign unused_ahead = ^{ahead_valid_i, ahead_i, gone_valid_i, gone_jid_i, ahead_wait, detach,
+    assign unused_ahead = ^{ahead_valid_i, ahead_i, gone_valid_i, gone_jid_i, ahead_wait, detach, weight,
                             peek_ready, peek_page_valid, peek_done, peek_written,
                             ahead_rd_ready, ahead_ret_valid, ahead_ret_buf, ahead_take,
                             ahead_drop, ahead_data_ready};
@@ -594,6 +597,30 @@ module gdr_harq_mgr
 
   // every page handed out is on the free ring, in a chain or parked for freeing
   `GDR_ASSERT(pages_conserved, (ring_count + chain_pages + pending_pages) == fresh_count)
+
+`ifndef SYNTHESIS
+  // a page is handed out only while free and pushed back only while held by a chain
+  localparam int unsigned PAGE_AW = $clog2(PAGE_COUNT);
+
+  logic [PAGE_COUNT-1:0] page_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_held_q <= '0;
+    end else begin
+      if (pop_valid) begin
+        page_held_q[pop_page[PAGE_AW-1:0]] <= 1'b1;
+      end
+      if (push_valid) begin
+        page_held_q[push_page[PAGE_AW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  `GDR_ASSERT(pop_of_free_page, pop_valid |-> !page_held_q[pop_page[PAGE_AW-1:0]])
+  `GDR_ASSERT(push_of_held_page, push_valid |-> page_held_q[push_page[PAGE_AW-1:0]])
+  `GDR_ASSERT(push_not_popped, (push_valid && pop_valid) |-> (push_page != pop_page))
+`endif
   `GDR_ASSERT(order_push_ok, alloc_valid |-> (pf_push_ready && wb_push_ready))
   `GDR_ASSERT(done_push_ok, done_push |-> (done_space && ctx_valid[release_ctx]))
   `GDR_ASSERT_HOLD(done_hold, done_valid_o, done_ready_i, done_o)

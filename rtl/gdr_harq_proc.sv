@@ -116,7 +116,6 @@ module gdr_harq_proc
 
   typedef enum logic [4:0] {
     ST_IDLE,
-    ST_FREE,
     ST_FIN_DROP,
     ST_FIN_SET,
     ST_FIN_DONE,
@@ -176,9 +175,11 @@ module gdr_harq_proc
   logic detach;
   logic [NUM_CTX-1:0] detach_mask;
 
-  logic free_req;
-  logic free_grant;
-  logic free_done;
+  logic slot_open;
+  logic fin_detach;
+  logic tb_detach;
+  logic res_detach;
+  logic res_live_q, res_live_d;
   logic cols_start;
   logic cols_done;
   logic [COL_W-1:0] cols_value;
@@ -263,9 +264,7 @@ module gdr_harq_proc
       .detach_mask_i  (detach_mask),
       .release_valid_i(release_valid_o),
       .release_ctx_i  (release_ctx_o),
-      .free_req_o     (free_req),
-      .free_grant_i   (free_grant),
-      .free_done_o    (free_done),
+      .slot_open_o    (slot_open),
       .push_valid_o   (push_valid_o),
       .push_page_o    (push_page_o),
       .push_queue_o   (push_queue_o),
@@ -332,7 +331,6 @@ module gdr_harq_proc
 
     detach = 1'b0;
     detach_mask = match_mask_i;
-    free_grant = 1'b0;
     cols_start = 1'b0;
 
     req_ready_o = 1'b0;
@@ -356,14 +354,14 @@ module gdr_harq_proc
     peek_done_o = 1'b0;
     peek_written_o = mask_q;
 
-    stored_now = (live_q[op_entry] && (req_i.ndi == proc_rd_data.ndi)) ? proc_rd_data.stored : '0;
+    res_live_d = res_live_q;
+    stored_now = (res_live_q && (req_i.ndi == proc_rd_data.ndi)) ? proc_rd_data.stored : '0;
 
+    // Work that may detach a chain starts only while a parked-chain slot is open. Slots are
+    // freed by the walk, which runs beside every other operation, so nothing else waits.
     unique case (state_q)
       ST_IDLE: begin
-        if (free_req) begin
-          free_grant = 1'b1;
-          state_d = ST_FREE;
-        end else if (finish_valid_i && done_space_i) begin
+        if (finish_valid_i && done_space_i && !(fin_detach && !slot_open)) begin
           op_ctx_d = finish_ctx_i;
           op_queue_d = ctx_jid_i[finish_ctx_i].queue;
           op_proc_d = ctx_proc_i[finish_ctx_i];
@@ -382,7 +380,7 @@ module gdr_harq_proc
           op_ctx_d = lookup_ctx_i;
           flags = 1'b1;
           state_d = ST_LOOKUP;
-        end else if (tb_valid_i) begin
+        end else if (tb_valid_i && !(tb_detach && !slot_open)) begin
           op_queue_d = tb_i.jid.queue;
           op_proc_d = tb_i.proc;
           proc_rd_addr = {tb_i.jid.queue, tb_i.proc};
@@ -392,7 +390,7 @@ module gdr_harq_proc
           end else begin
             tb_ready_o = 1'b1;
           end
-        end else if (flush_valid) begin
+        end else if (flush_valid && !(flush_proc_valid && !slot_open)) begin
           if (flush_proc_valid) begin
             op_queue_d = flush_queue;
             op_proc_d = flush_proc;
@@ -402,13 +400,14 @@ module gdr_harq_proc
           end else begin
             flush_pend_d[flush_queue] = flush_free_i[flush_queue];
           end
-        end else if (req_valid_i && free_valid_i) begin
+        end else if (req_valid_i && free_valid_i && !flush_pend_q[req_i.jid.queue]) begin
           peek_d = 1'b0;
           op_ctx_d = free_ctx_i;
           op_queue_d = req_i.jid.queue;
           op_proc_d = req_i.proc;
           proc_rd_addr = {req_i.jid.queue, req_i.proc};
           proc_rd_en = 1'b1;
+          res_live_d = live_q[proc_rd_addr];
           state_d = ST_RES_DECIDE;
         end else if (peek_valid_i) begin
           peek_ready_o = 1'b1;
@@ -419,13 +418,6 @@ module gdr_harq_proc
           proc_rd_addr = {peek_i.jid.queue, peek_i.proc};
           proc_rd_en = 1'b1;
           state_d = ST_PEEK_DECIDE;
-        end
-      end
-
-      // the chain unit walks a parked chain onto the free list and owns the table meanwhile
-      ST_FREE: begin
-        if (free_done) begin
-          state_d = ST_IDLE;
         end
       end
 
@@ -484,7 +476,7 @@ module gdr_harq_proc
 
       ST_RES_DECIDE: begin
         entry_d = proc_rd_data;
-        if (!live_q[op_entry] || (req_i.ndi != proc_rd_data.ndi)) begin
+        if (!res_live_q || (req_i.ndi != proc_rd_data.ndi)) begin
           entry_d = '0;
           entry_d.bg = req_i.bg;
           entry_d.zc = req_i.zc;
@@ -498,14 +490,16 @@ module gdr_harq_proc
         cols_d = '0;
         mask_d = '0;
 
-        // new data flushes the process
-        if (req_i.harq_en && live_q[op_entry] && (req_i.ndi != proc_rd_data.ndi)) begin
+        // new data flushes the process; without an open slot the request is taken again later
+        if (res_detach && slot_open) begin
           detach = 1'b1;
           mark_valid_o = 1'b1;
           live_d[op_entry] = 1'b0;
         end
 
-        if (!req_i.harq_en) begin
+        if (res_detach && !slot_open) begin
+          state_d = ST_IDLE;
+        end else if (!req_i.harq_en) begin
           state_d = ST_RES_DONE;
         end else if (stored_now != '0 && ((proc_rd_data.bg != req_i.bg)
                      || (proc_rd_data.zc != req_i.zc) || (proc_rd_data.ncb != req_i.ncb))) begin
@@ -611,6 +605,12 @@ module gdr_harq_proc
     end
   end
 
+  // A failed job's finish and a transport-block end with a passing CRC wait for an open slot
+  // whether or not they detach, which keeps the process-table flags out of the gate.
+  assign fin_detach = ctx_error_i[finish_ctx_i];
+  assign tb_detach = tb_i.crc_ok;
+  assign res_detach = req_i.harq_en && res_live_q && (req_i.ndi != proc_rd_data.ndi);
+
   // a walk starts at the cursor when the code block lies at or beyond it
   assign walk_cb = (CB_W + 1)'(peek_q ? peek_req_q.cb_index : req_i.cb_index);
   assign walk_from_ram = (proc_rd_data.cursor_cb != '0) && (walk_cb >= proc_rd_data.cursor_cb);
@@ -650,6 +650,7 @@ module gdr_harq_proc
       mask_q <= '0;
       chain_pages_q <= '0;
       peek_q <= 1'b0;
+      res_live_q <= 1'b0;
     end else begin
       state_q <= state_d;
       op_ctx_q <= op_ctx_d;
@@ -664,6 +665,7 @@ module gdr_harq_proc
       mask_q <= mask_d;
       chain_pages_q <= chain_pages_d;
       peek_q <= peek_d;
+      res_live_q <= res_live_d;
     end
   end
 
@@ -686,6 +688,7 @@ module gdr_harq_proc
       (state_q == ST_RES_ALLOC && entry_q.stored != '0) |-> (req_i.cb_pages == entry_q.cb_pages))
   `GDR_ASSERT(pop_in_alloc, pop_valid_i |-> (state_q == ST_RES_ALLOC))
   `GDR_ASSERT(walk_within_chain, walk |-> (walk_cb < proc_rd_data.stored))
+  `GDR_ASSERT(detach_has_slot, detach |-> slot_open)
   `GDR_ASSERT(lookup_from_combine, (state_q == ST_LOOKUP) |-> (ctx_act_i[op_ctx_q] == HARQ_COMBINE))
   `GDR_ASSERT_KNOWN(state_known, state_q)
 

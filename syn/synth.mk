@@ -4,7 +4,7 @@ OPENROAD ?= openroad
 
 SYNTH_UNITS := gdr_sched gdr_llr_pool gdr_stream_ingress gdr_rate_recovery gdr_harq_mgr \
   gdr_harq_sram gdr_out_packer gdr_stream_egress gdr_crc gdr_job_parser gdr_queue_mgr gdr_regs \
-  gdr_axi_rd gdr_axi_wr gdr_llr_fetch gdr_harq_axi
+  gdr_axi_rd gdr_axi_wr gdr_llr_fetch gdr_harq_axi gdr_harq_la_synth
 
 SYNTH_PARAMS_gdr_sched := INLINE=1
 SYNTH_PARAMS_gdr_llr_pool := INLINE=1
@@ -15,6 +15,9 @@ SYNTH_PARAMS_gdr_out_packer := LANES=96
 SYNTH_PARAMS_gdr_job_parser := LANES=96
 SYNTH_PARAMS_gdr_queue_mgr := INLINE=1
 SYNTH_PARAMS_gdr_regs := LANES=96
+# manager and card-memory back end together, as in the look-aside top
+SYNTH_PARAMS_gdr_harq_la_synth := PAGE_COUNT=8192
+SYNTH_ENDPOINTS_gdr_harq_la_synth := 22
 
 SYNTH_TARGETS := $(addprefix synth-unit-,$(SYNTH_UNITS))
 

@@ -19,8 +19,13 @@ foreach param $::env(GDR_PARAMS) {
 foreach macro $macros {
   yosys read_liberty -lib $lib_dir/$macro.lib
 }
+# a synthesis-only wrapper sits in syn/
+set top_file rtl/$top.sv
+if {![file exists $top_file]} {
+  set top_file syn/$top.sv
+}
 yosys read_slang -D GDR_ASAP7_MACROS -D SYNTHESIS -I rtl {*}$params --top $top \
-  rtl/gdr_pkg.sv {*}[glob rtl/gdr_*_pkg.sv] rtl/$top.sv -y rtl --libext .sv
+  rtl/gdr_pkg.sv {*}[glob rtl/gdr_*_pkg.sv] $top_file -y rtl --libext .sv
 yosys synth -top $top -flatten
 # name flops after their registers
 yosys rename -wire -suffix _reg {t:$_*DFF*}

@@ -116,6 +116,10 @@ struct Job {
   // outcome of the reservation
   bool reserved = false;
   bool accepted = false;
+  // free pages seen while the request was presented; a freeing walk only adds to them
+  long min_free = -1;
+  uint64_t req_cycle = 0, rsp_cycle = 0;
+  long free_at_rsp = -1;
   // a job that leaves the scheduler without a reservation (malformed)
   bool retire = false;
   int act = kActNone;
@@ -208,6 +212,7 @@ class Bench {
   uint64_t ahead_hits() const { return ahead_hits_; }
 
   void set_quota(int queue, int pages) { quota_[queue] = pages; }
+  void set_weight(int queue, int weight) { weight_[queue] = weight; }
   // the scheduler makes no reservation while held; jobs are still reported as they enter it
   void hold_reservations(bool on) { hold_res_ = on; }
   // a queue flush in progress; jobs already reserved on the queue store nothing
@@ -312,7 +317,7 @@ class Bench {
       job.wb_slots = pages[cb];
       tx.jobs.push_back(job.id);
       posted_[queue].push_back(job.id);
-      accept_fifo_.push_back(job.id);
+      if (ahead_) accept_fifo_.push_back(job.id);
       jobs_.push_back(job);
     }
     txs_.push_back(tx);
@@ -352,6 +357,13 @@ class Bench {
     }
     return pages;
   }
+  // queue flush of an idle queue; the model frees its chains at once
+  void flush_queue(int queue) {
+    flush_mask_ = 1u << queue;
+    step();
+    ref_flush(queue);
+  }
+  uint64_t free_pages() const { return top_->free_pages_o; }
   void stop_drivers() {
     for (auto& row : drivers_)
       for (auto& d : row) d.active = false;
@@ -376,6 +388,7 @@ class Bench {
   Knobs knobs_;
   uint64_t cycle_ = 0;
   int quota_[kQueues] = {};
+  int weight_[kQueues] = {};
 
   std::vector<Job> jobs_;
   std::vector<Tx> txs_;
@@ -397,6 +410,8 @@ class Bench {
   std::set<BlockKey> written_;
   std::map<BlockKey, Page> contents_;
   std::map<PageKey, uint32_t> page_of_;
+  // pages of detached chains, still read by the jobs in flight on them
+  std::map<PageKey, uint32_t> retired_;
   std::map<uint32_t, PageKey> owner_of_;
   std::vector<LagFree> lag_;
   int held_[kQueues] = {};
@@ -440,6 +455,7 @@ class Bench {
     written_.clear();
     contents_.clear();
     page_of_.clear();
+    retired_.clear();
     owner_of_.clear();
     lag_.clear();
     for (int& h : held_) h = 0;
@@ -507,6 +523,7 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) {
       for (int w = 0; w < 7; ++w) top_->queue_cfg_i[q][w] = 0;
       set_bits(top_->queue_cfg_i[q], 183, 13, quota_[q]);
+      set_bits(top_->queue_cfg_i[q], 197, 8, weight_[q]);
     }
   }
 
@@ -520,6 +537,7 @@ class Bench {
     for (auto it = page_of_.begin(); it != page_of_.end();) {
       if (std::get<0>(it->first) == queue && std::get<1>(it->first) == proc && std::get<2>(it->first) == p.chain) {
         owner_of_.erase(it->second);
+        retired_[it->first] = it->second;
         it = page_of_.erase(it);
       } else {
         ++it;
@@ -661,7 +679,7 @@ class Bench {
       job.suppress = chance(knobs_.p_suppress);
       tx.jobs.push_back(job.id);
       posted_[q].push_back(job.id);
-      accept_fifo_.push_back(job.id);
+      if (ahead_) accept_fifo_.push_back(job.id);
       jobs_.push_back(job);
     }
     txs_.push_back(tx);
@@ -809,6 +827,12 @@ class Bench {
 
   void cycle_observe() {
     // reservation and response
+    if (req_job_ >= 0 && top_->req_valid_i) {
+      Job& r = jobs_[req_job_];
+      long free = static_cast<long>(top_->free_pages_o);
+      if (r.min_free < 0) r.req_cycle = cycle_;
+      if (r.min_free < 0 || free < r.min_free) r.min_free = free;
+    }
     if (top_->rsp_valid_o) {
       stats.expect(req_job_ >= 0 && top_->req_ready_o, "response with its request", cycle_);
       if (req_job_ >= 0) on_response(jobs_[req_job_]);
@@ -892,6 +916,8 @@ class Bench {
 
   void on_response(Job& j) {
     j.reserved = true;
+    j.rsp_cycle = cycle_;
+    j.free_at_rsp = static_cast<long>(top_->free_pages_o);
     int act = static_cast<int>(get_bits(top_->rsp_o, 8, 2));
     bool geom = get_bits(top_->rsp_o, 7, 1);
     int cols = static_cast<int>(get_bits(top_->rsp_o, 0, 7));
@@ -913,7 +939,7 @@ class Bench {
         int held = held_[j.queue];
         append_allowed = held + j.pages <= quota_[j.queue];
         none_allowed = !append_allowed || held + lag_pages(j.queue) + j.pages > quota_[j.queue] ||
-                       int(top_->free_pages_o) < j.pages;
+                       j.min_free < j.pages;
         expect_act = act == kActAppend && append_allowed ? kActAppend : (none_allowed ? kActNone : kActAppend);
       }
     }
@@ -1033,9 +1059,12 @@ class Bench {
     auto [id, slot] = read_expect_.front();
     read_expect_.pop_front();
     const Job& j = jobs_[id];
-    auto it = page_of_.find({j.queue, j.proc, j.chain, j.cb, slot});
-    stats.expect(it != page_of_.end() && it->second == addr / kPageWords, "read from the page of its code block", cycle_,
-                 addr / kPageWords, it != page_of_.end() ? long(it->second) : -1);
+    PageKey key{j.queue, j.proc, j.chain, j.cb, slot};
+    auto it = page_of_.find(key);
+    if (it == page_of_.end()) it = retired_.find(key);
+    bool found = it != page_of_.end() && it != retired_.end();
+    stats.expect(found && it->second == addr / kPageWords, "read from the page of its code block", cycle_,
+                 addr / kPageWords, found ? long(it->second) : -1);
     ReadOp r{id, slot, addr, cycle_ + uint64_t(pick(1, knobs_.latency))};
     if (chance(knobs_.p_rd_error)) r.error_word = pick(0, kPageWords - 1);
     reads_.push_back(r);
@@ -1067,6 +1096,10 @@ class Bench {
       stats.expect(mapped == page_of_.end() || mapped->second == page, "code block page moved", cycle_, page);
       owner_of_[page] = key;
       page_of_[key] = page;
+    } else {
+      auto mapped = retired_.find(key);
+      stats.expect(mapped == retired_.end() || mapped->second == page, "code block page moved", cycle_, page);
+      retired_[key] = page;
     }
     mem_[addr] = data;
     if (last) {
@@ -1238,6 +1271,62 @@ int main(int argc, char** argv) {
   }
   bench.flush_all();
 
+  // A queue flush frees a long parked chain while another queue reserves. Queues 15 and 5 carry
+  // no jobs reported ahead of dispatch later, whose ring order starts from reset. Each reservation must
+  // be answered within 64 cycles of being presented, while the walk still has more than half of
+  // the flushed pages to free, which the walk before took about one cycle per page to allow.
+  {
+    bench.stop_drivers();
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int long_pages = kPages >= 1024 ? std::min(4000, kPages - 200) : kPages - 24;
+    const int long_cbs = long_pages / kMaxCbPages;
+    int ncb = 66 * 384;
+    std::vector<int> long_txs;
+    // one chain per process, so the flush parks 16 chains and the transport-block ends of the other
+    // queue find every parked-chain slot in use for part of the walk
+    for (int proc = 0; proc < kProcs; ++proc) {
+      int cbs = long_cbs / kProcs + (proc < long_cbs % kProcs ? 1 : 0);
+      if (cbs == 0) continue;
+      std::vector<std::vector<int>> unwritten(cbs);
+      long_txs.push_back(bench.post_tx(15, proc, 1, 384, ncb, unwritten, {}, false));
+    }
+    for (int t : long_txs) bench.wait_tx(t, 400000);
+    bench.run(100, directed);
+    bench.stats.expect(long(bench.free_pages()) == kPages - long_cbs * kMaxCbPages, "long chains held", bench.cycle(),
+                       long(bench.free_pages()));
+    bench.hold_reservations(true);
+    const int others = kPages >= 1024 ? 16 : 4;
+    std::vector<int> other_txs;
+    for (int i = 0; i < others; ++i)
+      other_txs.push_back(bench.post_tx(5, i % 8, 1, 384, 2 * kPageLlrs, {{0}}, {}, true));
+    bench.flush_queue(15);
+    uint64_t flushed = bench.cycle();
+    bench.hold_reservations(false);
+    for (int t : other_txs) bench.wait_tx(t, 40000);
+    uint64_t longest = 0;
+    int during = 0;
+    for (int t : other_txs) {
+      const Job& j = bench.job(bench.tx(t).jobs[0]);
+      uint64_t latency = j.rsp_cycle - j.req_cycle;
+      longest = std::max(longest, latency);
+      bench.stats.expect(latency <= 64, "reservation latency during a free walk", j.rsp_cycle, long(latency));
+      if (j.free_at_rsp < kPages - long_pages / 2) ++during;
+    }
+    int guard = 0;
+    while (long(bench.free_pages()) < kPages && guard++ < 2 * long_pages + 1000) bench.run(1, directed);
+    std::printf("harq_mgr %d pages: %d pages flushed, every page free %llu cycles later, "
+                "%d of %d reservations answered during the walk, longest %llu cycles\n",
+                kPages, long_cbs * kMaxCbPages, (unsigned long long)(bench.cycle() - flushed), during, others,
+                (unsigned long long)longest);
+    bench.stats.expect(during >= (kPages >= 1024 ? 8 : 1), "reservations answered during the walk", bench.cycle(),
+                       during);
+    bench.stats.expect(long(bench.free_pages()) == kPages, "every page free after the walk", bench.cycle(),
+                       long(bench.free_pages()));
+  }
+  bench.flush_all();
+
   // the next jobs of each queue are reported as they enter the scheduler, so their soft bits are
   // read into the prefetch buffer ahead of dispatch; read errors stay off because a read ahead
   // cannot be attributed to its job here
@@ -1331,6 +1420,49 @@ int main(int argc, char** argv) {
     bench.stats.expect(bench.wait_ahead_pages(0, 1000), "buffer empty after the flush", bench.cycle(),
                        static_cast<long>(bench.ahead_pages()));
     bench.set_flush_active(13, false);
+  }
+  bench.flush_all();
+
+  // Each queue holds at most its weight's share of the buffer pages, but always one job. With
+  // weights 8 and 1 and both queues busy, queue 11 (weight 8) takes four 4-page jobs (16 pages,
+  // below its share of 21) and queue 10 (weight 1, a share of 2.7 pages) one job, so the buffer
+  // holds 20 pages where round-robin picks alone filled all 24.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    bench.set_weight(10, 1);
+    bench.set_weight(11, 8);
+    int ncb = 4 * kPageLlrs;
+    std::vector<int> first;
+    for (int proc = 1; proc <= 4; ++proc) {
+      first.push_back(bench.post_tx(10, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+      first.push_back(bench.post_tx(11, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    }
+    for (int t : first) bench.wait_tx(t, 40000);
+    bench.run(200, directed);
+    bench.hold_reservations(true);
+    uint64_t hits = bench.ahead_hits();
+    std::vector<int> retx;
+    for (int queue : {11, 10}) {
+      for (int proc = 1; proc <= 4; ++proc)
+        retx.push_back(bench.post_tx(queue, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    }
+    bench.stats.expect(bench.wait_ahead_pages(20, 3000), "weighted shares read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    uint64_t most = 0;
+    for (int i = 0; i < 2000; ++i) {
+      bench.run(1, directed);
+      most = std::max<uint64_t>(most, bench.ahead_pages());
+    }
+    bench.stats.expect(most == 20, "buffer pages held within the weighted shares", bench.cycle(),
+                       static_cast<long>(most));
+    bench.hold_reservations(false);
+    for (int t : retx) bench.wait_tx(t, 40000);
+    bench.stats.expect(bench.ahead_hits() >= hits + 5, "weighted read-ahead served from the buffer", bench.cycle(),
+                       static_cast<long>(bench.ahead_hits() - hits));
+    bench.set_weight(10, 0);
+    bench.set_weight(11, 0);
   }
   bench.flush_all();
 

@@ -175,11 +175,13 @@ which the test runner reads so they do not fail CI.
    decodes 72% of the time, and the two front-end prefetch slots set the
    rate: the soft bits of job n+2 wait for the write-back of job n. A third
    slot (about 152 kbit more slot RAM) would move the limit to phase A.
-6. The HARQ prefetch ahead of dispatch picks jobs round robin over queues
-   with a fixed limit per queue, not in the order the weights dispatch them
-   (third review, R3-7), and a queue whose jobs wait long in the scheduler
-   can hold every page of the buffer. A parked chain is freed at one page
-   per cycle while every reservation waits (R3-3). Neither is fixed.
+6. The HARQ prefetch ahead of dispatch picks jobs round robin over queues,
+   not in the order the weights dispatch them (third review, R3-7). Each
+   queue now holds at most its weight's share of the buffer pages (at least
+   one job), but the LA-versus-IN runs with unequal weights were not made.
+   A parked chain is freed beside the other work of the HARQ manager
+   (R3-3), and work that would detach a chain waits while all 17
+   parked-chain slots are in use, a case no test reaches.
 7. No unit layout has finished (`make pnr`, `doc/timing.rst`); the runs were
    stopped before they ended. Five units
    are laid out at reduced sizes because they exceed 40,000 cells (engine
