@@ -255,7 +255,7 @@ that test has run on the design as it stands and what it showed.
        takes the next-page table only in cycles no operation reads it;
        work that would detach a chain waits while all 17 slots are in use.
        ``unit-harq_mgr`` case passes at 64, 1,024 and 8,192 pages (every
-       reservation within 64 cycles during a 4,000-page walk, against 4,018
+       reservation within 64 cycles during a 4,000-page walk, against 4,054
        cycles before); the top-level ``flush`` latency check was not added
    * - R3-4
      - The prefetch ahead can deadlock the whole block. Queue A has two

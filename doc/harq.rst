@@ -452,7 +452,7 @@ therefore has the same latency during a walk as without one, and an APPEND
 counts only the pages already on the free list or still in the page counter.
 The unit test answers every reservation within 64 cycles while a flush of
 4,000 pages is walked, where each reservation waited for the whole walk
-before (4,018 cycles, ``make unit-harq_mgr``).
+before (4,054 cycles, ``make unit-harq_mgr``).
 
 A detach takes a slot, so the work that may detach (a failed job's
 completion, a transport-block end with ``crc_ok``, a queue flush, and a

@@ -205,7 +205,9 @@ which maps the engine alone and times it without buffering. It has not been
 worked on yet. The paths that end in the HARQ card-memory back end were the
 64-bit byte-address additions that failed in that unit alone as well. They
 have been shortened since (see Fixes), and the whole top has not been run
-again.
+again. The paths between the HARQ manager and its back end were measured
+afterwards in a synthesis of the two together (see HARQ manager and back
+end).
 
 The 384-lane engine has not been synthesized. One engine at 384 lanes holds
 about four times the logic of the 96-lane engine (241,424 cells), which is
@@ -217,8 +219,8 @@ Results
 
 Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
-``gdr_llr_fetch`` and ``gdr_harq_axi`` come from their own
-``make synth-unit-<top>`` runs on the current RTL. The other rows come from
+``gdr_llr_fetch``, ``gdr_harq_axi`` and ``gdr_harq_la_synth`` come from their
+own ``make synth-unit-<top>`` runs on the current RTL. The other rows come from
 earlier runs and were not repeated, and ``make synth`` as a whole was not
 run again.
 
@@ -261,6 +263,12 @@ run again.
      - 193
      - ``u_proc.op_queue_q``
      - ``u_proc.u_chain.slot_count_q``
+   * - ``gdr_harq_la_synth``
+     - PAGE_COUNT=8192, PREFETCH_PAGES=24
+     - 95,448
+     - 148
+     - ``u_harq_mgr.u_proc.op_proc_q``
+     - ``u_harq_mgr.u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
      - 19,279
@@ -323,10 +331,10 @@ run again.
      - ``u_tail.wr_ptr_q``
    * - ``gdr_harq_axi``
      -
-     - 9,282
-     - 166
+     - 10,411
+     - 515
+     - ``req_q``
      - ``rd_page_q``
-     - ``rd_page_next_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -473,6 +481,11 @@ rate at 400 cycles of latency was 0.918 words per cycle against the test's
 floor of 0.9 (0.912 before). This rate is set by the 16 outstanding bursts
 and moves by about 0.02 with the testbench seed. With twelve other seeds
 the floor was missed on five seeds before the change and on four after it.
+After the write skid register and the read page successor described under
+HARQ manager and back end, ``unit-harq_backend`` passed with 834,829 checks
+on the card-memory build and a read rate of 0.911 words per cycle, and
+``unit-harq_mgr`` passed at 64, 1,024 and 8,192 pages. The LA top tests were
+not run again after these changes.
 
 The descriptor fetch path belongs to the host-memory build (``INLINE=0``),
 which ``make synth-unit-gdr_queue_mgr`` does not synthesize. It was measured
@@ -485,6 +498,74 @@ fetch path ends at 288 ps or more. ``unit-queue_mgr`` passed with 1,461,897
 checks (``INLINE=0``) and 4,128,052 checks (``INLINE=1``), and the top tests
 ``registers`` and ``random_s1`` passed on both builds. ``random_s1`` on LA
 took 40,841 cycles, as it did with the old pick.
+
+HARQ manager and back end
+-------------------------
+
+A path that crosses from the HARQ manager into the card-memory back end does
+not show in a synthesis of either unit. ``syn/gdr_harq_la_synth.sv`` is a
+wrapper for synthesis only, which connects ``gdr_harq_mgr`` and
+``gdr_harq_axi`` as ``gdr_top_la`` does, at the LA configuration
+(``PAGE_COUNT=8192``, a prefetch buffer of 24 pages).
+``make synth-unit-gdr_harq_la_synth`` synthesizes and times it like any
+unit. ``syn/sta_harq_cross.tcl``, run by ``openroad -exit`` after that
+target, reads its netlist, buffers it in the same way and reports the worst
+paths from the flip-flops and macros of one unit to those of the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - worst slack (ps)
+     - manager to back end (ps)
+     - back end to manager (ps)
+   * - before the change below
+     - 91,038
+     - 61
+     - not measured
+     - at most 160, ``u_harq_axi.a_offset_q`` to ``u_inflight.outstanding_q``
+       (from the endpoint list)
+   * - after it
+     - 95,448
+     - 148
+     - 944, ``u_prefetch.u_track.rd_ptr_q`` to ``u_harq_axi.u_rinfo.count_q``
+     - 1,084, ``u_harq_axi.open_q`` to ``u_inflight.outstanding_q``
+
+The read request was already registered at both ends (``u_prefetch.req_q``
+and ``u_harq_axi.req_q``), and the back end's read ready comes from
+``req_valid_q``. The write ready of the back end was formed from the burst
+split of the beat it held, through the 4 KiB room of its offset, the page end
+and the burst-length compare, and entered the manager's write-back accept and
+the job progress counters. The back end now parks a beat that arrives while
+the split holds the one before in a skid register, and its write ready is
+that register's empty flag. A beat still passes in every cycle in which the
+split takes one. The one path between the units that still passes logic on
+both sides is the read data ready, from the head of the manager's read
+tracking queue through the back end's ``rready`` into its burst counters,
+which is the worst path from the manager to the back end above.
+
+The worst path of the run is the merge of a detached chain into a parked slot
+of the same process, from ``u_proc.op_proc_q`` through a process compare over
+the 17 slots and the count add to ``u_chain.slot_count_q``, 2 ps short of the
+150 ps placement margin. It was at 137 ps in the run before the change and at
+193 ps in the 1,024-page unit run, and it was not worked on. Every other
+endpoint is at 231 ps or more.
+
+The back end's read page successor was stepped every cycle by a 52-bit
+increment, which ABC mapped as a ripple chain and which moved between -15 and
+166 ps from run to run. The successor is now formed only when a request is
+loaded. A request of at most 64 words crosses at most one 4 KiB boundary, so
+the successor is taken at most once per request, which the assertion
+``rd_page_next_settled`` checks.
+
+The freeing walk and the prefetch shares described under HARQ storage added
+logic to the manager, and intermediate runs of the wrapper showed where it
+was too deep. The link written when a detached chain is merged into a parked
+one is now registered (26 ps before, from ``op_proc_q`` to the next-page
+table write data), the sum of the busy queues' weights is formed in three
+register stages (-749 ps in one), the share check in two (-175 ps in one),
+and the pages leaving a queue are subtracted one cycle late (131 ps).
 
 Places where requests meet
 --------------------------

@@ -191,9 +191,9 @@ module gdr_harq_axi
   end
 
   // read bursts
-  // a burst never crosses 4 KiB, so only the offset is added and the page steps to
-  // its registered successor. A request crosses at most one boundary, so the
-  // successor is always settled when it is taken.
+  // A burst never crosses 4 KiB, so only the offset is added and the page steps to its
+  // successor, which is formed when the request is loaded. A request crosses at most one
+  // boundary, so the successor is taken at most once and is never stepped itself.
   assign rd_room = burst_room(rd_offset_q);
   assign rd_len = (LEN_W'(rd_left_q) < rd_room) ? LEN_W'(rd_left_q) : rd_room;
   assign rd_offset_next = (OFFSET_W + 1)'(rd_offset_q) + ((OFFSET_W + 1)'(rd_len) << BEAT_SHIFT);
@@ -213,7 +213,6 @@ module gdr_harq_axi
       ar_q <= '0;
       rd_outstanding_q <= '0;
     end else begin
-      rd_page_next_q <= rd_page_q + 1'b1;
       if (req_load) begin
         rd_page_next_q <= req_page_next;
         rd_active_q <= (req_q.words != '0);

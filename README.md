@@ -181,7 +181,8 @@ which the test runner reads so they do not fail CI.
    one job), but the LA-versus-IN runs with unequal weights were not made.
    A parked chain is freed beside the other work of the HARQ manager
    (R3-3), and work that would detach a chain waits while all 17
-   parked-chain slots are in use, a case no test reaches.
+   parked-chain slots are in use, a case no test reaches. The LA top tests
+   and `make throughput` were not run after these changes.
 7. No unit layout has finished (`make pnr`, `doc/timing.rst`); the runs were
    stopped before they ended. Five units
    are laid out at reduced sizes because they exceed 40,000 cells (engine
