@@ -401,3 +401,216 @@ that test has run on the design as it stands and what it showed.
        (or the start choice of R3-1).
      - documentation build with warnings as errors
      - fixed in the documents
+
+Fourth review
+-------------
+
+A fourth review, written from the specification only, worked cases through
+the HARQ free walk beside other work and the prefetch shares, and added R4-1
+to R4-5. Figures it marks as coming from a cycle model were produced for the
+review and the model is not kept in the project.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 26 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+     - status
+   * - R4-1
+     - An APPEND is refused while pages of its own queue are walked, where it
+       was granted before, and the outcome depends on walk progress that the
+       specification does not define. Queue 3 has a quota of 20 pages and
+       process 0 holds two BG1 Zc 384 rate-1/3 blocks (cb_pages 10, count
+       20). The transport-block end with ``crc_ok`` detaches the chain at
+       cycle t and no job is in flight, so the walk starts. The first block
+       of the next transport block (process 1, new data) is reserved at
+       t + 5. At most 5 pages have reached the free list, so the count is at
+       least 15, 15 + 10 > 20, and the response is NONE. Block 1 then finds
+       k above S and is NONE too, so the whole transport block is not
+       stored and its retransmission cannot combine. Before the change the
+       walk ran first and the same reservation got APPEND at about t + 20.
+       The same happens to a flushed queue whose quota equals its flushed
+       pages: with 4,000 pages walked from cycle t, every APPEND of that
+       queue reserved before about t + 4,000 is NONE, although its flush is
+       done and it fetches again from t + 1. Whether an APPEND is
+       granted depends on how many cycles the next-page table was free,
+       which no port shows, so neither the unit test's check of every
+       action nor the bit-exact reference model can compute it. The quota
+       is never exceeded.
+     - medium
+     - Take the pages of an APPEND first from the pages of the same queue
+       that wait to be walked (the queue's walk list of the R4-2 fix, or a
+       parked chain of the queue whose jobs have completed), one page per
+       cycle from the head as the walk does, and the rest from the free
+       list and the counter. The queue count does not change for a moved page. The rule
+       becomes "count minus the pages of the queue's parked chains with no
+       job in flight, plus cb_pages, is at most the quota", which follows
+       from completions and reservations alone and is stated in Quotas. The
+       reservation latency grows by at most cb_pages cycles.
+     - ``unit-harq_mgr`` directed case with the numbers above (APPEND
+       expected for both blocks), and a new transport block of the flushed
+       queue reserved 500 cycles after a 4,000-page flush (APPEND
+       expected); the reference model applies the stated rule
+     - open: the RTL grants an APPEND from the count and the free pages of the
+       decision cycle, as now stated under Quotas in the HARQ chapter, and the
+       unit test accepts APPEND or NONE while pages of the queue are parked.
+       Taking the pages from the queue's own walk list changes the chain
+       unit and the allocator together and was not made; the directed case
+       was not written
+
+   * - R4-2
+     - The stall of R3-3 returns when the 17 slots are full, which one flush
+       nearly does by itself. In the directed case of the unit test, queue
+       15 holds a chain on each of its 16 processes and its flush detaches
+       16 chains, one slot each. Let process 0 hold 1,000 pages (a
+       transport block of 100 BG1 blocks of 10 pages, as in R3-3) and the
+       walk start with it. A new-data reservation of queue 5 for a process
+       whose chain has a job in flight takes slot 17. The next new-data
+       reservation of queue 5 for a process that holds a chain finds no
+       slot, and a transport-block end with ``crc_ok`` of another process
+       presented in the same cycle finds none either. Both wait until the
+       1,000-page chain has been walked, at least 1,000 cycles and more in
+       cycles in which other operations read the table. After that one
+       slot is free, one of the two takes it and the other waits for the
+       next whole chain (another 200 pages). The scheduler keeps one
+       decision in progress, so no queue dispatches during the wait, and
+       the statement that a reservation has the same latency during a walk
+       as without one is false for a detaching reservation that finds the
+       slots full. The
+       directed case of the unit test does not say that any of its queue-5
+       reservations detaches a chain, so its 64-cycle bound does not cover
+       this.
+     - medium
+     - A detached chain with no job in flight takes no slot. It is linked
+       in front of its queue's walk list with one table write (its tail to
+       the list's head), and a parked chain joins the list in the same way
+       once its last job completes. The walk frees pages from the 16 lists
+       in turn. Every chain of a queue flush qualifies, because the
+       flush comes only with ``harq_idle_o`` high. Slots then hold only
+       chains with jobs in flight, never more than 16, so one of the 17 is
+       always free and no work waits for a slot. The rule "starts only
+       while a slot is free" and the table row on a full slot set are
+       removed.
+     - ``unit-harq_mgr`` directed case above at 8,192 pages (one 1,000-page
+       chain among the 16), with three new-data reservations of queue 5 on
+       processes holding chains with jobs in flight and a
+       transport-block end in the cycle of one of them; every
+       reservation answered within 64 cycles; an assertion that no work
+       waits for a slot
+     - open: the stall is stated under Freeing pages in the HARQ chapter.
+       The last-slot case of ``unit-harq_mgr`` measures a new-data
+       reservation answered after 408 cycles at 8,192 pages (400-page
+       chains) and 43 cycles at 1,024; the per-queue walk lists were not
+       made and the 64-cycle case with a 1,000-page chain was not written
+
+   * - R4-3
+     - The per-queue share does not give the dominant queue the pages that
+       the sizing table requires, and its one-job exemption holds pages
+       far ahead of need. Weights 255 and 1, both queues posting BG1 Zc
+       384 rate-1/3 rv2 retransmissions (10 written pages, 792 cycles per
+       job, reads 1,040 cycles ahead, 24 pages for one queue in the sizing
+       table). Queue 1's share is 24 / 256 = 0.09 pages, but holding none
+       it takes a whole job of 10 pages and keeps them until that job is
+       dispatched, about 255 queue-0 jobs later. Queue 0 is left 14 pages.
+       Its job n + 1 gets 10 free pages only after 6 pages of job n have
+       been sent (start of n plus 384), so by the sizing model its data is
+       complete 1,424 cycles after job n starts instead of 792. Queue 0's
+       own share, 23.9 pages, is also below 24. How much this costs depends
+       on how far reservations run ahead of the front end, which the
+       specification does not give: the model below gives 0.80 to 0.83 of
+       IN with one job of lead and 1.00 with two. The sizing paragraph says
+       two busy queues of equal weight each keep three jobs of the first
+       row ahead, but a 12-page share holds the job being sent and two
+       more. A cycle model written for this review and not kept (all queues backlogged,
+       equal jobs, the front end paced at 297 or 792 cycles per job,
+       reservation one or two jobs ahead of the front end, L = 400, one
+       word per cycle from the back end, picks and put-back as specified)
+       gives LA at 0.65 (one ahead) and 0.86 (two ahead) of IN for the
+       customer's weights 4,1,1,1,1,1,1,1 with 4-page rv0
+       retransmissions, 0.78 and 0.99 with 10-page ones, and 0.81 (one
+       ahead) for 16 weight-1 queues with 10-page jobs. Removing the share
+       rule changes none of these by more than 0.01. With picks taken in
+       dispatch order the 8-queue mix reaches 0.88 and 0.96 (4 pages), and
+       there the share rule lowers the 10-page case from 0.96 to 0.89 (one
+       ahead). The losses come from round-robin picks and from the put-back
+       rotation, which gives freed pages to whichever waiting entry has its
+       turn rather than to the job dispatched next.
+     - high
+     - Pick jobs in the order the deficit rules will dispatch them, from
+       the busy queue with the largest De less the estimates of its
+       picked jobs (the first proposal of R3-7), give freed pages to the
+       waiting entry earliest in that order that fits, and drop the weight
+       share and its exemption. Keep ``AHEAD_PER_QUEUE`` and state in the
+       sizing section the lookahead that 24 pages give in dispatch order.
+       In the model this gives 0.90 and 0.97 for the 4-page mix and 0.96
+       and 1.00 for the 10-page mix, so the 4-page mix at one job of lead
+       still misses and needs its own measurement.
+     - ``make throughput`` at latency 400 with the customer's weights
+       4,1,1,1,1,1,1,1 (the ``--vectors`` command) and with weights 255
+       and 1, each with 4-page and 10-page retransmissions, LA within 5%
+       of IN; ``unit-harq_mgr`` weights 255 and 1 checking that the
+       weight-1 job is read no earlier than its predicted dispatch allows
+     - open: not changed. ``make throughput`` results are in the README
+
+   * - R4-4
+     - An entry waiting in step 1 stops the lookahead of every queue. The
+       unit test itself posts rv3 of a block before rv2 of it has
+       completed. Queue 4 (weight 1, in debt) has rv2 of block k reserved
+       at cycle t with two 792-cycle jobs ahead of it in the front end.
+       rv3 of block k is picked at t + 10 and waits in step 1 until rv2's
+       write-back is acknowledged, about 3 x 792 + 400 = 2,800 cycles
+       later, unless rv3 is reserved first, which a queue in debt may not
+       be. Every entry picked after it, of every queue, is held for that
+       time, so no read ahead starts, and with 297-cycle jobs about nine
+       jobs of other queues are dispatched without buffered data.
+     - low
+     - Treat an entry waiting in step 1 like one short of pages in step 3:
+       put it back behind the entries picked after it and retry it in its
+       next turn. Its lookup has not yet been made, so nothing is kept.
+     - ``unit-harq_mgr`` directed case with rv3 posted while rv2 is in
+       flight and another queue's retransmissions posted behind it,
+       counting ``ahead_hit_o`` for the other queue
+     - open: not changed, an entry waiting in step 1 still holds back the
+       entries picked after it
+
+   * - R4-5
+     - Three meetings on one resource have no stated outcome, and the
+       natural reading of each loses pages or quota. (a) The walk starts on
+       process P's parked chain C1 in cycle t, and in the same cycle a
+       new-data reservation of P detaches C2 and sees C1 as not yet walked.
+       It links C2 in front of C1 after the walk page was loaded from C1,
+       so C2's pages never reach the free list and its queue count never
+       returns to zero. (b) A reservation reads queue 3's count (20) at t
+       and writes 30 at t + 2 for an APPEND of 10 pages, while the walk
+       moves a page of queue 3 to the free list at t + 1. The decrement is
+       lost and the quota is one page smaller for ever. The quota-limit
+       assertion cannot catch a count that is too high. (c) Two detaching
+       operations in progress together (a transport-block end and a failed
+       completion) both see the one free slot.
+     - low
+     - Add three rows to Where requests meet. The walk does not start on
+       a slot in a cycle in which a detach of the same process is in
+       progress, and the detach links or takes a new slot from the slot
+       state of that cycle. A queue count takes the sum of every change of
+       a cycle. A free slot is claimed when a detaching operation starts.
+       Add an assertion that each queue count equals the pages of the
+       queue in chains and parked chains.
+     - ``unit-harq_mgr`` checking every queue count at zero after each
+       final flush, a directed case with a new-data detach in the cycle
+       the walk starts on the same process, and the count assertion on in
+       every run
+     - fixed in the test, the RTL already gives each meeting one outcome: a
+       walk does not start in a detach cycle, a queue count takes a charge
+       and a walked page of one cycle together, and the process engine
+       serves one detaching operation at a time. The three rows are in
+       Where requests meet. ``unit-harq_mgr`` has a directed case for each,
+       which repeats until the meeting is seen in the design, checks every
+       queue count, the free pages and chain membership against the test's
+       model after each walk, and checks every count at zero after each
+       final flush. It passes at 64, 1,024 and 8,192 pages (the last-slot case
+       at 1,024 and 8,192 only). The count is compared after the walks by the
+       testbench, not by an RTL assertion in every cycle

@@ -173,6 +173,20 @@ page that returns to the free list. Pages of a detached chain stay in the
 count until they are actually freed. A queue can therefore never take more
 pages than its quota and never takes pages from another queue.
 
+An APPEND is granted from the count and the free pages of the cycle in which
+the request is decided. Pages of the queue that are parked or still being
+walked count against the quota and are not offered to the APPEND, so a queue
+whose own chain is being walked can be refused where the same request
+decided after the walk gets APPEND. For example, with a quota of 20 pages and
+a 20-page chain of queue 3 detached at cycle t, a 10-page APPEND of queue 3
+decided at t + 5 finds a count of at least 15 and gets NONE, and the later
+blocks of its transport block get NONE because k is above S. A flushed queue
+whose quota equals its flushed pages is refused in the same way until about
+as many cycles have passed as it flushed pages. The outcome depends on how
+many cycles the next-page table was free for the walk, which no port shows,
+so the unit test accepts APPEND or NONE for a request decided while pages of
+its queue are parked.
+
 Prefetch
 --------
 
@@ -447,9 +461,10 @@ count of their queue as they reach the free list.
 
 The walk runs beside the other work of the manager. It frees one page in
 every cycle in which no other operation reads the next-page table, and every
-other operation proceeds as though no walk were running. A reservation
-therefore has the same latency during a walk as without one, and an APPEND
-counts only the pages already on the free list or still in the page counter.
+other operation proceeds as though no walk were running. A reservation that
+finds a free slot therefore has the same latency during a walk as without
+one, and an APPEND counts only the pages already on the free list or still in
+the page counter (see Quotas).
 The unit test answers every reservation within 64 cycles while a flush of
 4,000 pages is walked, where each reservation waited for the whole walk
 before (4,054 cycles, ``make unit-harq_mgr``).
@@ -461,6 +476,18 @@ while a slot is free. A reservation with new data that finds no free slot is
 taken again later, and the other work goes ahead of it meanwhile. At most 16
 slots hold chains with jobs in flight, one per job context, so a slot with
 no jobs always exists while all are in use, and the walk frees it.
+
+Work that would detach while all 17 slots are in use waits longer. A slot is
+freed only when a whole
+chain has been walked, so that work waits for the rest of the chain being
+walked, one page per free table cycle. A single queue flush of 16 processes
+parks 16 chains, and a detaching reservation that follows then takes the
+last slot. The next detaching reservation waits for the walk, and the
+scheduler, which keeps one decision in progress, dispatches nothing
+meanwhile. With chains of 400 pages the unit test measures a new-data
+reservation answered 408 cycles after it was presented (``make
+unit-harq_mgr``, 8,192 pages), and a 1,000-page chain would hold it for at
+least 1,000 cycles.
 
 Pages return to the free list in exactly these cases: a new-data flush, a
 transport-block end with ``crc_ok``, a queue flush, and a failed access. Every
@@ -500,6 +527,12 @@ Where requests meet
      - the work that would detach waits, and other work goes ahead of it until the walk frees a slot
    * - detach of a chain of the process whose parked chain is being walked
      - the new chain takes a slot of its own
+   * - start of the walk on a parked chain and a detach of another chain of the same process
+     - the walk does not start in a cycle with a detach, so the new chain is linked in front of the parked one and both are walked together
+   * - quota charge of an APPEND and a walked page of the same queue
+     - the count takes both changes in the same cycle
+   * - two detaching operations and one open slot
+     - the process engine serves one operation at a time, so the first takes the slot and the other waits for the next slot the walk frees
    * - new-data flush and jobs in flight on the old chain
      - the old jobs keep their pages, combine and store normally, and the old chain is freed after them
    * - queue flush and a job in flight of that queue
@@ -621,6 +654,22 @@ than half of the flushed pages are still parked, and every page must be free
 at the end. The assertions ``pop_of_free_page`` and ``push_of_held_page`` of
 ``gdr_harq_mgr`` check in simulation that no page is handed out while held
 and none is freed twice.
+
+Three directed cases check the meetings on the parked chains. In the first, a
+flush of queue 6 delays the walk of a parked chain of process 2 of queue 7,
+and new data of that process detaches its second chain in the cycle the walk
+would start on the first. In the second, queue 8 appends on 8 processes while
+its own flushed chain is walked, so quota charges and walked pages of one
+queue fall in the same cycle. In the third, a flush of queue 15 parks a chain
+of 5 (1,024 pages) or 40 (8,192 pages) blocks on each of its 16 processes, and
+a transport-block end and six new-data reservations of queue 5 compete for
+each slot the walk frees. The third case does not run at 64 pages, where a
+chain is walked before the flush parks the next. Each case repeats until the
+meeting has been seen in the design and fails when it never occurs. After
+each round every parked chain is walked, each queue count must equal the
+pages of the queue's chains in the test's model, the free pages must equal
+the rest of the pool, and no written page may belong to two chains. Every
+queue count must also be zero after each final flush.
 
 A second part of the same test reports every job to ``ahead_*`` as it is
 posted and to ``gone_*`` as it is reserved or skipped, so the prefetch buffer

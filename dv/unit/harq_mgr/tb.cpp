@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vgdr_harq_mgr.h"
+#include "Vgdr_harq_mgr___024root.h"
 #include "verilated.h"
 #include "../../coverage/gdr_coverage.h"
 
@@ -275,6 +276,7 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) ref_flush(q);
     for (int i = 0; i < 3000; ++i) step();
     stats.expect(top_->free_pages_o == kPages, "all pages free after flush", cycle_, top_->free_pages_o, kPages);
+    for (int q = 0; q < kQueues; ++q) stats.expect(used(q) == 0, "queue count zero after flush", cycle_, q, used(q));
     stats.expect(top_->ahead_pages_o == 0 && top_->ahead_pending_o == 0, "prefetch buffer empty when idle", cycle_,
                  top_->ahead_pages_o, top_->ahead_pending_o);
     for (auto& row : drivers_) {
@@ -375,6 +377,40 @@ class Bench {
     stats.expect(top_->free_pages_o == kPages, "free pages after reset", cycle_, top_->free_pages_o, kPages);
   }
 
+  // quota counts and parked chains of the design, read through public signals
+  long used(int queue) const { return top_->rootp->gdr_harq_mgr__DOT__u_alloc__DOT__used_q[queue]; }
+  uint32_t parked_slots() const { return top_->rootp->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__slot_valid_q; }
+  bool walking() const { return top_->rootp->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_active_q; }
+  long walk_left() const { return top_->rootp->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_count_q; }
+  uint64_t walk_detach_meetings() const { return walk_detach_meetings_; }
+  uint64_t charge_release_meetings() const { return charge_release_meetings_; }
+  uint64_t last_slot_meetings() const { return last_slot_meetings_; }
+
+  // Every parked chain is walked first, so each queue count must equal the pages of the model's
+  // chains of that queue, and the free count the rest of the pool. The written pages of the
+  // chains must all differ.
+  void check_counts(const char* what) {
+    int guard = 0;
+    while ((parked_slots() != 0 || walking()) && guard++ < 4 * kPages + 1000) step();
+    stats.expect(parked_slots() == 0 && !walking(), "parked chains walked", cycle_, parked_slots());
+    long total = 0;
+    for (int q = 0; q < kQueues; ++q) {
+      stats.expect(used(q) == held_[q], what, cycle_, q * 100000L + used(q), held_[q]);
+      total += held_[q];
+    }
+    stats.expect(long(top_->free_pages_o) == kPages - total, "free pages against the model's chains", cycle_,
+                 long(top_->free_pages_o), kPages - total);
+    long chained = 0;
+    for (const auto& row : procs_)
+      for (const auto& p : row)
+        if (p.live) chained += p.stored * p.pages;
+    stats.expect(chained == total, "chain pages against the queue counts of the model", cycle_, chained, total);
+    std::set<uint32_t> pages;
+    for (const auto& [key, page] : page_of_) pages.insert(page);
+    stats.expect(pages.size() == page_of_.size(), "written page in two chains", cycle_, long(pages.size()),
+                 long(page_of_.size()));
+  }
+
   uint64_t cycle() const { return cycle_; }
   uint64_t jobs_done() const { return jobs_done_; }
   uint64_t combines() const { return combines_; }
@@ -433,6 +469,7 @@ class Bench {
   std::map<uint32_t, Word> mem_;
 
   uint64_t jobs_done_ = 0, combines_ = 0, appends_ = 0, refusals_ = 0, errors_ = 0;
+  uint64_t walk_detach_meetings_ = 0, charge_release_meetings_ = 0, last_slot_meetings_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -1159,12 +1196,33 @@ class Bench {
     if (newest) d.busy = false;
   }
 
+  // same-cycle meetings on the parked chains and the quota counts, sampled before the edge
+  void sample_meetings() {
+    const auto* root = top_->rootp;
+    bool detach = root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__detach_i;
+    bool would_start = root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_pick_valid &&
+                       !root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_active_q;
+    bool merge = root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__merge_valid;
+    if (detach && would_start && merge &&
+        root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__merge_slot ==
+            root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_pick) {
+      ++walk_detach_meetings_;
+    }
+    if (root->gdr_harq_mgr__DOT__u_alloc__DOT__charge_valid_i && root->gdr_harq_mgr__DOT__u_alloc__DOT__push_valid_i &&
+        root->gdr_harq_mgr__DOT__u_alloc__DOT__charge_queue_i == root->gdr_harq_mgr__DOT__u_alloc__DOT__push_queue_i) {
+      ++charge_release_meetings_;
+    }
+    uint32_t open = ~root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__slot_valid_q & 0x1ffffu;
+    if (detach && __builtin_popcount(open) == 1 && top_->tb_valid_i && top_->req_valid_i) ++last_slot_meetings_;
+  }
+
   void step() {
     drive_stimulus();
     cycle_drive();
     top_->clk_i = 0;
     top_->eval();
     cycle_observe();
+    sample_meetings();
     top_->clk_i = 1;
     top_->eval();
     ++cycle_;
@@ -1324,6 +1382,125 @@ int main(int argc, char** argv) {
                        during);
     bench.stats.expect(long(bench.free_pages()) == kPages, "every page free after the walk", bench.cycle(),
                        long(bench.free_pages()));
+  }
+  bench.flush_all();
+
+  // The walk would start on the parked chain C1 of process 2 of queue 7 in the cycle in which new
+  // data of that process detaches its chain C2. Queue 6 is flushed first, so the walk of its
+  // chain holds C1 back, and the reservation that detaches C2 is released as that walk ends.
+  // The trials sweep the release point until the two meet.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int x_cbs = kPages >= 1024 ? 8 : 3;
+    const int ncb = 66 * 384;
+    const int small = 2 * kPageLlrs;
+    int trials = 0;
+    for (; trials < 64 && bench.walk_detach_meetings() == 0; ++trials) {
+      int x = bench.post_tx(6, 0, 1, 384, ncb, std::vector<std::vector<int>>(x_cbs, {0, 1}), {}, false);
+      int c1 = bench.post_tx(7, 2, 0, 384, small, {{0, 1}}, {}, false);
+      bench.wait_tx(x, 40000);
+      bench.wait_tx(c1, 40000);
+      bench.check_counts("queue count before the walk meets a detach");
+      bench.hold_reservations(true);
+      int c2 = bench.post_tx(7, 2, 1, 384, small, {{0, 1}}, {}, false);
+      int c3 = bench.post_tx(7, 2, 0, 384, small, {{0, 1}}, {}, true);
+      bench.flush_queue(6);
+      bench.hold_reservations(false);
+      bench.wait_reserved(bench.tx(c2).jobs[0], 1000);
+      bench.hold_reservations(true);
+      int guard = 0;
+      while (bench.walking() && bench.walk_left() > trials % 6 && guard++ < 2000) bench.run(1, directed);
+      bench.hold_reservations(false);
+      for (int t : {c2, c3}) bench.wait_tx(t, 40000);
+      bench.stats.expect(bench.job(bench.tx(c3).jobs[0]).act == kActAppend, "new data after a walk meeting appends",
+                         bench.cycle());
+      bench.check_counts("queue count after the walk meets a detach");
+    }
+    std::printf("harq_mgr %d pages: walk start met a detach of the same process after %d trials\n", kPages, trials);
+    bench.stats.expect(bench.walk_detach_meetings() > 0, "walk start meets a detach of its process", bench.cycle());
+  }
+  bench.flush_all();
+
+  // Queue 8 appends on processes 1 to 8 while its own flushed chain is walked, so quota charges
+  // and page returns of one queue fall in the same cycle, and neither may be lost. Queues 0 to 3
+  // and 9 to 14 stay clear of directed jobs here, because the prefetch part below reports their
+  // jobs in ring order from reset.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int y_cbs = kPages >= 1024 ? 40 : 3;
+    const int ncb = 66 * 384;
+    int rounds = 0;
+    for (; rounds < 16 && (bench.charge_release_meetings() < 4 || rounds < 2); ++rounds) {
+      int y = bench.post_tx(8, 0, 1, 384, ncb, std::vector<std::vector<int>>(y_cbs, {0}), {}, false);
+      bench.wait_tx(y, 400000);
+      bench.hold_reservations(true);
+      std::vector<int> small;
+      for (int proc = 1; proc <= 8; ++proc)
+        small.push_back(bench.post_tx(8, proc, rounds & 1, 384, kPageLlrs, {{0}, {0}}, {}, proc % 2 == 0));
+      bench.flush_queue(8);
+      bench.hold_reservations(false);
+      for (int t : small) bench.wait_tx(t, 40000);
+      bench.check_counts("queue count after charges meet page returns");
+    }
+    std::printf("harq_mgr %d pages: %llu cycles with a charge and a page return of one queue in %d rounds\n", kPages,
+                (unsigned long long)bench.charge_release_meetings(), rounds);
+    bench.stats.expect(bench.charge_release_meetings() > 0, "charge meets a page return of its queue",
+                       bench.cycle());
+  }
+  bench.flush_all();
+
+  // Queue 15 parks one chain on each of its 16 processes, so the flush leaves at most one slot
+  // open while the walk frees them in turn. Six new-data reservations of queue 5 and a
+  // transport-block end of queue 5 then compete for each slot the walk frees. The end follows a
+  // held write-back, released earlier in each attempt, until the two meet. The 64-page build walks
+  // a chain faster than the flush parks the next, so the case runs at 1,024 and 8,192 pages.
+  if (kPages >= 1024) {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int z_cbs = kPages >= 8192 ? 40 : 5;
+    const int ncb = 66 * 384;
+    const int small = 2 * kPageLlrs;
+    int attempts = 0;
+    uint64_t longest = 0;
+    for (; attempts < 10 && bench.last_slot_meetings() == 0; ++attempts) {
+      std::vector<int> zs;
+      for (int proc = 0; proc < kProcs; ++proc)
+        zs.push_back(bench.post_tx(15, proc, 1, 384, ncb, std::vector<std::vector<int>>(z_cbs, {0}), {}, false));
+      std::vector<int> firsts;
+      for (int proc = 1; proc <= 7; ++proc) firsts.push_back(bench.post_tx(5, proc, 0, 384, small, {{0, 1}}, {}, false));
+      for (int t : zs) bench.wait_tx(t, 400000);
+      for (int t : firsts) bench.wait_tx(t, 40000);
+      bench.check_counts("queue count before the last slot is contested");
+      int ends = bench.post_tx(5, 1, 0, 384, small, {{}, {0, 1}}, {}, true);
+      bench.hold_write_back(bench.tx(ends).jobs[1]);
+      bench.wait_reserved(bench.tx(ends).jobs[1], 1000);
+      bench.hold_reservations(true);
+      bench.release_write_back();
+      bench.run(150 + 25 * attempts, directed);
+      bench.flush_queue(15);
+      bench.run(60, directed);
+      std::vector<int> fresh;
+      for (int proc = 2; proc <= 7; ++proc) fresh.push_back(bench.post_tx(5, proc, 1, 384, small, {{0, 1}}, {}, false));
+      bench.hold_reservations(false);
+      bench.wait_tx(ends, 400000);
+      for (int t : fresh) {
+        bench.wait_tx(t, 400000);
+        const Job& j = bench.job(bench.tx(t).jobs[0]);
+        longest = std::max<uint64_t>(longest, j.rsp_cycle - j.req_cycle);
+        bench.stats.expect(j.act == kActAppend, "new data after the last slot appends", bench.cycle(), t);
+      }
+      bench.check_counts("queue count after the last slot is contested");
+    }
+    std::printf("harq_mgr %d pages: detaching operations met on the last open slot after %d attempts, "
+                "longest new-data reservation %llu cycles\n",
+                kPages, attempts, (unsigned long long)longest);
+    bench.stats.expect(bench.last_slot_meetings() > 0, "detaching operations meet on the last open slot",
+                       bench.cycle());
   }
   bench.flush_all();
 

@@ -19,7 +19,7 @@ unit-harq_mgr: $(HARQ_MGR_BINS)
 
 $(HARQ_MGR_BUILD)/%/Vgdr_harq_mgr: $(HARQ_MGR_RTL) $(HARQ_MGR_TB) $(HARQ_MGR_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 4 -Wall --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique \
 	  -Irtl --top-module gdr_harq_mgr -GPAGE_COUNT=$* \
 	  -CFLAGS "$(HARQ_MGR_OPT) -DTB_PAGES=$*" \
 	  --Mdir $(@D) -o Vgdr_harq_mgr \
