@@ -554,7 +554,10 @@ review and the model is not kept in the project.
        and 1, each with 4-page and 10-page retransmissions, LA within 5%
        of IN; ``unit-harq_mgr`` weights 255 and 1 checking that the
        weight-1 job is read no earlier than its predicted dispatch allows
-     - open: not changed. ``make throughput`` results are in the README
+     - open: not changed. ``make throughput`` (weights of its three mixes,
+       not the weights of this finding) gives LA within 5% of IN in every
+       mix after the free-walk change (0.1%, -0.2% and 1.3%). The runs with
+       weights 4,1,1,1,1,1,1,1 and 255,1 were not made
 
    * - R4-4
      - An entry waiting in step 1 stops the lookahead of every queue. The

@@ -124,7 +124,7 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.586 / 0.8% | `make throughput` |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.577 / 1.3% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
@@ -180,9 +180,14 @@ which the test runner reads so they do not fail CI.
    queue now holds at most its weight's share of the buffer pages (at least
    one job), but the LA-versus-IN runs with unequal weights were not made.
    A parked chain is freed beside the other work of the HARQ manager
-   (R3-3), and work that would detach a chain waits while all 17
-   parked-chain slots are in use, a case no test reaches. The LA top tests
-   and `make throughput` were not run after these changes.
+   (R3-3), but work that would detach a chain waits while all 17
+   parked-chain slots are in use, and the scheduler dispatches nothing
+   meanwhile (fourth review, R4-2). After a 16-process flush of 400-page
+   chains `make unit-harq_mgr` measures a new-data reservation answered
+   after 408 cycles, and a longer chain holds it longer. An APPEND of a
+   queue whose own chain is being walked is refused until enough of its
+   pages have been walked (R4-1), so the outcome depends on walk progress
+   that no port shows. R4-3 and R4-4 are not addressed.
 7. No unit layout has finished (`make pnr`, `doc/timing.rst`); the runs were
    stopped before they ended. Five units
    are laid out at reduced sizes because they exceed 40,000 cells (engine
