@@ -131,6 +131,10 @@ starts a flush:
    set. Descriptors posted from then on are fetched normally, and their
    completions carry their own ring index.
 
+The job identity of the first descriptor fetched after a flush keeps its own
+ring slot, so the slots of the queue's jobs skip the dropped descriptors. Units
+that follow a queue's jobs by ring slot restart at that job.
+
 A flush request during a flush restarts it.
 
 Interrupts

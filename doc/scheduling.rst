@@ -14,6 +14,16 @@ Parsed jobs arrive on ``job_*`` in ring order for each queue, with any
 interleaving across queues. ``job_ready_o`` is high from the first cycle after
 reset release. A queue stores at most 32 jobs, one per ring slot.
 
+A flush breaks the ring order once. The descriptors it drops are never parsed,
+so the first job of the queue accepted after ``flush_active_i`` was high may
+sit several ring slots past the previous job. The queue stores no job at that
+point, because a flush ends only after every fetched job of the queue has
+completed. The scheduler therefore restarts the queue head at the slot of that
+job, and in the look-aside build the order of the LLR prefetch requests as
+well. Every other job must arrive in the slot that follows the previous job of
+its queue. ``unit-sched`` checks the restart with a flushed queue whose next
+jobs arrive two slots further on.
+
 Each queue presents exactly one job, its head: the oldest job that is neither
 retired nor dispatched. A later job of the same queue waits even when its LLRs
 are complete. Every dispatch and every retirement of a queue therefore takes

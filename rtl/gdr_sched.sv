@@ -86,6 +86,8 @@ module gdr_sched
   gdr_status_e                         retire_status_q    [NUM_QUEUES];
   logic             [  NUM_QUEUES-1:0] considered;
   logic             [  NUM_QUEUES-1:0] backlog;
+  logic             [  NUM_QUEUES-1:0] resync_q;
+  logic                                job_resync;
 
   // job and llr records
   logic                                job_take;
@@ -165,6 +167,26 @@ module gdr_sched
 
   assign job_ready_o = ready_q;
   assign job_take = job_valid_i && ready_q;
+
+  // A flush drops descriptors that were never fetched, so the first job after it may skip ring
+  // slots. Every earlier job of the queue has completed by then, and the head restarts at the
+  // slot of that job. Jobs parsed during the flush were fetched before it and need no restart.
+  assign job_resync = job_take && resync_q[job_i.jid.queue] && !flush_active_i[job_i.jid.queue]
+                      && (count_q[job_i.jid.queue] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (flush_active_i[q]) begin
+          resync_q[q] <= 1'b1;
+        end else if (job_take && (job_i.jid.queue == QUEUE_W'(q))) begin
+          resync_q[q] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // A completion that crosses the release of its own job is stale, so it is dropped here.
   assign llr_done_ok = llr_done_valid_i && !(pool_free_valid_o && (pool_free_jid_o == llr_done_jid_i));
@@ -283,6 +305,9 @@ module gdr_sched
         head_valid_q[take_queue] <= 1'b0;
         base_q[take_queue] <= base_q[take_queue] + 1'b1;
         llr_done_q[take_jid] <= 1'b0;
+      end
+      if (job_resync) begin
+        base_q[job_i.jid.queue] <= job_i.jid.slot;
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [QUEUE_JOBS_W-1:0] count;
@@ -433,6 +458,7 @@ module gdr_sched
         .flush_active_i        (flush_active_i),
         .job_valid_i           (job_take),
         .job_jid_i             (job_i.jid),
+        .job_resync_i          (job_resync),
         .job_ok_i              (job_i.status == ST_OK),
         .job_addr_i            (job_i.llr_addr),
         .job_beats_i           (job_i.beats),
@@ -460,7 +486,7 @@ module gdr_sched
 
     logic unused_fetch;
     assign unused_fetch = ^{fetch_req_ready_i, release_valid, release_pages, load_release_valid,
-                            load_release_queue, load_release_pages};
+                            load_release_queue, load_release_pages, job_resync};
   end
 
   // One decision at a time is enough because the front end spends far longer on each job.
@@ -610,22 +636,32 @@ module gdr_sched
       for (int q = 0; q < NUM_QUEUES; q++) begin
         expect_slot_q[q] <= '0;
       end
-    end else if (register_valid_o && register_ready_i) begin
-      expect_slot_q[register_o.job.jid.queue] <= register_o.job.jid.slot + 1'b1;
+    end else begin
+      if (register_valid_o && register_ready_i) begin
+        expect_slot_q[register_o.job.jid.queue] <= register_o.job.jid.slot + 1'b1;
+      end
+      if (job_resync) begin
+        expect_slot_q[job_i.jid.queue] <= job_i.jid.slot;
+      end
     end
   end
 
   assign order_ok = (register_o.job.jid.slot == expect_slot_q[register_o.job.jid.queue]);
 
   `GDR_ASSERT(register_in_queue_order, (register_valid_o && register_ready_i) |-> order_ok)
-  `GDR_ASSERT(
-      arrival_in_queue_order,
-      job_take |-> (job_i.jid.slot == SLOT_W'(base_q[job_i.jid.queue] + count_q[job_i.jid.queue])))
+
+  logic [SLOT_W-1:0] arrival_slot;
+
+  assign arrival_slot = SLOT_W'(base_q[job_i.jid.queue] + count_q[job_i.jid.queue]);
+
+  `GDR_ASSERT(arrival_in_queue_order,
+              (job_take && !job_resync) |-> (job_i.jid.slot == arrival_slot))
 `endif
 
   `GDR_ASSERT(arrival_has_room,
               job_take |-> (count_q[job_i.jid.queue] != QUEUE_JOBS_W'(RING_SLOTS)))
   `GDR_ASSERT(rsp_only_when_waiting, harq_rsp_valid_i |-> harq_rsp_take)
+  `GDR_ASSERT(resync_not_on_take, job_resync |-> !(take && (take_queue == job_i.jid.queue)))
   `GDR_ASSERT(dispatch_eligible, (take && !retire_any) |-> eligible_q[take_queue])
   `GDR_ASSERT(retire_one_hot, $onehot0(retire_grant))
   `GDR_ASSERT_HOLD(harq_hold, harq_req_valid_o, harq_req_ready_i, harq_req_o)

@@ -15,6 +15,7 @@ module gdr_sched_fetch
     // parsed job, accepted by the scheduler
     input logic                      job_valid_i,
     input gdr_jid_t                  job_jid_i,
+    input logic                      job_resync_i,
     input logic                      job_ok_i,
     input logic     [    ADDR_W-1:0] job_addr_i,
     input logic     [JOB_BEAT_W-1:0] job_beats_i,
@@ -186,6 +187,9 @@ module gdr_sched_fetch
         cache_slot_q[refill_queue] <= next_slot_q[refill_queue];
         next_slot_q[refill_queue]  <= next_slot_q[refill_queue] + 1'b1;
       end
+      if (job_resync_i) begin
+        next_slot_q[job_jid_i.queue] <= job_jid_i.slot;
+      end
       if (refill_back_q) begin
         cache_busy_q[refill_back_queue_q] <= 1'b0;
         cache_valid_q[refill_back_queue_q] <= 1'b1;
@@ -275,6 +279,15 @@ module gdr_sched_fetch
       head_fetched_o[q] = fetched_q[{QUEUE_W'(q), head_slot_i[q]}];
     end
   end
+
+`ifndef SYNTHESIS
+  logic resync_queue_empty;
+
+  assign resync_queue_empty = (left_q[job_jid_i.queue] == '0) && !cache_valid_q[job_jid_i.queue]
+                              && !cache_busy_q[job_jid_i.queue];
+
+  `GDR_ASSERT(resync_when_empty, job_resync_i |-> resync_queue_empty)
+`endif
 
   `GDR_ASSERT(take_only_considered, take_valid_i |-> considered_o[take_jid_i.queue])
   `GDR_ASSERT(issue_only_free, issue |-> out_free)

@@ -65,7 +65,8 @@ struct JobSpec {
   int llr_delay = 0;
   int cb_index = 0;  // block of its transport block
   uint64_t not_before = 0;  // earliest cycle the parser presents the job
-  int jid() const { return queue * kSlots + (seq % kSlots); }
+  int skip = 0;  // ring slots dropped by flushes ahead of this job
+  int jid() const { return queue * kSlots + ((seq + skip) % kSlots); }
   int beats() const { return (e + 31) / 32; }
 };
 
@@ -155,6 +156,15 @@ class Bench {
     flush_cycle_ = cycle_;
   }
 
+  // the flush of queue q ends having dropped descriptors that were never parsed, so the jobs
+  // added from now on sit that many ring slots further on
+  void end_flush(int q, int dropped) {
+    flush_mask &= ~(1u << q);
+    flush_expected = flush_mask != 0;
+    slot_skip_[q] += dropped;
+    fetched_[q] = jobs[q].size();
+  }
+
   std::vector<JobSpec> jobs[kQueues];
   size_t next_submit[kQueues] = {};
   std::vector<Record> registered[kQueues];
@@ -178,6 +188,7 @@ class Bench {
 
   void add_job(JobSpec spec) {
     spec.seq = int(jobs[spec.queue].size());
+    spec.skip = slot_skip_[spec.queue];
     spec.tag = uint32_t(spec.queue << 24 | spec.seq);
     jobs[spec.queue].push_back(spec);
   }
@@ -694,8 +705,7 @@ class Bench {
   bool slot_clear(int q, size_t n) {
     // the slot of job n is free once job n - 32 left its slot and its engine
     if (n < size_t(kSlots)) return true;
-    int jid = q * kSlots + int(n % kSlots);
-    return dispatched_.count(jid) == 0;
+    return dispatched_.count(jobs[q][n].jid()) == 0;
   }
 
   void observe() {
@@ -878,6 +888,7 @@ class Bench {
   std::deque<Event> readouts_[kEngines];
   std::deque<Event> slot_free_queue_;
   size_t fetched_[kQueues] = {};
+  int slot_skip_[kQueues] = {};
   std::vector<uint64_t> accepted_at_[kQueues];
   std::vector<std::pair<uint64_t, int>> first_parsed_[kQueues];
   uint64_t last_start_[kEngines] = {};
@@ -1055,6 +1066,40 @@ void test_flush(uint32_t seed, Stats& total) {
   bench.flush_expected = true;
   bench.run_until_done(400000);
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the flush run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// descriptors dropped by a flush leave a gap in the ring slots of the next parsed jobs
+void test_flush_gap(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  for (int i = 0; i < 6; ++i) {
+    JobSpec spec = plain(bench.rng(), 5);
+    spec.llr = Llr::kNever;
+    bench.add_job(spec);
+  }
+  for (int i = 0; i < 20; ++i) bench.add_job(plain(bench.rng(), 9));
+  bench.reset();
+  for (int i = 0; i < 3000; ++i) bench.step();
+  bench.flush(1u << 5);
+  for (int i = 0; i < 200000 && bench.completed(5) < 6; ++i) bench.step();
+  bench.stats.expect(bench.completed(5) == 6, bench.cycle(), "flushed jobs retired", long(bench.completed(5)));
+  for (int i = 0; i < 50; ++i) bench.step();
+
+  const int dropped = 2;
+  bench.end_flush(5, dropped);
+  for (int i = 0; i < 8; ++i) bench.add_job(plain(bench.rng(), 5));
+  bench.run_until_done(400000);
+  for (size_t n = 6; n < bench.registered[5].size(); ++n) {
+    const Record& record = bench.registered[5][n];
+    bench.stats.expect(record.jid == 5 * kSlots + int(n) + dropped, bench.cycle(), "ring slot after the gap",
+                       record.jid, 5 * kSlots + int(n) + dropped);
+    bench.stats.expect(record.status == kOk, bench.cycle(), "job after the gap completes", record.status);
+  }
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the flush-gap run");
   total.checks += bench.stats.checks;
   total.mismatches += bench.stats.mismatches;
 }
@@ -1312,6 +1357,7 @@ int main(int argc, char** argv) {
   test_flush_loaded(seed + 10, total);
   test_mixed(seed + 2, total);
   test_flush(seed + 3, total);
+  test_flush_gap(seed + 12, total);
   test_start_choice(seed + 4, total);
   test_tb_pair(seed + 11, total);
   std::printf("unit-sched%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",

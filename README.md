@@ -280,15 +280,15 @@ which the test runner reads so they do not fail CI.
     FIFO. `gatesim-top-la-test` (one harness test on the netlist) has not
     been run, because its Verilator build did not finish on the loaded
     machine, and the inline top has no netlist check.
-21. `top-la-spec_flush_doorbell` and `top-in-spec_flush_doorbell` fail.
-    Queue 0 is flushed while it decodes three jobs, two descriptors are
-    posted during the flush and dropped as the interface specifies, and one
-    more is posted after flush done. That descriptor (ring index 5) fires
-    `arrival_in_queue_order` in `gdr_sched` on both builds and
-    `accept_in_order` in the HARQ prefetch ahead of dispatch (LA). Run on with
-    `--keep-going`, LA writes to host address 0 and both builds hang. The
-    interface says that descriptors posted after flush done are fetched
-    normally, so a doorbell during a flush leaves the queue unusable.
+21. `top-la-spec_flush_doorbell` fails. Queue 0 is flushed while it
+    decodes three jobs, two descriptors are posted during the flush and
+    dropped as the interface specifies, and one more is posted after flush
+    done. That descriptor keeps its ring slot (5), two past the last job of
+    the queue. The scheduler restarts the queue at that slot, and the test
+    passes on IN, but the HARQ prefetch ahead of dispatch (`gdr_harq_ahead`)
+    still expects slot 3, so `accept_in_order` and `hint_matches_pick` fire.
+    Run on with `--keep-going`, the job completes `OK` at ring index 5 and
+    no other check fails.
 22. `top-la-spec_registers` fails. `HARQ_BASE_LO` is specified as 32
     read-write bits without an alignment rule, but holding a value that is
     not a multiple of 32 fires the `base_aligned` assertion of
