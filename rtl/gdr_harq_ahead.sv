@@ -99,6 +99,7 @@ module gdr_harq_ahead
   // jobs of each queue not yet picked
   logic [SLOT_W-1:0] next_slot_q[NUM_QUEUES];
   logic [WAITING_W-1:0] waiting_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] resync_q;
   logic [QUEUE_W-1:0] rr_q;
   logic [ENT_W:0] queue_count_q[NUM_QUEUES];
   logic pick_pend_q;
@@ -287,7 +288,13 @@ module gdr_harq_ahead
     logic count_bind;
     logic count_release;
 
+    logic resync_here;
+
     assign accept_here = accept_valid_i && (accept_i.jid.queue == QUEUE_W'(queue));
+    // A flush drops descriptors that were never fetched, so the first job after it may skip ring
+    // slots. The queue has no waiting job then, and its order restarts at that job's slot.
+    assign resync_here = accept_here && resync_q[queue] && !flush_active_i[queue]
+                      && (waiting_q[queue] == '0);
     // a job picked now, or leaving before it was picked, moves the queue on
     assign leave_here = (pick && (pick_queue == QUEUE_W'(queue)))
                      || (gone_valid_i && (gone_jid_i.queue == QUEUE_W'(queue))
@@ -324,20 +331,29 @@ module gdr_harq_ahead
         next_slot_q[queue] <= '0;
         waiting_q[queue] <= '0;
         queue_count_q[queue] <= '0;
+        resync_q[queue] <= 1'b0;
       end else begin
         queue_count_q[queue] <= queue_count_q[queue] + (ENT_W + 1)'(count_up)
                               - (ENT_W + 1)'(count_bind) - (ENT_W + 1)'(count_release);
-        if (leave_here) begin
+        if (resync_here) begin
+          next_slot_q[queue] <= accept_i.jid.slot;
+        end else if (leave_here) begin
           next_slot_q[queue] <= next_slot_q[queue] + 1'b1;
+        end
+        if (flush_active_i[queue]) begin
+          resync_q[queue] <= 1'b1;
+        end else if (accept_here) begin
+          resync_q[queue] <= 1'b0;
         end
         waiting_q[queue] <= waiting_q[queue] + WAITING_W'(accept_here) - WAITING_W'(leave_here);
       end
     end
 
     // jobs arrive and leave in ring order
-    `GDR_ASSERT(
-        accept_in_order,
-        accept_here |-> (accept_i.jid.slot == SLOT_W'(next_slot_q[queue] + waiting_q[queue])))
+    `GDR_ASSERT(accept_in_order,
+                (accept_here && !resync_here)
+        |-> (accept_i.jid.slot == SLOT_W'(next_slot_q[queue] + waiting_q[queue])))
+    `GDR_ASSERT(resync_not_on_leave, resync_here |-> !leave_here)
     `GDR_ASSERT(waiting_bounded, waiting_q[queue] <= WAITING_W'(RING_SLOTS))
     `GDR_ASSERT(queue_count_matches, queue_count_q[queue] == queue_entries[queue])
   end
