@@ -46,47 +46,56 @@ Whole tops
 ----------
 
 A whole top is flattened and synthesized in one Yosys run by the same script
-as a unit. On this machine, which is shared with other builds and a layout
-run, one top takes about 80 minutes of Yosys and 6.2 GB at its peak, and the
-timing run another 18 minutes and 5.6 GB. Only one top is run at a time.
+as a unit. On this machine, which is shared with other builds and layout
+runs, one top takes 45 to 65 minutes of Yosys and 6.2 GB at its peak, and the
+timing run another 15 to 35 minutes and 5.6 GB. Only one top is run at a
+time. The target prints the twenty worst endpoints in order of slack.
 
 .. list-table::
    :header-rows: 1
 
    * - top
-     - parameters
+     - RTL
      - cells
+     - flip-flops
      - macros
      - worst slack (ps)
      - target
-   * - ``gdr_top_la``
-     - LANES=96
+   * - ``gdr_top_la``, LANES=96
+     - first run, before the fixes below
      - 1,193,719
+     - 148,185
      - 1,330 (1,128 fakeregfile_128x64, 202 fakeregfile_64x64)
      - -951
      - ``make synth-top-la``
-   * - ``gdr_top_in``
-     - LANES=96, HARQ_BYTES=262144
-     - not reached
-     - not reached
-     - not reached
+   * - ``gdr_top_la``, LANES=96
+     - second run, with the engine read select, scheduler, LLR-pool and HARQ
+       changes
+     - 1,255,751
+     - 158,198
+     - 1,382 (1,180 fakeregfile_128x64, 202 fakeregfile_64x64)
+     - -179
+     - ``make synth-top-la``
+   * - ``gdr_top_in``, LANES=96, HARQ_BYTES=262144
+     - before the fixes below
+     - 1,208,232
+     - 147,842
+     - 1,271 (32 fakeram7_256x256, 1,044 fakeregfile_128x64, 195
+       fakeregfile_64x64)
+     - -293
      - ``make synth-top-in``
 
-The LA cells include 148,185 flip-flops. The first timing run of LA was
-stopped inside ``repair_design``, because the free memory of the machine fell
-below 2.5 GB while the IN synthesis and a layout run were also active. IN
-was stopped at the same moment, after 30 minutes in Yosys, in the coarse
-optimization before technology mapping, and has not been run again. The LA
-timing run was then repeated alone on the same netlist, by calling
-``syn/sta_unit.tcl`` with ``GDR_TOP=gdr_top_la`` as the second step of
-``make synth-top-la`` does. It buffered 292,910
-nets with 171,587 buffers in 18 minutes at 5.6 GB and reported a worst slack
-of -951 ps. The worst slack before buffering (-214 ns) is set by
-high-fanout nets and says nothing about logic depth.
+The second LA run was made on the RTL that followed the engine read-select
+fix, the scheduler fetch-stage, retire-pick and pool-release changes and the
+HARQ free-walk and prefetch-share changes. It predates the lane-array
+summary select of the engine, the restart of a queue's order after a flush,
+and the 32-byte alignment of the HARQ base register. The IN run was made on
+the RTL before all of these. Neither top has been run on the final RTL.
 
-The twenty worst endpoints of LA all lie in the scheduler's fetch stage
-(``u_core.u_sched.g_fetch.u_fetch``) and start at its ``fetch_req_o``
-register:
+The report keeps the worst 1,000 endpoints of the clock, and in each run
+every one of them is negative, so the number of failing endpoints is not
+known. The worst path of each pair of units among them, in the second LA
+run, is:
 
 .. list-table::
    :header-rows: 1
@@ -94,131 +103,63 @@ register:
    * - start
      - end
      - slack (ps)
-   * - ``fetch_req_o[5]``
-     - ``pages_q[119]``
-     - -951
-   * - ``fetch_req_o[5]``
-     - ``pages_q[118]``
-     - -950
-   * - ``fetch_req_o[5]``
-     - ``pages_q[159]``
-     - -944
-   * - ``fetch_req_o[5]``
-     - ``pages_q[9]``
-     - -943
-   * - ``fetch_req_o[5]``
-     - ``pages_q[48]``
-     - -942
-   * - ``fetch_req_o[5]``
-     - ``pages_q[39]``
-     - -942
-   * - ``fetch_req_o[5]``
-     - ``pages_q[158]``
-     - -941
-   * - ``fetch_req_o[5]``
-     - ``pages_q[8]``
-     - -940
-   * - ``fetch_req_o[5]``
-     - ``pages_q[28]``
-     - -940
-   * - ``fetch_req_o[5]``
-     - ``pages_q[38]``
-     - -940
-   * - ``fetch_req_o[5]``
-     - ``pages_q[49]``
-     - -939
-   * - ``fetch_req_o[5]``
-     - ``pages_q[59]``
-     - -939
-   * - ``fetch_req_o[5]``
-     - ``pages_q[29]``
-     - -937
-   * - ``fetch_req_o[5]``
-     - ``pages_q[89]``
-     - -936
-   * - ``fetch_req_o[5]``
-     - ``pages_q[58]``
-     - -936
-   * - ``fetch_req_o[5]``
-     - ``pages_q[129]``
-     - -935
-   * - ``fetch_req_o[5]``
-     - ``pages_q[109]``
-     - -935
-   * - ``fetch_req_o[5]``
-     - ``pages_q[148]``
-     - -934
-   * - ``fetch_req_o[5]``
-     - ``pages_q[79]``
-     - -934
-   * - ``fetch_req_o[5]``
-     - ``pages_q[88]``
-     - -933
+   * - ``u_axi_rd.addr_q`` (64-bit burst address)
+     - ``u_axi_rd.addr_q``
+     - -179
+   * - ``u_core.u_regs.harq_base_q``
+     - ``u_harq_axi.u_aw.mem_q`` (base plus word address)
+     - -164
+   * - ``u_axi_wr.cpl_addr_q`` (64-bit completion address)
+     - ``u_axi_wr.cpl_addr_q``
+     - -136
+   * - ``u_core.u_sched.cur_job_q``
+     - ``u_core.u_sched.u_dwrr.engine_q``
+     - -129
+   * - ``gdr_ldpc_sched.head_q`` (write select, both engines)
+     - ``write_pos_q``, ``write_slot_q``, ``pending_q``
+     - -124
+   * - ``u_core.u_sched.u_dwrr.fe_q``
+     - ``u_core.u_sched.u_dwrr.fe_q``
+     - -104
+   * - ``u_core.u_out_packer.u_order.release_last_q``
+     - ``rel_cpl_q``, ``rel_entry_q``, ``harq_seen_q``
+     - -101
+   * - ``u_core.u_sched.u_dwrr.correction_q``
+     - ``u_core.u_sched.u_dwrr.engine_q``
+     - -88
+   * - ``u_core.u_sched.g_fetch.u_fetch.fetch_req_o``
+     - ``u_core.u_llr_pool.u_share.resv_q``
+     - -74
+   * - ``gdr_ldpc_lane_array.write_slot_q``
+     - ``write_q``
+     - -72
 
-The report keeps the worst 1,000 endpoints of the clock, and every one of
-them is below -453 ps, so the number of failing endpoints is not known. The
-worst path of each pair of registers among them is:
+The three 64-bit address paths did not fail in the unit runs of
+``gdr_axi_rd``, ``gdr_axi_wr`` and ``gdr_harq_axi`` (+180, +196 and +515
+ps), where the base is an input port with no delay. In the top the base comes from a
+register through the read mux of ``gdr_regs``, and the add carries across
+all 64 bits. Registering the base-plus-offset sum once per descriptor or
+burst, with the low bits added per beat, removes them. The engine's write
+select and lane-array paths match the engine run (see Engine), where the
+lane-array path was fixed after this top run. The scheduler's deficit update
+is the path of the unit run (``make synth-unit-gdr_sched``, +69 ps). The
+output packer's release path is also the worst path of its unit run, at
++252 ps, and loses 353 ps in the top. None of these was worked on after the second LA run, so the
+150 ps margin is missed in every one of them, and both tops miss timing.
 
-.. list-table::
-   :header-rows: 1
+In the IN run every one of the worst 1,000 endpoints lies in the engine's
+read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
+-293 ps in engine 0), which the second LA run no longer shows, and the
+engine's write select follows at -180 ps.
 
-   * - unit
-     - start
-     - end
-     - slack (ps)
-   * - ``gdr_sched_fetch``
-     - ``fetch_req_o``
-     - ``pages_q``
-     - -951
-   * - ``gdr_harq_mgr`` to ``gdr_harq_axi``
-     - ``u_harq_mgr.u_pf_order.rd_ptr_q``
-     - ``u_harq_axi.rd_byte_q``
-     - -895
-   * - ``gdr_harq_wb`` to ``gdr_harq_axi``
-     - ``u_harq_mgr.u_wb.out_q``
-     - ``u_harq_axi.a_byte_q``
-     - -672
-   * - ``gdr_sched_fetch``
-     - ``fetch_req_o``
-     - ``fetched_q``
-     - -646
-   * - ``gdr_sched_fetch``
-     - ``fetch_req_o``
-     - ``considered_q``
-     - -613
-   * - ``gdr_sched`` to ``gdr_llr_pool``
-     - ``u_sched.pool_free_valid_o``
-     - ``u_llr_pool.resv_q``
-     - -578
-   * - ``gdr_sched_fetch``
-     - ``fetch_req_o``
-     - ``fetch_req_o``, ``fetch_req_valid_o``
-     - -546
-   * - ``gdr_ldpc_sched`` (both engines)
-     - ``read_slot_q``
-     - ``pending_slot_q``, ``pending_pos_q``
-     - -501
-   * - ``gdr_queue_mgr``
-     - ``u_fetch.g_bus.sel_queue_q``
-     - ``outstanding_q``, ``desc_ci_q``
-     - -495
-
-The engine path (``gdr_ldpc_sched``, read slot to pending write slot) did
-not show in the engine run of that time (+300 ps), because the engine was
-timed without the buffering step. It has been shortened since (see Engine).
-The paths that end in the HARQ card-memory back end were the 64-bit
-byte-address additions that failed in that unit alone as well. They have been
-shortened since (see Fixes), and the whole top has not been run again. The paths between the HARQ manager and its back end
-were measured afterwards in a synthesis of the two together (see HARQ
-manager and back end).
-
-The scheduler's fetch stage, the release into the LLR pool and the queue
-manager's fetch pick have also been changed since (see Fixes) and were
-measured only in the look-aside unit runs. In the top, the fetch stage's paths
-began at its request register because the pool's ready, which is formed from
-the request's tag and share, was part of the issue decision. The unit runs
-drive that ready from an input and show the same logic from the cached job
-onward.
+The first LA run was stopped once inside ``repair_design`` for lack of
+memory and repeated alone on the same netlist. Its worst paths were in the
+scheduler's fetch stage (``fetch_req_o`` to ``pages_q``, -951 ps, and to
+``fetched_q``, ``considered_q`` and its own request, -646 to -546 ps), the
+HARQ manager to its back end (-895 and -672 ps), the scheduler's release
+into the LLR pool (-578 ps), the engine's read select (-501 ps) and the queue
+manager's fetch pick (-495 ps). Every one of these is above -75 ps in the
+second run, and the fixes are described under Fixes and Engine.
 
 Engine
 ------
