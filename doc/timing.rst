@@ -884,14 +884,13 @@ the virtual clock with 1,000 ps of latency.
 Layout results
 --------------
 
-No unit has finished its layout. The runs below were stopped before they
-ended, so the table gives the stage reached and the last figures the flow
-printed. Figures after
-global routing use parasitics estimated from the global routes and are the
-worse of the two corners. They are not sign-off figures, and the target of
-every unit (all nets routed, no router DRC or antenna violation, no negative
-setup or hold slack at either corner) is open until ``syn/pnr/report.py``
-prints ``met`` for it.
+No unit has finished its layout. The table gives, per unit, the stage each
+run reached and the last figures the flow printed. Figures after clock-tree
+synthesis and global routing use estimated parasitics and are the worse of
+the two corners. They are not sign-off figures, and the target of every unit
+(all nets routed, no router DRC or antenna violation, no negative setup or
+hold slack at either corner) is open until ``syn/pnr/report.py`` prints
+``met`` for it.
 
 .. list-table::
    :header-rows: 1
@@ -902,19 +901,30 @@ prints ``met`` for it.
      - last figures
    * - ``gdr_regs``
      - ``make pnr-regs``
-     - stopped at 60% of the first detailed-routing pass (4,292 violations)
-     - after global routing: setup +491 ps, hold +29 ps, no antenna
-       violation, 39,146 cells after buffering
+     - First run stopped at 60% of the first detailed-routing pass. Second
+       run killed by the kernel for lack of memory in detailed routing (6.9
+       GB at its peak, with a whole-top synthesis beside it), then resumed
+       from global routing, and still in the second detailed-routing pass
+       when these figures were taken: 9,509 violations after the first pass.
+     - after global routing: setup +417 ps (+491 in the first run), total
+       negative slack 0, setup skew 30 ps
    * - ``gdr_harq_sram``
      - ``make pnr-harq_sram``
-     - second layout stopped in global placement
-     - first layout after clock-tree synthesis: setup -984 ps, hold +0.04 ps
-   * - ``gdr_harq_mgr``, ``gdr_llr_pool``
-     - ``make pnr-harq_mgr``, ``make pnr-llr_pool``
-     - not started
+     - First run (port latency 0) stopped in global routing. Second run (port
+       latency 1,000 ps) stopped after 75 minutes of global routing, which
+       was still removing overflow (iteration 13 of 30).
+     - second run after clock-tree synthesis: setup -819 ps, total -313 ns,
+       hold not repaired at the outputs (-214 ps); first run -984 ps
+   * - ``gdr_harq_mgr``, ``gdr_llr_pool``, ``gdr_ldpc_core``
+     - ``make pnr-harq_mgr``, ``make pnr-llr_pool``, ``make pnr-ldpc_core``
+     - not started, to leave memory to the runs above
      - none
-   * - ``gdr_out_packer``, ``gdr_ldpc_core``, ``gdr_rate_recovery``
-     - ``make pnr-out_packer``, ``make pnr-ldpc_core``, ``make pnr-rate_recovery``
+   * - ``gdr_out_packer``
+     - ``make pnr-out_packer``
+     - stopped in macro placement, to leave memory to ``gdr_regs``
+     - none
+   * - ``gdr_rate_recovery``
+     - ``make pnr-rate_recovery``
      - not started
      - none; the cell counts at the reduced sizes are not known
    * - ``gdr_queue_mgr``, ``gdr_sched``
@@ -922,3 +932,14 @@ prints ``met`` for it.
      - not run
      - 60,549 and about 82,000 cells at full size, beyond the memory of the
        layout machine
+
+The second layout of the HARQ storage misses setup at its ports, not in its
+logic. The worst path runs from ``wr_i`` to the write-data pins of a bank on
+the far side of the 480 um die, with 2.1 ns of buffers on the wire after the
+1,375 ps of input delay, and the read data reaches ``rd_data_o`` 173 ps late
+from the output FIFO. Both ports fan out to or in from all 32 macros, so the
+fix is in the RTL: a register stage for write data and address per bank
+group, placed beside its macros, and an output register beside the pins.
+With the port latency of 1,000 ps the input-to-macro hold paths were met
+and the output hold paths were not. This is the second attempt at this unit,
+and its best figure (-819 ps) is listed in the README known issues.
