@@ -115,10 +115,10 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | +124 ps worst slack (write select, below the margin; read select +284 ps or more), 238,656 cells, 115 register-file macros | `make synth-engine` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | -951 ps worst slack (scheduler fetch stage, since changed), 1,193,719 cells, 1,330 register-file macros | `make synth-top-la` |
-| whole IN top at the layout configuration | 1,876 ps, 150 ps margin | not reached | `make synth-top-in` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -179 ps worst slack after the fixes (64-bit burst address of the host read master; also the HARQ base add, the completion address, the scheduler deficit update, the engine write select, the output order release), 1,255,751 cells, 1,382 register-file macros; -951 ps before them (`doc/timing.rst`) | `make synth-top-la` |
+| whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
-| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not met, no unit finished: `gdr_regs` was stopped in detailed routing (+491 ps setup, +29 ps hold after global routing); `gdr_harq_sram` -984 ps setup at the output ports in its first layout; the other units not started (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
+| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not met, no unit finished: `gdr_regs` in its second detailed-routing pass (9,509 violations after the first; +417 ps setup after global routing); `gdr_harq_sram` -819 ps setup after clock-tree synthesis in its second layout (-984 ps in the first), port to macro across the die; the other units not laid out (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
@@ -127,8 +127,8 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| whole LA netlist at two lanes (477,009 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | not met: `m1_axi_rready_o` unknown (known issue 21) | `make gatesim-top-la-xcheck` (outside CI) |
-| the same netlist under one top-level test (`retx_qm_e`) | passes | not run (known issue 21) | `make gatesim-top-la-test` (outside CI) |
+| whole LA netlist at two lanes (477,009 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | not met on the netlist that was run: `m1_axi_rready_o` unknown; the RTL cause is fixed and the check was not run again (known issue 20) | `make gatesim-top-la-xcheck` (outside CI) |
+| the same netlist under one top-level test (`retx_qm_e`) | passes | not run (known issue 20) | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.577 / 1.3% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
@@ -195,30 +195,34 @@ which the test runner reads so they do not fail CI.
    queue whose own chain is being walked is refused until enough of its
    pages have been walked (R4-1), so the outcome depends on walk progress
    that no port shows. R4-3 and R4-4 are not addressed.
-7. No unit layout has finished (`make pnr`, `doc/timing.rst`); the runs were
-   stopped before they ended. Five units
-   are laid out at reduced sizes because they exceed 40,000 cells (engine
-   LANES=8, rate recovery LANES=16, output packer LANES=32, LLR pool 16
-   pages, HARQ manager four contexts); the 96-lane engine asked for does
-   not fit this machine's memory. The queue manager and the scheduler have
-   no size parameter and are not laid out. The first layout of the 256 KiB
-   HARQ storage missed setup by 984 ps at its output ports, where the clock
-   insertion delay is 811 to 1,226 ps. The second layout gives the ports a
-   virtual-clock latency of 1,000 ps, which assumes both ends of a port path
-   sit on one balanced clock tree.
-8. The whole LA top fails timing at -951 ps before placement
-   (`make synth-top-la`) in the scheduler's fetch stage, the scheduler to the
-   LLR pool and the engine's read select (`gdr_ldpc_sched`, -501 ps). The
-   HARQ back-end address add, the queue-fetch pick, the scheduler's fetch
-   stage, the release into the LLR pool and the engine's read select were
-   changed after that run (unit and engine figures in `doc/timing.rst`), and
-   the top was not run again. The engine's write select is at +124 ps in
-   `make synth-engine`, below the 150 ps margin.
-   The whole IN top did not finish synthesis, and the 384-lane engine was
-   not synthesized. The scheduler unit is at +69 ps inline
-   (`make synth-unit-gdr_sched`) and +83 ps look-aside
-   (`make synth-unit-gdr_sched_la`), below the 150 ps margin for placement,
-   on its deficit update and its admission backlog sum.
+7. No unit layout has finished (`make pnr`, `doc/timing.rst`). `gdr_regs`
+   was in its second detailed-routing pass when this was written, with
+   9,509 violations left by the first and +417 ps setup after global
+   routing. The 256 KiB HARQ storage missed setup in both of its layouts,
+   by 984 ps and, with a port latency of 1,000 ps, by 819 ps after
+   clock-tree synthesis, because its write-data ports fan out to 32 macros
+   across a 480 um die and its read data crosses it back; its global routing
+   did not converge in 75 minutes. The fix (a register stage per bank group
+   and at the outputs) is not built. The other units were not laid out,
+   because the shared machine's memory was taken by whole-top synthesis and
+   these two runs. Five units are set to reduced sizes because they exceed
+   40,000 cells (engine LANES=8, rate recovery LANES=16, output packer
+   LANES=32, LLR pool 16 pages, HARQ manager four contexts), and the queue
+   manager and the scheduler have no size parameter.
+8. Both tops miss timing before placement. The LA top is at -179 ps after
+   the fixes of the engine's read select, the scheduler's fetch stage, its
+   release into the LLR pool and the HARQ manager's boundary
+   (`make synth-top-la`, -951 ps before them). Its failing paths are the
+   64-bit address adds of the host read master (-179 ps), the HARQ base
+   into the card-memory write address (-164 ps) and the completion address
+   (-136 ps), the scheduler's deficit update (-129 ps), the engine's write
+   select (-124 ps), the output order release (-101 ps), and more above
+   -75 ps. The IN top (`make synth-top-in`) was run before the fixes and is
+   at -293 ps, all in the engine's read select. Neither top was run on the
+   final RTL. The engine alone is at +124 ps (`make synth-engine`), the
+   scheduler unit at +69 ps inline and +83 ps look-aside, below the 150 ps
+   margin. The 384-lane engine was not synthesized, because the shared
+   machine never had the 10 GiB of free memory the run is started with.
 9. `make mutants` stays listed as a known failure until the whole table is
    run again. Rows 19, 37 and 40 survive their tests on the current RTL and
    are now proved equivalent to the original (`dv/mutants/equiv/19.sby`,
@@ -227,7 +231,7 @@ which the test runner reads so they do not fail CI.
 10. The gate-level check covers three unit netlists only (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
     platform's flip-flop tables out of order, and the reset of the whole LA
-    netlist at two lanes (`make gatesim-top`, known issue 21).
+    netlist at two lanes (`make gatesim-top`, known issue 20).
 11. The proofs of the HARQ and LLR-pool page allocators and of the output
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
@@ -268,18 +272,12 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-22. `gatesim-top-la-xcheck` fails. On the whole LA netlist (two lanes),
-    started from X in Icarus, `m1_axi_rready_o` stays X after reset, because
-    `gdr_harq_prefetch` drives it from the head entry of an empty, unreset
-    FIFO. `gatesim-top-la-test` (one harness test on the netlist) has not
-    been run, because its Verilator build did not finish on the loaded
-    machine, and the inline top has no netlist check.
-21. `top-la-spec_flush_doorbell` fails. Queue 0 is flushed while it
-    decodes three jobs, two descriptors are posted during the flush and
-    dropped as the interface specifies, and one more is posted after flush
-    done. That descriptor keeps its ring slot (5), two past the last job of
-    the queue. The scheduler restarts the queue at that slot, and the test
-    passes on IN, but the HARQ prefetch ahead of dispatch (`gdr_harq_ahead`)
-    still expects slot 3, so `accept_in_order` and `hint_matches_pick` fire.
-    Run on with `--keep-going`, the job completes `OK` at ring index 5 and
-    no other check fails.
+20. `gatesim-top-la-xcheck` fails on the netlist it was run on. On the
+    whole LA netlist (two lanes), started from X in Icarus,
+    `m1_axi_rready_o` stayed X after reset, because `gdr_harq_prefetch`
+    drove it from the head entry of an empty, unreset FIFO. The RTL now reads
+    the head only while the FIFO holds an entry, and the netlist check has
+    not been run again (synthesis alone takes over 30 minutes).
+    `gatesim-top-la-test` (one harness test on the netlist) has not been
+    run, because its Verilator build did not finish on the loaded machine,
+    and the inline top has no netlist check.
