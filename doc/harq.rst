@@ -230,7 +230,10 @@ build reads its on-chip banks within a few cycles and has no buffer
 Every job that the scheduler accepts on ``job_*`` is reported to the manager
 on ``ahead_*`` (``gdr_harq_req_t``), and every job that leaves the scheduler,
 retired or dispatched, is reported on ``gone_*`` with its job identity. Both
-arrive in ring order per queue. The manager keeps the requests of the jobs
+arrive in ring order per queue, except that the first job of a queue after a
+flush may skip the ring slots of descriptors the flush dropped. The queue has
+no job in the table then, and its order restarts at that job's slot, as in
+the scheduler. The manager keeps the requests of the jobs
 still in the scheduler in a table indexed by job identity, so none is lost
 while the buffer is full, and picks jobs from it round robin over queues, the
 oldest job of a queue first.
