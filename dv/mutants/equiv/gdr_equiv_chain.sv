@@ -36,8 +36,7 @@ module gdr_equiv_chain
     input logic [     COUNT_W-1:0]                  detach_count_i,
     input logic [     NUM_CTX-1:0]                  detach_mask_i,
     input logic                                     release_valid_i,
-    input logic [       CTX_W-1:0]                  release_ctx_i,
-    input logic                                     free_grant_i
+    input logic [       CTX_W-1:0]                  release_ctx_i
 );
 
   typedef struct packed {
@@ -49,8 +48,7 @@ module gdr_equiv_chain
     logic [MAX_CB_PAGES-1:0] mask;
     logic [HARQ_PAGE_W-1:0]  first_page;
     logic [HARQ_PAGE_W-1:0]  last_page;
-    logic                    free_req;
-    logic                    free_done;
+    logic                    slot_open;
     logic                    push_valid;
     logic [HARQ_PAGE_W-1:0]  push_page;
     logic [QUEUE_W-1:0]      push_queue;
@@ -114,9 +112,7 @@ module gdr_equiv_chain
       .detach_mask_i  (detach_mask_i),
       .release_valid_i(release_valid_i),
       .release_ctx_i  (release_ctx_i),
-      .free_req_o     (gold.free_req),
-      .free_grant_i   (free_grant_i),
-      .free_done_o    (gold.free_done),
+      .slot_open_o    (gold.slot_open),
       .push_valid_o   (gold.push_valid),
       .push_page_o    (gold.push_page),
       .push_queue_o   (gold.push_queue),
@@ -161,9 +157,7 @@ module gdr_equiv_chain
       .detach_mask_i  (detach_mask_i),
       .release_valid_i(release_valid_i),
       .release_ctx_i  (release_ctx_i),
-      .free_req_o     (gate.free_req),
-      .free_grant_i   (free_grant_i),
-      .free_done_o    (gate.free_done),
+      .slot_open_o    (gate.slot_open),
       .push_valid_o   (gate.push_valid),
       .push_page_o    (gate.push_page),
       .push_queue_o   (gate.push_queue),
@@ -186,6 +180,8 @@ module gdr_equiv_chain
       assume (u_gold.tail_q == u_gate.tail_q);
       assume (u_gold.first_q == u_gate.first_q);
       assume (u_gold.free_ptr_q == u_gate.free_ptr_q);
+      assume (u_gold.merge_tail_q == u_gate.merge_tail_q);
+      assume (u_gold.merge_next_q == u_gate.merge_next_q);
       for (int slot = 0; slot <= NUM_CTX; slot++) begin
         assume (u_gold.slot_queue_q[slot] == u_gate.slot_queue_q[slot]);
         assume (u_gold.slot_proc_q[slot] == u_gate.slot_proc_q[slot]);
@@ -224,6 +220,9 @@ module gdr_equiv_chain
     assert (u_gold.free_from_ram_q == u_gate.free_from_ram_q);
     assert (u_gold.free_count_q == u_gate.free_count_q);
     assert (u_gold.free_queue_q == u_gate.free_queue_q);
+    assert (u_gold.merge_write_q == u_gate.merge_write_q);
+    assert (u_gold.merge_tail_q == u_gate.merge_tail_q);
+    assert (u_gold.merge_next_q == u_gate.merge_next_q);
     for (int slot = 0; slot <= NUM_CTX; slot++) begin
       assert (u_gold.slot_queue_q[slot] == u_gate.slot_queue_q[slot]);
       assert (u_gold.slot_proc_q[slot] == u_gate.slot_proc_q[slot]);
