@@ -127,14 +127,14 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| whole LA netlist at two lanes (477,009 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | not met on the netlist that was run: `m1_axi_rready_o` unknown; the RTL cause is fixed and the check was not run again (known issue 20) | `make gatesim-top-la-xcheck` (outside CI) |
-| the same netlist under one top-level test (`retx_qm_e`) | passes | not run (known issue 20) | `make gatesim-top-la-test` (outside CI) |
+| whole LA netlist at two lanes (477,009 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | not met on the netlist that was run: `m1_axi_rready_o` unknown; the RTL cause is fixed and the check was not run again (known issue 19) | `make gatesim-top-la-xcheck` (outside CI) |
+| the same netlist under one top-level test (`retx_qm_e`) | passes | not run (known issue 19) | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.577 / 1.3% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | 32 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table was last run before rows 19, 37 and 40 were proved (known issue 9) | `make mutants`, `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
+| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | met: 32 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table passes | `make mutants` (in CI, 1,641 s), `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
@@ -223,20 +223,15 @@ which the test runner reads so they do not fail CI.
    scheduler unit at +69 ps inline and +83 ps look-aside, below the 150 ps
    margin. The 384-lane engine was not synthesized, because the shared
    machine never had the 10 GiB of free memory the run is started with.
-9. `make mutants` stays listed as a known failure until the whole table is
-   run again. Rows 19, 37 and 40 survive their tests on the current RTL and
-   are now proved equivalent to the original (`dv/mutants/equiv/19.sby`,
-   `37.ys`, `40.ys`). Only those three rows were run on this RTL, and each
-   survived its test, so it now counts as equivalent.
-10. The gate-level check covers three unit netlists only (`make gatesim`),
+9. The gate-level check covers three unit netlists only (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
     platform's flip-flop tables out of order, and the reset of the whole LA
-    netlist at two lanes (`make gatesim-top`, known issue 20).
-11. The proofs of the HARQ and LLR-pool page allocators and of the output
+    netlist at two lanes (`make gatesim-top`, known issue 19).
+10. The proofs of the HARQ and LLR-pool page allocators and of the output
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
     chains of `gdr_harq_proc` and `gdr_llr_pool` are not proved.
-12. Coverage misses the 90% line and branch target in eight units. Seven
+11. Coverage misses the 90% line and branch target in eight units. Seven
     of them miss it only by points listed with their reasons in
     `doc/verification.rst` (elaboration-only functions, `if` arms ending in
     `return` that Verilator 5.052 does not count, default arms, and a wait
@@ -246,33 +241,33 @@ which the test runner reads so they do not fail CI.
     top-level suites with the unit part of `make coverage-ci`), and `make
     coverage-ci` is not part of CI because its two top-level builds alone
     took 23 and 28 minutes on the shared machine.
-13. The scheduler makes one dispatch or retirement at a time (at least 7
+12. The scheduler makes one dispatch or retirement at a time (at least 7
     cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
     queue whose head has changed is admitted only three cycles later. The
     HARQ manager serializes its table operations. A burst of malformed
     descriptors retires at one per 5 cycles.
-14. The output packer releases one code block at a time, at Zc bits per
+13. The output packer releases one code block at a time, at Zc bits per
     cycle for Zc below 256.
-15. Beats that the stream ingress drops (slot not posted, wrong generation,
+14. Beats that the stream ingress drops (slot not posted, wrong generation,
     bad `tkeep`) are counted in `DROP_COUNT` only, because the ingress does
     not report the queue of a dropped beat; `POOL_DROP` in `E_STATUS`
     covers drops of the pool.
-16. The HARQ back-end test's read-rate floor (0.9 words per cycle at 400
+15. The HARQ back-end test's read-rate floor (0.9 words per cycle at 400
     cycles of latency) is met at the fixed seed, but the rate moves by about
     0.02 with the seed and misses on some seeds.
-17. A flushed job whose write-back finished before the flush completes
+16. A flushed job whose write-back finished before the flush completes
     `FLUSHED` with the HARQ-stored flag set; the interface says a flushed
     dispatched job stores nothing new, which is true, but the flag's meaning
     on a `FLUSHED` completion is not specified.
-18. Verilator 5.052 shares the `$past` state of an assertion placed in a
+17. Verilator 5.052 shares the `$past` state of an assertion placed in a
     generate loop across iterations. Handshake-hold checks inside generate
     loops in `gdr_axi_rd` and `gdr_out_slots` are written as explicit
     registered checks instead of the macro.
-19. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
+18. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-20. `gatesim-top-la-xcheck` fails on the netlist it was run on. On the
+19. `gatesim-top-la-xcheck` fails on the netlist it was run on. On the
     whole LA netlist (two lanes), started from X in Icarus,
     `m1_axi_rready_o` stayed X after reset, because `gdr_harq_prefetch`
     drove it from the head entry of an empty, unreset FIFO. The RTL now reads
