@@ -884,8 +884,9 @@ the virtual clock with 1,000 ps of latency.
 Layout results
 --------------
 
-No unit has finished its layout. The table gives, per unit, the stage each
-run reached and the last figures the flow printed. Figures after clock-tree
+One unit, ``gdr_regs``, has finished its layout and met its target. For the
+others the table gives the stage each run reached and the last figures the
+flow printed. Figures after clock-tree
 synthesis and global routing use estimated parasitics and are the worse of
 the two corners. They are not sign-off figures, and the target of every unit
 (all nets routed, no router DRC or antenna violation, no negative setup or
@@ -901,13 +902,14 @@ hold slack at either corner) is open until ``syn/pnr/report.py`` prints
      - last figures
    * - ``gdr_regs``
      - ``make pnr-regs``
-     - First run stopped at 60% of the first detailed-routing pass. Second
-       run killed by the kernel for lack of memory in detailed routing (6.9
-       GB at its peak, with a whole-top synthesis beside it), then resumed
-       from global routing, and still in the second detailed-routing pass
-       when these figures were taken: 9,509 violations after the first pass.
-     - after global routing: setup +417 ps (+491 in the first run), total
-       negative slack 0, setup skew 30 ps
+     - Finished and met. The first run was stopped at 60% of the first
+       detailed-routing pass. The second was killed by the kernel for lack
+       of memory in detailed routing (6.9 GB at its peak, beside a whole-top
+       synthesis), resumed from global routing, and routed clean after 26
+       detailed-routing passes.
+     - setup +444.5 ps (WC) and +863.9 ps (BC), hold +73.9 ps (WC) and
+       +39.3 ps (BC), no negative slack, 4,249.6 um2 of cells, 37.3%
+       utilization, 0 DRC and 0 antenna violations, 7.13 mW
    * - ``gdr_harq_sram``
      - ``make pnr-harq_sram``
      - First run (port latency 0) stopped in global routing. Second run (port

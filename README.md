@@ -118,7 +118,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -179 ps worst slack after the fixes (64-bit burst address of the host read master; also the HARQ base add, the completion address, the scheduler deficit update, the engine write select, the output order release), 1,255,751 cells, 1,382 register-file macros; -951 ps before them (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
-| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | not met, no unit finished: `gdr_regs` in its second detailed-routing pass (9,509 violations after the first; +417 ps setup after global routing); `gdr_harq_sram` -819 ps setup after clock-tree synthesis in its second layout (-984 ps in the first), port to macro across the die; the other units not laid out (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
+| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (-819 ps setup after clock-tree synthesis in its second layout, -984 ps in the first, port to macro across the die); the other units not laid out (`doc/timing.rst`) | `make pnr-regs`, `make pnr-harq_sram`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
@@ -195,11 +195,9 @@ which the test runner reads so they do not fail CI.
    queue whose own chain is being walked is refused until enough of its
    pages have been walked (R4-1), so the outcome depends on walk progress
    that no port shows. R4-3 and R4-4 are not addressed.
-7. No unit layout has finished (`make pnr`, `doc/timing.rst`). `gdr_regs`
-   was in its second detailed-routing pass when this was written, with
-   9,509 violations left by the first and +417 ps setup after global
-   routing. The 256 KiB HARQ storage missed setup in both of its layouts,
-   by 984 ps and, with a port latency of 1,000 ps, by 819 ps after
+7. Only `gdr_regs` has finished its layout, and it meets its target
+   (`make pnr-regs`). The 256 KiB HARQ storage missed setup in both of its
+   layouts, by 984 ps and, with a port latency of 1,000 ps, by 819 ps after
    clock-tree synthesis, because its write-data ports fan out to 32 macros
    across a 480 um die and its read data crosses it back; its global routing
    did not converge in 75 minutes. The fix (a register stage per bank group
