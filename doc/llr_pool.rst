@@ -249,8 +249,16 @@ cases are a job read back, a share overrun, late beats of released jobs and
 new generations, beats the ingress drops, a flush with open and complete
 chains, two overlapping flushes of different queues, a beat of a new
 generation in every cycle of a read, 6,000 rounds of interleaved traffic with
-reads and releases, and a reset in mid-stream. The look-aside case forwards
-requests against the share, with bus errors and releases in flight.
+reads and releases, a reset in mid-stream, jobs released twice or flushed
+before any beat, a one-beat job, and chains at the 64-page limit with the LLR
+count saturated. The look-aside cases forward requests against the share,
+with bus errors and releases in flight, hold a request in the output
+register, drop beats of a job without a request or after its completion, and
+flush a queue with a chain in every state. Four corner cases run as targets
+of their own (``unit-llr_pool-release_reuse``,
+``unit-llr_pool-fetch_with_beat``, ``unit-llr_pool-zombie_single`` and
+``unit-llr_pool-release_after_beat``), and all four fail (README known
+issues).
 Assertions check that the state a beat reads when it is taken is the state
 of the next cycle, that pages are conserved, and the handshakes between the
 sub-units.

@@ -1409,7 +1409,7 @@ coverage points.
    * - ``gdr_llr_pool``
      - 33/41 (80.5%)
      - 88/92 (95.7%)
-     - missed
+     - missed (see below)
    * - ``gdr_out_cpl``
      - 3/3 (100.0%)
      - 6/6 (100.0%)
@@ -1545,17 +1545,67 @@ coverage points.
 
 The target is met in 54 of 62 units. The seven units marked "missed,
 listed" miss it only by the points in the Exclusions table.
-``gdr_llr_pool`` misses 8 line and 4 branch points, among them the arms of ``release_state`` for a reserved
-chain, a fetch that reserves the chain of the beat in the same cycle, the
-LLR count at its limit, a splice wait on a released chain and two default
-arms. They have not been analysed one by one, so the unit is not listed and
-``make coverage-report`` fails on it. All 72 cover points of the job space
-were hit, among them every corner case of the requirements. Of the design's
+``gdr_llr_pool`` missed 8 line and 4 branch points in that run, and is
+listed since its directed cases were added (see below). All 72 cover points
+of the job space were hit, among them every corner case of the requirements. Of the design's
 own cover points, 142 of 165 were hit. Not hit were the timer restart of the
 interrupt coalescing on 12 queues and the timer interrupt on 9 queues of the
 queue-manager unit test (the top-level tests hit the timer interrupt of
 every queue), a stalled job in the parser and a fetch waiting for the
 descriptor window.
+
+The directed cases of the LLR pool were added after that run. The pool's
+five targets (``unit-llr_pool`` and the four corner cases that run on their
+own) were then built and run again with the flags of ``make coverage-ci``,
+and ``make coverage-report`` was run on their data alone. The top-level
+suites and the other unit tests were not run again, so the figures below
+are what the pool's own tests reach. ``gdr_llr_pool`` has 96 branch points
+here against 92 in the table above, and the difference was not traced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+     - 90% lines and branches
+   * - ``gdr_llr_pool``
+     - 35/41 (85.4%)
+     - 96/96 (100.0%)
+     - missed, listed
+   * - ``gdr_pool_alloc``
+     - 4/4 (100.0%)
+     - 22/22 (100.0%)
+     - met
+   * - ``gdr_pool_release``
+     - 6/6 (100.0%)
+     - 18/18 (100.0%)
+     - met
+   * - ``gdr_pool_share``
+     - 9/9 (100.0%)
+     - 14/14 (100.0%)
+     - met
+   * - ``gdr_pool_store``
+     - 6/7 (85.7%)
+     - 22/22 (100.0%)
+     - missed, listed
+
+The six lines left in ``gdr_llr_pool`` are the arms of ``release_state`` in
+the Exclusions table. The new cases reach the overrun of a chain at 64 pages
+with its LLR count saturated at 131,071, a one-beat job in both builds, a
+second release and a flush of a job released before any beat, beats of a
+look-aside job that has no request or is complete, a one-beat job released
+before its beat, the forward register held by the fetch engine, and a flush
+of a look-aside queue with a chain in every state. Two branches are reached
+only by cases that fail (``dv/known_failures.txt``). A new chain held back
+while the released chain of its slot waits for its record lookup is reached
+by ``unit-llr_pool-release_reuse`` alone. A request taken in the cycle in
+which a beat of its job is taken is reached by
+``unit-llr_pool-fetch_with_beat``; ``unit-llr_pool`` counts the same branch
+when a request is taken while the idle write port still shows the job, which
+does not decide any beat. On this partial data the report also finds
+``gdr_fifo`` at 6 of 7 lines and fails on it, because the line missed is
+reached by other tests (7 of 7 in the merged run above).
 
 ``make coverage-ci`` has not been timed in one piece. On the shared machine,
 under the load of synthesis and layout runs, the two instrumented top-level
@@ -1600,13 +1650,26 @@ the first column of this table.
    * - ``gdr_llr_fetch``
      - 2
      - Both clipping arms of ``saturate`` are ``if`` arms that end in
-       ``return``, and Verilator 5.052 does not count such an arm, while it
-       does count ``case`` arms that return. The annotated counts show that
+       ``return``, and Verilator 5.052 does not count such an arm (see
+       ``gdr_llr_pool``). The annotated counts show that
        the function is entered about 1.5 million more times than its second
        test is reached, so the first arm was taken that often. The clipping itself is checked by
        ``llr_range``, whose LLRs from -128 to 127 decode as the model's
        ``sat6`` values, and by ``unit-axi_dma``, which compares every pool
        beat with ``sat6`` of random host bytes.
+   * - ``gdr_llr_pool``
+     - 6
+     - The six arms of ``release_state`` are ``case`` arms that end in
+       ``return``. Verilator 5.052 counts no arm that ends in ``return``,
+       ``case`` or ``if``: in a three-arm function of this form every arm
+       stays at zero while the function itself is counted on every call.
+       The arms are taken. The branch points of the conditional expressions
+       in the arms for a free, open, complete and released-early chain are
+       hit. The arm for a reserved chain is taken when a look-aside job is
+       released or flushed before its first beat, and the default arm when
+       a flush walks over a chain that was read (inline) or released
+       (look-aside), all in ``unit-llr_pool``, which checks the drops, the
+       returned pages and reservations and the chains started afterwards.
    * - ``gdr_sched_dwrr``
      - 4
      - The arms of ``saturate`` are ``if`` arms that end in ``return`` and

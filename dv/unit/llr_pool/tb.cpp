@@ -2,11 +2,13 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vgdr_pool_tb.h"
@@ -199,10 +201,12 @@ class Bench {
 
   void expect_done(const Job& job) { expect_done(job, false, long(job.llrs.size())); }
 
-  void free_job(int jid) {
+  void free_job(int jid) { free_job(jid, posted_gen_[jid]); }
+
+  void free_job(int jid, int gen) {
     dut_->free_valid_i = 1;
     dut_->free_jid_i = jid;
-    dut_->free_gen_i = posted_gen_[jid];
+    dut_->free_gen_i = gen;
     step();
     done_.erase(jid);
   }
@@ -284,6 +288,28 @@ class Bench {
     dut_->fetch_valid_i = 0;
     return false;
   }
+
+  // a request presented with the first beat of its job, in the first cycle it can be taken
+  bool fetch_with_beat(int jid, int beats, const Beat& beat, int max_cycles) {
+    dut_->fetch_valid_i = 1;
+    dut_->fetch_jid_i = jid;
+    dut_->fetch_beats_i = beats;
+    for (int i = 0; i < max_cycles; ++i) {
+      apply_share();
+      dut_->eval();
+      if (dut_->fetch_ready_o) {
+        send(beat);
+        dut_->fetch_valid_i = 0;
+        return fetch_taken_;
+      }
+      step();
+      if (fetch_taken_) break;
+    }
+    dut_->fetch_valid_i = 0;
+    return false;
+  }
+
+  void set_llr_fetch_ready(bool ready) { dut_->llr_fetch_ready_i = ready; }
 
   std::deque<std::pair<int, int>> forwarded;
 
@@ -810,6 +836,325 @@ void test_look_aside(Bench& bench) {
                      kPages);
 }
 
+// released twice before any beat: the later generation is the stale one; a flush forgets
+// such a job, so a stream of the released generation then starts a new chain
+void test_released_early(Bench& bench) {
+  int twice = jid_of(6, 10);
+  bench.post(twice, true, 50);
+  bench.free_job(twice);
+  bench.post(twice, true, 51);
+  bench.free_job(twice);
+  Job stale = bench.make_job(twice, 51, 3 * kBeatLlrs);
+  while (stale.beats_sent < stale.beats()) {
+    Beat beat = bench.next_beat(stale);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+  bench.post(twice, true, 52);
+  Job after = bench.make_job(twice, 52, 2 * kBeatLlrs + 9);
+  bench.expect_done(after);
+  send_job(bench, after);
+  bench.drain(10);
+  bench.read_job(twice);
+  bench.post(twice, false, 52);
+
+  const int queue = 8;
+  int forgotten = jid_of(queue, 3);
+  bench.post(forgotten, true, 60);
+  bench.free_job(forgotten);
+  bench.drain(4);
+  bench.flush(queue);
+  bench.drain(40);
+  Job again = bench.make_job(forgotten, 60, 4 * kBeatLlrs);
+  bench.expect_done(again);
+  send_job(bench, again);
+  bench.drain(10);
+  bench.read_job(forgotten);
+  bench.post(forgotten, false, 60);
+  bench.check_quiet("released early");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after early releases", bench.free_pages(),
+                     kPages);
+}
+
+// a job of one beat, and chains at the 64-page limit whose LLR count saturates
+void test_chain_limits(Bench& bench) {
+  int single = jid_of(2, 17);
+  bench.post(single, true, 90);
+  Job one = bench.make_job(single, 90, 20);
+  bench.expect_done(one);
+  send_job(bench, one);
+  bench.drain(10);
+  bench.read_job(single);
+  bench.post(single, false, 90);
+
+  const int queue = 10;
+  const long llrs_max = (1L << 17) - 1;
+  bench.set_share(queue, 65);
+  int full = jid_of(queue, 0);
+  bench.post(full, true, 91);
+  Job whole = bench.make_job(full, 91, 64 * kPageBeats * kBeatLlrs);
+  bench.expect_done(whole, false, llrs_max);
+  send_job(bench, whole);
+  bench.drain(10);
+  bench.read_job(full);
+  bench.post(full, false, 91);
+
+  // the first beat past 64 pages overruns the chain although the share has room
+  int over = jid_of(queue, 1);
+  bench.post(over, true, 92);
+  Job longer = bench.make_job(over, 92, (64 * kPageBeats + 2) * kBeatLlrs);
+  bench.expect_done(longer, true, llrs_max);
+  while (longer.beats_sent < longer.beats()) {
+    Beat beat = bench.next_beat(longer);
+    beat.expect_pool_drop = longer.beats_sent > 64 * kPageBeats;
+    bench.send(beat);
+  }
+  bench.drain(10);
+  bench.free_job(over);
+  bench.post(over, false, 92);
+  bench.set_share(queue, 32);
+  bench.check_quiet("chain limits");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after chain limits", bench.free_pages(),
+                     kPages);
+}
+
+// A release of an open chain, with the first beat of the slot's next generation taken in
+// the same cycle and the rest following in every cycle: the new chain starts with that beat.
+void test_release_reuse(Bench& bench) {
+  const int queue = 13;
+  int jid = jid_of(queue, 5);
+  bench.post(jid, true, 30);
+  Job old = bench.make_job(jid, 30, 200 * kBeatLlrs);
+  for (int i = 0; i < 100; ++i) bench.send(bench.next_beat(old));
+  bench.drain(5);
+  bench.post(jid, true, 31);
+  Job next = bench.make_job(jid, 31, 40 * kBeatLlrs);
+  bench.expect_done(next);
+  // a beat reaches the pool two cycles after the stream presents it
+  bench.each_cycle = [&] {
+    if (next.beats_sent < next.beats()) bench.drive(bench.next_beat(next));
+  };
+  bench.drain(2);
+  bench.free_job(jid, 30);
+  while (next.beats_sent < next.beats()) bench.step();
+  bench.each_cycle = nullptr;
+  bench.drain(10);
+  bench.read_job(jid);
+  bench.post(jid, false, 31);
+  bench.check_quiet("release and reuse");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after release and reuse",
+                     bench.free_pages(), kPages);
+}
+
+// look-aside corners: beats without a forwarded request, a late beat, one-beat jobs, a
+// held output register and a flush of every state
+void test_look_aside_corners(Bench& bench) {
+  const int queue = 5;
+  bench.set_share(queue, 8);
+
+  int never = jid_of(queue, 9);
+  Job stray = bench.make_job(never, 0, 2 * kBeatLlrs);
+  while (stray.beats_sent < stray.beats()) {
+    Beat beat = bench.next_beat(stray);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+
+  int single = jid_of(queue, 10);
+  Job one = bench.make_job(single, 0, 7);
+  bench.stats.expect(bench.fetch(single, 1, 20), bench.cycle(), "fetch of one beat");
+  bench.expect_done(one);
+  send_job(bench, one);
+  bench.drain(5);
+  Job late = bench.make_job(single, 0, kBeatLlrs);
+  Beat extra = bench.next_beat(late);
+  extra.expect_pool_drop = true;
+  bench.send(extra);
+  bench.drain(5);
+  bench.read_job(single);
+
+  // released before its only beat, in the slot of the one-page chain above
+  // (unit-llr_pool-zombie_single puts a longer chain there first)
+  Job dropped = bench.make_job(single, 0, 30);
+  bench.stats.expect(bench.fetch(single, 1, 20), bench.cycle(), "fetch of one beat released early");
+  bench.free_job(single);
+  Beat only = bench.next_beat(dropped);
+  only.expect_pool_drop = true;
+  bench.send(only);
+  bench.drain(10);
+
+  // every reservation is back
+  int whole = jid_of(queue, 13);
+  Job share = bench.make_job(whole, 0, 8 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(whole, share.beats(), 20), bench.cycle(), "fetch of the whole share after corners");
+  bench.expect_done(share);
+  send_job(bench, share);
+  bench.drain(10);
+  bench.read_job(whole);
+
+  // one request waits in the output register while the fetch engine is not ready
+  bench.forwarded.clear();
+  bench.set_llr_fetch_ready(false);
+  int first = jid_of(queue, 14);
+  int second = jid_of(queue, 15);
+  bench.stats.expect(bench.fetch(first, 64, 20), bench.cycle(), "first request taken while held");
+  bench.stats.expect(!bench.fetch(second, 64, 20), bench.cycle(), "second request waits for the register");
+  bench.set_llr_fetch_ready(true);
+  bench.stats.expect(bench.fetch(second, 64, 20), bench.cycle(), "second request after the register empties");
+  bench.drain(5);
+  bench.stats.expect(bench.forwarded.size() == 2, bench.cycle(), "requests forwarded", long(bench.forwarded.size()),
+                     2);
+  if (bench.forwarded.size() == 2) {
+    bench.stats.expect(bench.forwarded[0].first == first && bench.forwarded[1].first == second, bench.cycle(),
+                       "forward order", bench.forwarded[0].first, first);
+  }
+  for (int jid : {first, second}) {
+    bench.free_job(jid);
+    Job unused = bench.make_job(jid, 0, kPageBeats * kBeatLlrs);
+    while (unused.beats_sent < unused.beats()) {
+      Beat beat = bench.next_beat(unused);
+      beat.expect_pool_drop = true;
+      bench.send(beat);
+    }
+  }
+  bench.drain(10);
+
+  // a flush finds one chain in each state; a released chain stays closed until its last beat
+  Job complete = bench.make_job(jid_of(queue, 0), 0, kPageBeats * kBeatLlrs);
+  Job open = bench.make_job(jid_of(queue, 1), 0, 2 * kPageBeats * kBeatLlrs);
+  Job reserved = bench.make_job(jid_of(queue, 2), 0, kPageBeats * kBeatLlrs);
+  Job zombie = bench.make_job(jid_of(queue, 3), 0, kPageBeats * kBeatLlrs);
+  Job discard = bench.make_job(jid_of(queue, 4), 0, kPageBeats * kBeatLlrs);
+  for (Job* job : {&complete, &open, &reserved, &zombie, &discard}) {
+    bench.stats.expect(bench.fetch(job->jid, job->beats(), 20), bench.cycle(), "fetch before the flush", job->jid);
+  }
+  bench.expect_done(complete);
+  send_job(bench, complete);
+  for (int i = 0; i < 10; ++i) bench.send(bench.next_beat(open));
+  bench.free_job(zombie.jid);
+  for (int i = 0; i < 5; ++i) bench.send(bench.next_beat(discard));
+  bench.drain(5);
+  bench.free_job(discard.jid);
+  bench.drain(10);
+  bench.flush(queue);
+  bench.drain(60);
+  for (Job* job : {&open, &reserved, &zombie, &discard}) {
+    while (job->beats_sent < job->beats()) {
+      Beat beat = bench.next_beat(*job);
+      beat.expect_pool_drop = true;
+      bench.send(beat);
+    }
+  }
+  bench.drain(10);
+  int after = jid_of(queue, 20);
+  Job last = bench.make_job(after, 0, 8 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(after, last.beats(), 20), bench.cycle(), "fetch of the whole share after the flush");
+  bench.expect_done(last);
+  send_job(bench, last);
+  bench.drain(10);
+  bench.read_job(after);
+  bench.set_share(queue, 32);
+  bench.check_quiet("look-aside corners");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after look-aside corners",
+                     bench.free_pages(), kPages);
+}
+
+// A one-beat job released before its beat, in a slot whose last chain held three pages:
+// the beat is dropped and the reservation returns.
+void test_zombie_single(Bench& bench) {
+  const int queue = 6;
+  bench.set_share(queue, 4);
+  int jid = jid_of(queue, 7);
+  Job before = bench.make_job(jid, 0, 3 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(jid, before.beats(), 20), bench.cycle(), "fetch of the earlier job");
+  bench.expect_done(before);
+  send_job(bench, before);
+  bench.drain(10);
+  bench.read_job(jid);
+  Job single = bench.make_job(jid, 0, 12);
+  bench.stats.expect(bench.fetch(jid, 1, 20), bench.cycle(), "fetch of one beat");
+  bench.free_job(jid);
+  Beat only = bench.next_beat(single);
+  only.expect_pool_drop = true;
+  bench.send(only);
+  bench.drain(10);
+  int whole = jid_of(queue, 8);
+  Job share = bench.make_job(whole, 0, 4 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(whole, share.beats(), 20), bench.cycle(), "fetch of the whole share");
+  bench.expect_done(share);
+  send_job(bench, share);
+  bench.drain(10);
+  bench.read_job(whole);
+  bench.check_quiet("one-beat job released early");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the early release",
+                     bench.free_pages(), kPages);
+}
+
+// A request taken in the same cycle as the first beat of its job, in a slot whose last
+// request reserved three pages: the chain starts with that beat, and after the job's one
+// beat the queue's reservation is back to zero.
+void test_fetch_with_beat(Bench& bench) {
+  const int queue = 7;
+  bench.set_share(queue, 4);
+  int jid = jid_of(queue, 2);
+  Job before = bench.make_job(jid, 0, 3 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(jid, before.beats(), 20), bench.cycle(), "fetch of the earlier job");
+  bench.expect_done(before);
+  send_job(bench, before);
+  bench.drain(10);
+  bench.read_job(jid);
+  Job single = bench.make_job(jid, 0, 25);
+  bench.expect_done(single);
+  bench.stats.expect(bench.fetch_with_beat(jid, 1, bench.next_beat(single), 20), bench.cycle(),
+                     "request taken with the first beat");
+  bench.drain(10);
+  bench.read_job(jid);
+  int whole = jid_of(queue, 3);
+  Job share = bench.make_job(whole, 0, 4 * kPageBeats * kBeatLlrs);
+  bool forwarded = bench.fetch(whole, share.beats(), 20);
+  bench.stats.expect(forwarded, bench.cycle(), "fetch of the whole share");
+  if (forwarded) {
+    bench.expect_done(share);
+    send_job(bench, share);
+    bench.drain(10);
+    bench.read_job(whole);
+  }
+  bench.check_quiet("request with its first beat");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the request with its beat",
+                     bench.free_pages(), kPages);
+}
+
+// A release in the cycle after a beat of the chain was taken: the beat has already been
+// applied, so only the beats after the release are dropped.
+void test_release_after_beat(Bench& bench) {
+  const int queue = 9;
+  bench.set_share(queue, 4);
+  int jid = jid_of(queue, 6);
+  Job job = bench.make_job(jid, 0, 2 * kPageBeats * kBeatLlrs);
+  bench.stats.expect(bench.fetch(jid, job.beats(), 20), bench.cycle(), "fetch before the release");
+  for (int i = 0; i < 5; ++i) bench.send(bench.next_beat(job));
+  bench.free_job(jid);
+  while (job.beats_sent < job.beats()) {
+    Beat beat = bench.next_beat(job);
+    beat.expect_pool_drop = true;
+    bench.send(beat);
+  }
+  bench.drain(10);
+  int whole = jid_of(queue, 7);
+  Job share = bench.make_job(whole, 0, 4 * kPageBeats * kBeatLlrs);
+  bool forwarded = bench.fetch(whole, share.beats(), 20);
+  bench.stats.expect(forwarded, bench.cycle(), "fetch of the whole share");
+  if (forwarded) {
+    bench.expect_done(share);
+    send_job(bench, share);
+    bench.drain(10);
+    bench.read_job(whole);
+  }
+  bench.check_quiet("release after a beat");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the release", bench.free_pages(),
+                     kPages);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -818,13 +1163,29 @@ int main(int argc, char** argv) {
   // assertion failures are counted at the end instead of stopping the run
   context->fatalOnError(false);
   uint32_t seed = 1;
+  std::string single_case;
   for (int i = 1; i < argc; ++i) {
     if (std::sscanf(argv[i], "+seed=%u", &seed) == 1) continue;
+    if (std::strncmp(argv[i], "+case=", 6) == 0) single_case = argv[i] + 6;
   }
   Bench bench(seed, context.get());
   bench.reset(5);
   for (int jid = 0; jid < kJobs; ++jid) bench.post(jid, false, 0);
-  if (TB_INLINE) {
+  if (!single_case.empty()) {
+    // cases run on their own, each in the build it needs
+    if (single_case == "release_reuse" && TB_INLINE) {
+      test_release_reuse(bench);
+    } else if (single_case == "zombie_single" && !TB_INLINE) {
+      test_zombie_single(bench);
+    } else if (single_case == "fetch_with_beat" && !TB_INLINE) {
+      test_fetch_with_beat(bench);
+    } else if (single_case == "release_after_beat" && !TB_INLINE) {
+      test_release_after_beat(bench);
+    } else {
+      std::printf("unknown case %s for this build\n", single_case.c_str());
+      return 1;
+    }
+  } else if (TB_INLINE) {
     test_basic(bench);
     test_overrun(bench);
     test_generations(bench);
@@ -833,8 +1194,11 @@ int main(int argc, char** argv) {
     test_read_end(bench);
     test_random(bench, 6000);
     test_reset(bench);
+    test_released_early(bench);
+    test_chain_limits(bench);
   } else {
     test_look_aside(bench);
+    test_look_aside_corners(bench);
   }
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
   std::printf("unit-llr_pool%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",

@@ -11,11 +11,21 @@ LLR_POOL_VLT := dv/unit/llr_pool/waivers.vlt
 # one build per variant: in (inline, with the stream ingress) and la (look-aside)
 LLR_POOL_BINS := $(LLR_POOL_BUILD)/in/Vgdr_pool_tb $(LLR_POOL_BUILD)/la/Vgdr_pool_tb
 
-UNIT_TESTS += unit-llr_pool
+# corner cases that run on their own, each in the build it needs
+LLR_POOL_CASES_IN := unit-llr_pool-release_reuse
+LLR_POOL_CASES_LA := unit-llr_pool-zombie_single unit-llr_pool-fetch_with_beat unit-llr_pool-release_after_beat
 
-.PHONY: unit-llr_pool
+UNIT_TESTS += unit-llr_pool $(LLR_POOL_CASES_IN) $(LLR_POOL_CASES_LA)
+
+.PHONY: unit-llr_pool $(LLR_POOL_CASES_IN) $(LLR_POOL_CASES_LA)
 unit-llr_pool: $(LLR_POOL_BINS)
 	@for bin in $(LLR_POOL_BINS); do $$bin +verilator+rand+reset+2 +seed=$(LLR_POOL_SEED) || exit 1; done
+
+$(LLR_POOL_CASES_IN): unit-llr_pool-%: $(LLR_POOL_BUILD)/in/Vgdr_pool_tb
+	@$< +verilator+rand+reset+2 +seed=$(LLR_POOL_SEED) +case=$*
+
+$(LLR_POOL_CASES_LA): unit-llr_pool-%: $(LLR_POOL_BUILD)/la/Vgdr_pool_tb
+	@$< +verilator+rand+reset+2 +seed=$(LLR_POOL_SEED) +case=$*
 
 $(LLR_POOL_BUILD)/%/Vgdr_pool_tb: $(LLR_POOL_RTL) $(LLR_POOL_TB) $(LLR_POOL_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)

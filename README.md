@@ -138,7 +138,8 @@ build unless stated.
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
-| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points, not analysed); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
+| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
+| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 35/41 lines, missed only by the six arms of `release_state` that Verilator does not count (listed), 96/96 branches, two of them reached only by known failures; `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool` and its four corner-case targets with the `make coverage-ci` flags, `make coverage-report` on their data (outside CI) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
 
 ## Known issues
@@ -229,16 +230,16 @@ which the test runner reads so they do not fail CI.
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
     chains of `gdr_harq_proc` and `gdr_llr_pool` are not proved.
-11. Coverage misses the 90% line and branch target in eight units. Seven
-    of them miss it only by points listed with their reasons in
-    `doc/verification.rst` (elaboration-only functions, `if` arms ending in
-    `return` that Verilator 5.052 does not count, default arms, and a wait
-    that the APB slave never meets). The 12 missed points of `gdr_llr_pool`
-    have not been analysed, so `make coverage-report` fails. `make
-    coverage` has not been run in one piece (the figures merge the two
-    top-level suites with the unit part of `make coverage-ci`), and `make
-    coverage-ci` is not part of CI because its two top-level builds alone
-    took 23 and 28 minutes on the shared machine.
+11. Coverage misses the 90% line and branch target in eight units, each
+    only by points listed with their reasons in `doc/verification.rst`
+    (elaboration-only functions, arms ending in `return` that Verilator
+    5.052 does not count, default arms, and a wait that the APB slave never
+    meets). The listing of `gdr_llr_pool` rests on a run of the pool's own
+    targets after its directed cases were added; the top-level suites were
+    not run again with them. `make coverage` has not been run in one piece
+    (the figures merge the two top-level suites with the unit part of `make
+    coverage-ci`), and `make coverage-ci` is not part of CI because its two
+    top-level builds alone took 23 and 28 minutes on the shared machine.
 12. The scheduler makes one dispatch or retirement at a time (at least 7
     cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
     queue whose head has changed is admitted only three cycles later. The
@@ -274,3 +275,21 @@ which the test runner reads so they do not fail CI.
     `gatesim-top-la-test` (one harness test on the netlist) has not been
     run, because its Verilator build did not finish on the loaded machine,
     and the inline top has no netlist check.
+20. Four corner cases of the LLR pool fail, each a target of its own. In
+    `unit-llr_pool-release_reuse` (inline) the first beat of a slot's next
+    generation, taken in the cycle its open chain is released, is dropped
+    while the release looks up the old record, and the new chain completes
+    one beat short without its error flag. In
+    `unit-llr_pool-fetch_with_beat` (look-aside) a beat taken in the cycle
+    its request is taken reads the slot's previous reservation, so a
+    one-beat job hands back three reserved pages instead of one. In
+    `unit-llr_pool-zombie_single` (look-aside) a one-beat job released
+    before its beat fires `reserve_never_negative`, which compares the
+    reservation with the record of the slot's previous chain. In
+    `unit-llr_pool-release_after_beat` (look-aside) a release in the cycle
+    after a beat was taken drops that beat, while `doc/llr_pool.rst` says a
+    beat taken in an earlier cycle has already been applied. The first two
+    need a beat and a release or request of the same job within a few
+    cycles, which the top level should not produce, because a slot is
+    reused only after its job has completed and the beats of a look-aside
+    job follow its bus read.
