@@ -1603,9 +1603,12 @@ by ``unit-llr_pool-release_reuse`` alone. A request taken in the cycle in
 which a beat of its job is taken is reached by
 ``unit-llr_pool-fetch_with_beat``; ``unit-llr_pool`` counts the same branch
 when a request is taken while the idle write port still shows the job, which
-does not decide any beat. On this partial data the report also finds
-``gdr_fifo`` at 6 of 7 lines and fails on it, because the line missed is
-reached by other tests (7 of 7 in the merged run above).
+does not decide any beat. On the pool's data alone the report also finds
+``gdr_fifo`` at 6 of 7 lines, because the pool never flushes a FIFO, and
+fails on it. With the data of ``formal-sim-fifo_d3`` added, built with the
+same flags, the report passes with ``gdr_llr_pool`` and ``gdr_pool_store``
+listed, and it fails again when the row of ``gdr_llr_pool`` is taken out of
+the Exclusions table.
 
 ``make coverage-ci`` has not been timed in one piece. On the shared machine,
 under the load of synthesis and layout runs, the two instrumented top-level
