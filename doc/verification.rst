@@ -1547,8 +1547,8 @@ The target is met in 54 of 62 units. The seven units marked "missed,
 listed" miss it only by the points in the Exclusions table.
 ``gdr_llr_pool`` missed 8 line and 4 branch points in that run, and is
 listed since its directed cases were added (see below). All 72 cover points
-of the job space were hit, among them every corner case of the requirements. Of the design's
-own cover points, 142 of 165 were hit. Not hit were the timer restart of the
+of the job space were hit, among them every corner case of the requirements.
+Of the design's own cover points, 142 of 165 were hit. Not hit were the timer restart of the
 interrupt coalescing on 12 queues and the timer interrupt on 9 queues of the
 queue-manager unit test (the top-level tests hit the timer interrupt of
 every queue), a stalled job in the parser and a fetch waiting for the

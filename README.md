@@ -292,7 +292,9 @@ which the test runner reads so they do not fail CI.
     need a beat and a release or request of the same job within a few
     cycles, which the top level should not produce, because a slot is
     reused only after its job has completed and the beats of a look-aside
-    job follow its bus read. Apart from these, `unit-llr_pool` passes at
+    job follow its bus read. The other two can occur at the top level, but
+    differ from the expected outcome only in the assertion and in one more
+    count in `DROP_COUNT`. Apart from these, `unit-llr_pool` passes at
     its default seed but fails at seeds 2, 5, 9, 10 and 12 (of 2 to 12) on
     its bound for the beats dropped while a chain is read (5 or 6 against
     more than 6). The chain counts as released once its last beat has been
