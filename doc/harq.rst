@@ -613,12 +613,37 @@ SRAM back end
 
 ``gdr_harq_sram`` holds ``PAGE_COUNT`` pages in 16 banks of one-port RAM,
 each ``PAGE_COUNT`` times 4 words of 256 bits. Bank b holds the words whose
-address has b in bits 3 to 0. Writes are always accepted and take their bank
-in the cycle they arrive. A read proceeds at one word per cycle in parallel
-with the writes and slips one cycle when it meets a write in the same bank.
-Read data passes through a four-word queue, so a stalled consumer loses
-nothing. An address beyond the pool reads as zero with ``error`` set, and a
-write beyond it is dropped and reported in its acknowledgement.
+address has b in bits 3 to 0, and bits 3 and 2 divide the banks into four
+groups. Every port is registered, so no path leads from a port to a macro pin
+or from a macro output to a port without a register. Each group keeps its own
+copy of the write and of the read address beside its four banks and registers
+the word read from them.
+
+Writes are always accepted. A write beat is registered at the port and then
+in its group, and reaches its bank two cycles after it is accepted. The
+acknowledgement of a page follows two cycles after its last beat. A read
+proceeds at one word per cycle in parallel with the writes. Each read word is
+arbitrated against the write held in the port register and slips one cycle
+when both are for the same bank. Both then take the same two stages to the
+bank, so the write is done first. The first word of a read appears on
+``rd_data_o`` six cycles after its request is accepted when the consumer is
+ready and no write delays it. The next request is accepted in the cycle the
+last word of the current one is issued, so back-to-back requests leave no
+gap.
+
+Read data passes through a five-word queue into an output register. A word is
+counted from its issue until the consumer takes it, and no word is issued
+while six are counted. A stalled consumer therefore loses nothing, and a ready
+one takes a word in every cycle.
+
+A read word holds the data of the last write to its address that was accepted
+in or before the cycle in which the read request was accepted. A write
+accepted after that cycle may or may not be seen. The manager reads a page
+only after the writes of the page have been acknowledged, so it always sees
+them.
+
+An address beyond the pool reads as zero with ``error`` set, and a write
+beyond it is dropped and reported in its acknowledgement.
 
 AXI back end
 ~~~~~~~~~~~~
@@ -711,3 +736,19 @@ backpressure and SLVERR and DECERR responses, checking every burst for its
 length, the 4 KiB boundary and the outstanding limits. It measures the read
 rate with an always-ready consumer, which must exceed 0.97 words per cycle
 for the SRAM and 0.9 at 400 cycles of latency for the AXI back end.
+
+``make unit-harq_sram`` drives the SRAM back end alone at 128 and 1,024 pages
+and checks every read word against the rule above, kept as a list of the
+writes to each address with the cycles in which they were accepted. A word
+must equal the last write accepted no later than its request, or a write
+accepted after the request and before the word was returned. The test reads a
+word written by the first beat of a run at distances from 4 cycles before to
+8 cycles after the beat on each of the 16 banks, reads a page beside a run in
+the same bank order so that reads slip, and reads a page one cycle behind the
+run that writes it. It stalls the consumer for 300 cycles under four 64-word
+reads and then takes a word in about one cycle in seven, requires
+``rd_data_o`` to hold while stalled, reads across the end of the pool, writes
+two runs beyond it that must leave the words they would alias unchanged, and
+ends with 64,000 cycles of reads and writes on four pages. The first word of
+an idle read must arrive within six cycles and every acknowledgement within
+two cycles of its last beat.

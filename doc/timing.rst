@@ -252,8 +252,8 @@ Results
 
 Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
-``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_harq_la_synth`` and ``gdr_sched``
-come from their own ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
+``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_harq_la_synth``, ``gdr_harq_sram``
+and ``gdr_sched`` come from their own ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
 ``make synth-unit-<top>_la``, on the current RTL. The other rows come from
 earlier runs and were not repeated, and ``make synth`` as a whole was not
 run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
@@ -318,10 +318,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_harq_mgr.u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
-     - 19,279
-     - 1,198
+     - 27,375
+     - 1,202
      - ``rd_addr_q``
-     - bank macro address
+     - ``rd_addr_q``
    * - ``gdr_out_packer``
      - LANES=96
      - 88,766
@@ -940,8 +940,23 @@ logic. The worst path runs from ``wr_i`` to the write-data pins of a bank on
 the far side of the 480 um die, with 2.1 ns of buffers on the wire after the
 1,375 ps of input delay, and the read data reaches ``rd_data_o`` 173 ps late
 from the output FIFO. Both ports fan out to or in from all 32 macros, so the
-fix is in the RTL: a register stage for write data and address per bank
-group, placed beside its macros, and an output register beside the pins.
-With the port latency of 1,000 ps the input-to-macro hold paths were met
-and the output hold paths were not. This is the second attempt at this unit,
-and its best figure (-819 ps) is listed in the README known issues.
+fix is in the RTL. With the port latency of 1,000 ps the input-to-macro hold
+paths were met and the output hold paths were not. The best figure of the two
+runs (-819 ps) is listed in the README known issues.
+
+For the third layout every port of ``gdr_harq_sram`` is registered (see
+HARQ storage). A write is taken into a register at the port and then into
+one of four group registers, each of which drives the address and data pins
+of only four banks (eight macros) and can be placed beside them. The read
+address takes the same two stages. The word read from a group is registered
+in that group, the group select feeds the output queue, and ``rd_data_o``
+comes from a register behind the queue. No port therefore reaches a macro
+pin, and no macro output reaches a port, without a register between them, so
+the path that failed is now one cycle of wire from a port register to a
+group register. The read latency grows from three to six cycles and the
+queue from four to five words. ``make synth-unit-gdr_harq_sram`` gives 27,375
+cells against 19,279 before, with a worst slack of 1,202 ps (1,198 ps
+before) on the read address increment, which does not show wire delay. The
+port latency stays at 1,000 ps, because the registers at both ends of a port
+path are still on one balanced tree in the chip. The third layout has not
+been run.

@@ -200,8 +200,9 @@ which the test runner reads so they do not fail CI.
    layouts, by 984 ps and, with a port latency of 1,000 ps, by 819 ps after
    clock-tree synthesis, because its write-data ports fan out to 32 macros
    across a 480 um die and its read data crosses it back; its global routing
-   did not converge in 75 minutes. The fix (a register stage per bank group
-   and at the outputs) is not built. The other units were not laid out,
+   did not converge in 75 minutes. Every port of the storage is now
+   registered, with a register stage per bank group (`make unit-harq_sram`),
+   and the third layout has not been run. The other units were not laid out,
    because the shared machine's memory was taken by whole-top synthesis and
    these two runs. Five units are set to reduced sizes because they exceed
    40,000 cells (engine LANES=8, rate recovery LANES=16, output packer
