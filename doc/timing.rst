@@ -776,9 +776,10 @@ Flow settings
 * Port delays are given against a virtual clock whose source latency is
   ``GDR_IO_LATENCY``. In the chip the flops at both ends of a port path are on
   one balanced tree, so the ports should see the unit's own insertion delay.
-  It is 0 ps for every unit except ``gdr_harq_sram`` (1,000 ps), whose first
-  layout showed an insertion delay of 811 to 1,226 ps. The tree of
-  ``gdr_regs``, laid out at 0 ps, has 273 to 316 ps.
+  It is 0 ps for every unit except ``gdr_harq_sram`` (800 ps), whose first
+  layout showed an insertion delay of 811 to 843 ps at the flops and up to
+  1,226 ps at the macros. Its ports reach flops only, so the flop figure
+  applies. The tree of ``gdr_regs``, laid out at 0 ps, has 273 to 316 ps.
 * The core is 40% utilized, except ``gdr_regs`` at 30%, whose 6,818 ports need
   the longer edge. Pins may sit one track apart. Macros have a 6 um halo,
   because with 2 um the power grid could not repair a narrow channel beside
@@ -957,6 +958,9 @@ group register. The read latency grows from three to six cycles and the
 queue from four to five words. ``make synth-unit-gdr_harq_sram`` gives 27,375
 cells against 19,279 before, with a worst slack of 1,202 ps (1,198 ps
 before) on the read address increment, which does not show wire delay. The
-port latency stays at 1,000 ps, because the registers at both ends of a port
-path are still on one balanced tree in the chip. The third layout has not
-been run.
+port latency drops from 1,000 ps to 800 ps, just below the 811 to 843 ps of
+the flops in the first layout, because no port path ends at a macro any
+more. The output hold paths, which missed by 214 ps at
+1,000 ps in the second run, gain 200 ps of hold margin and the input paths
+lose the same. Whether the third clock tree matches is known only after the
+layout. The third layout has not been run.

@@ -48,8 +48,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # the register file has 6,818 ports, so its die is sized by the pins
 GDR_UTILIZATION_regs = 30
-# clock insertion delay seen at the ports, from the unit's first layout
-GDR_IO_LATENCY_harq_sram = 1000
+# clock insertion delay of the port flops, from the unit's first layout
+GDR_IO_LATENCY_harq_sram = 800
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 export CORE_UTILIZATION = $(or $(GDR_UTILIZATION_$(GDR_UNIT)),40)
