@@ -781,7 +781,9 @@ Flow settings
   1,226 ps at the macros. Its ports reach flops only, so the flop figure
   applies. The tree of ``gdr_regs``, laid out at 0 ps, has 273 to 316 ps.
 * The core is 40% utilized, except ``gdr_regs`` at 30%, whose 6,818 ports need
-  the longer edge. Pins may sit one track apart. Macros have a 6 um halo,
+  the longer edge, and ``gdr_llr_pool`` at 25%, because at 40% its 36 macros
+  and their halos left the macro placer no legal solution (MPL-0040). Pins may
+  sit one track apart. Macros have a 6 um halo,
   because with 2 um the power grid could not repair a narrow channel beside
   them (PDN-0179).
 

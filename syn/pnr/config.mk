@@ -48,6 +48,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # the register file has 6,818 ports, so its die is sized by the pins
 GDR_UTILIZATION_regs = 30
+# 36 macros with their halos fill most of a 40% floorplan
+GDR_UTILIZATION_llr_pool = 25
 # clock insertion delay of the port flops, from the unit's first layout
 GDR_IO_LATENCY_harq_sram = 800
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
