@@ -781,9 +781,13 @@ Flow settings
   1,226 ps at the macros. Its ports reach flops only, so the flop figure
   applies. The tree of ``gdr_regs``, laid out at 0 ps, has 273 to 316 ps.
 * The core is 40% utilized, except ``gdr_regs`` at 30%, whose 6,818 ports need
-  the longer edge, and ``gdr_llr_pool`` at 25%, because at 40% its 36 macros
-  and their halos left the macro placer no legal solution (MPL-0040). Pins may
-  sit one track apart. Macros have a 6 um halo,
+  the longer edge, ``gdr_llr_pool`` at 25% and ``gdr_harq_mgr`` at 20%,
+  because at 40% their 36 and 56 macros with their halos left the macro placer
+  no legal solution (MPL-0040). Pins may sit one track apart.
+* The flow stops when Yosys infers a memory above ``SYNTH_MEMORY_MAX_BITS``
+  (4,096 bits). For ``gdr_ldpc_core`` the limit is 40,960 bits, because the
+  base-graph tables (512 by 75 and 256 by 70 bits) are constant case
+  statements that Yosys first sees as ROMs and then maps to logic. Macros have a 6 um halo,
   because with 2 um the power grid could not repair a narrow channel beside
   them (PDN-0179).
 

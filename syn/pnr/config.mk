@@ -48,11 +48,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # the register file has 6,818 ports, so its die is sized by the pins
 GDR_UTILIZATION_regs = 30
-# 36 macros with their halos fill most of a 40% floorplan
+# at 40% the macros and their halos left the macro placer no solution
 GDR_UTILIZATION_llr_pool = 25
+GDR_UTILIZATION_harq_mgr = 20
 # clock insertion delay of the port flops, from the unit's first layout
 GDR_IO_LATENCY_harq_sram = 800
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
+
+# the engine's base-graph tables are constant case statements that Yosys sees as ROMs
+GDR_MEMORY_MAX_BITS_ldpc_core = 40960
+export SYNTH_MEMORY_MAX_BITS = $(or $(GDR_MEMORY_MAX_BITS_$(GDR_UNIT)),4096)
 
 export CORE_UTILIZATION = $(or $(GDR_UTILIZATION_$(GDR_UNIT)),40)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
