@@ -666,7 +666,9 @@ around it, and a point without errors counts as half an error. The gap is the
 model's SNR minus the reference's, so a negative gap means that the model
 needs less SNR. The run exits with 1 when 10% is not crossed or a gap exceeds
 0.25 dB in either direction. One configuration chosen with ``--bg``,
-``--rate``, ``--qm`` or ``--harq`` runs every point of ``--snr`` instead.
+``--rate``, ``--qm`` or ``--harq`` runs every point of ``--snr`` instead,
+unless ``--search`` asks for the same search as the full run. With the seed
+unchanged, such a run repeats the full run's row of that configuration.
 ``--reference-offset X`` replaces the reference with floating-point offset
 min-sum (offset X, no scaling), which py3gpp does not offer. It serves to
 explain a gap and does not measure the target.

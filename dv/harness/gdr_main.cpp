@@ -36,7 +36,7 @@ const char* kUsage =
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
     "  --flood-queue Q  --offered X  --blocks N  --iterations N  --no-flood   (--fair)\n"
-    "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq\n"
+    "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq  --search\n"
     "  --iterations N  --threads N  --gap-limit DB  --reference-offset LLR   (--bler)\n";
 
 struct Args {
@@ -62,6 +62,7 @@ struct Args {
   int iterations = 8;
   int threads = 0;
   bool bler_single = false;
+  bool bler_search = false;
   double gap_limit = kBlerGap;
   double reference_offset = 0.0;
 };
@@ -134,6 +135,8 @@ bool parse(int argc, char** argv, Args& args) {
     } else if (arg == "--qm") {
       args.qm = std::stoi(value());
       args.bler_single = true;
+    } else if (arg == "--search") {
+      args.bler_search = true;
     } else if (arg == "--harq") {
       args.harq = true;
       args.bler_single = true;
@@ -214,7 +217,7 @@ std::string rate_name(double rate) {
 
 // The full target run searches along the grid of --snr for each configuration,
 // because the 10% points of rate 1/3, rate 3/4 and combining lie outside any one
-// range. A single configuration runs every point of --snr.
+// range. A single configuration runs every point of --snr, or searches with --search.
 int run_bler(const Args& args) {
   if (!args.model_only) {
     std::fprintf(stderr, "--bler runs the C++ model only; add --model-only\n");
@@ -261,7 +264,7 @@ int run_bler(const Args& args) {
     config.harq = item.harq;
     const std::string name = "BG" + std::to_string(item.bg) + " rate " + rate_name(item.rate) +
                              (item.harq ? " rv0+rv2" : " rv0");
-    rows.push_back(measure(config, name, !args.bler_single, grid));
+    rows.push_back(measure(config, name, !args.bler_single || args.bler_search, grid));
     std::printf("\n");
   }
 
