@@ -202,14 +202,15 @@ position) with 9 bits per lane: Q in bits 7:0 and the hard decision of the
 posterior that was read in bit 8. Write-back reads it by position, so the
 write order is free. The last two Q values of a layer can still be on their
 way into the buffer when the first write-back of that layer reads it, and two
-bypass registers cover these cases.
+bypass registers cover these cases. Both address matches are made at W0 and
+registered, so the Q select at W1 is driven from flip-flops.
 
 Scoreboard and write priority
 -----------------------------
 
-The scoreboard holds one pending flag per column, with the slot and edge
-position of the pending write-back. A column is pending from the read select
-of a layer until the write select of its write-back. A read select never picks
+The scoreboard holds one pending flag per column, with the slot (one bit per
+slot) and edge position of the pending write-back. A column is pending from
+the read select of a layer until the write select of its write-back. A read select never picks
 a pending column, so a layer waits only for the columns it shares with the
 layers still writing back. When no edge of the reading layer is ready, the
 read path stalls for that cycle.
@@ -240,6 +241,17 @@ select. Every cycle one column is chosen, in this order:
 Within each class the lowest column number wins. A short layer can therefore
 write back the columns the next layer needs ahead of the remaining columns of
 an older, longer layer.
+
+The write select does not compare slot numbers. Every slot has a registered
+write permission, which is set while its reads are complete and it may
+overtake the older layers (see Early termination), and a registered head flag,
+which is the permission of the oldest unresolved layer. Both are computed from
+the next state of the head pointer, the clean count and the stop flag, so they
+are exact in every cycle. A column is eligible when it is pending and the
+permission of its slot is set, and it belongs to the oldest layer when the
+head flag of its slot is set. The lowest column of each class is isolated in
+parallel, and the slot and position of the chosen column are taken by an
+AND-OR over the one-hot pick instead of a multiplexer on the column number.
 
 Forwarding and hazard distance
 ------------------------------
@@ -291,6 +303,10 @@ Assertions
 
 The modules check that a read never selects a pending column, that the
 blocked bit of every edge in flight equals the pending flag of its column,
+that the registered write permissions and head flags equal their direct
+computation from the current state, that the early-termination setting and
+layer count of a job hold while it decodes, that a dependent read comes no
+earlier than the hazard distance,
 that a read at R0 never meets a write-back at W0 of the same column, that
 forwarding sources are valid when used, that a write-back belongs to a layer
 whose reads are complete, that no write-back is selected after an early stop,
@@ -309,12 +325,18 @@ of one iteration against 1.15 times the circulants of the active layers. With
 the layer order of :doc:`layer_order` every count met the target. The largest ratios to the circulant count
 were 1.077 for BG1 (39 layers) and 1.081 for BG2 (42 layers).
 
+The scheduler measures the hazard distance in simulation. It records the
+read select of the last edge of every layer, and for every read of a column
+that an earlier layer has written back it checks the gap to that layer's
+last read select, which must not be below 4. At the end of a run it prints
+the smallest gap it saw. In ``make unit-ldpc_core`` every run printed 4.
+
 The 96-lane engine is synthesized by ``make synth-engine`` (Yosys with
 ``read_slang``, ASAP7 RVT cells at the slow corner, delay-driven ABC mapping,
 register files as ``fakeregfile`` macros) and timed with OpenSTA after
 OpenROAD has buffered high-fanout nets (ideal clock of 1,876 ps, no wire
 load, data pins only). :doc:`timing` gives the conditions and the paths
-before and after the read-select change.
+before and after the read-select and write-select changes.
 
 .. list-table::
    :header-rows: 1
@@ -322,14 +344,15 @@ before and after the read-select change.
    * - item
      - result
    * - cells
-     - 238,656 standard cells and 115 register-file macros
+     - 237,506 standard cells and 115 register-file macros
    * - flip-flops
-     - 34,251
+     - 34,608
    * - worst setup slack
-     - +124 ps, in the write selection of ``gdr_ldpc_sched``, below the
-       150 ps margin
+     - +245 ps, in the shift reduction of ``gdr_ldpc_fetch``
+   * - write selection
+     - +322 ps or more
    * - read selection
-     - +284 ps or more
+     - +357 ps or more
 
 The first run failed by 193 ps in the write selection, where the lowest
 eligible column was found by a 68-deep priority chain. The selection now
@@ -337,4 +360,6 @@ isolates the lowest set bit and encodes it with or-trees, and the stored
 check message of an edge is selected one stage before the running minimum.
 With buffering, the read selection failed by 138 ps until it was given the
 blocked bits, and the layer summary select in front of the posterior update
-was at +72 ps until it was moved to W0.
+was at +72 ps until it was moved to W0. The write selection was at +124 ps
+until the slot compares were replaced by the registered permissions and head
+flags.

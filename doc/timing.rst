@@ -140,12 +140,13 @@ ps), where the base is an input port with no delay. In the top the base comes fr
 register through the read mux of ``gdr_regs``, and the add carries across
 all 64 bits. Registering the base-plus-offset sum once per descriptor or
 burst, with the low bits added per beat, removes them. The engine's write
-select and lane-array paths match the engine run (see Engine), where the
-lane-array path was fixed after this top run. The scheduler's deficit update
+select and lane-array paths match the engine run (see Engine), where both
+were changed after this top run. The scheduler's deficit update
 is the path of the unit run (``make synth-unit-gdr_sched``, +69 ps). The
 output packer's release path is also the worst path of its unit run, at
-+252 ps, and loses 353 ps in the top. None of these was worked on after the second LA run, so the
-150 ps margin is missed in every one of them, and both tops miss timing.
++252 ps, and loses 353 ps in the top. Apart from the engine paths, none of
+these was worked on after the second LA run, so the 150 ps margin is missed
+in every one of them, and both tops miss timing.
 
 In the IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
@@ -175,22 +176,28 @@ twelve worst endpoints and fails on negative slack.
 
    * - item (96 lanes)
      - before the fixes
-     - after the fixes
+     - read select and summary fixes
+     - write select fix
    * - cells
      - 227,896
      - 238,656
+     - 237,506
    * - flip-flops
      - 32,563
      - 34,251
+     - 34,608
    * - register-file macros
+     - 115
      - 115
      - 115
    * - worst slack before buffering (ps)
      - 109
      - 313
+     - 349
    * - worst slack (ps)
      - -138
      - 124
+     - 245
 
 .. list-table::
    :header-rows: 1
@@ -219,25 +226,40 @@ twelve worst endpoints and fails on negative slack.
      - above 369, and 266 from the running minimum through the bypass
      - The summary is selected into a register at W0, with a bypass from the
        running minimum for the first write-back of a layer.
+   * - ``gdr_ldpc_sched`` head slot to ``write_slot_q``, ``pending_q`` and
+       ``write_pos_q``
+     - 124, 131, 147
+     - 326 (``write_slot_q``), 322 (``write_pos_q``), ``pending_q`` above
+       407 (not among the worst 1,000 endpoints)
+     - Every slot keeps a registered write permission and head flag, taken
+       from the next state, and every pending column keeps its slot one-hot,
+       so the select reads one bit per slot. The slot and position come from
+       an AND-OR over the one-hot pick (:doc:`engine`).
 
-The write select of ``gdr_ldpc_sched`` (``head_q`` to ``write_slot_q``,
-``pending_q`` and ``write_pos_q``) was not changed and is now the worst path
-of the engine, at 124, 131 and 147 ps, below the 150 ps margin. It measured
-37 and 49 ps before the fixes and 245, 242 and 234 ps in a run with only the
-scheduler change, which is the spread of ABC mapping described under Fixes.
-The same spread put the lane-array path at 158 ps in that run. The path runs
-from the head slot through the compare of every column's pending slot with
-it, the three-class pick of the lowest column and the 68-way select of the
-pending slot. A per-column flag for the oldest layer, kept like the blocked
-bits of the read select, would remove the compare from it. This has not been
-done.
+The write select started at the head slot, which was compared with the
+pending slot of every column, and at the early-termination limit of every
+slot, which was computed from the head and the clean count. Both now sit
+behind registers, so the path starts at the permission and head flags, goes
+through the three-class pick of the lowest column and ends in the AND-OR of
+the pending slot and position. The first run of the change was at -25 ps,
+because the lowest set bit was isolated as flags & (~flags + 1) and the carry
+was mapped as a chain of 17 AND gates. The isolation now ORs the flags below
+each column by a doubling prefix. In the lane array the Q buffer late hit,
+the compare of the W0 address with the R4 write address, is made a cycle
+early and registered. That path (``write_slot_q`` to ``write_q``) was at -72
+ps in the second LA top run and above 402 ps in both engine runs, so the
+engine run does not show a gain from it. The worst engine path is now the
+shift reduction of ``gdr_ldpc_fetch`` (``job_q`` to ``stage_edge_q``), at 245
+ps after 216 ps in the run before, with the same RTL, which is the spread of
+ABC mapping.
 
 The figures before the fixes come from ``make synth-engine`` on the earlier
-RTL with the current scripts, and those after them from one run on the final
-RTL (16 minutes, 1.3 GB at its peak on the shared machine). The engine
-makes the same selections in every cycle as before, and
-``make unit-ldpc_core`` gave the same cycle count for every case on both lane
-counts and for every point of ``make cycles``.
+RTL with the current scripts, and the others from one run each (16 to 20
+minutes, 1.3 GB at its peak on the shared machine). The run before the write
+select fix was repeated on that RTL and gave the same figures. The engine
+makes the same selections in every cycle as before both changes, and
+``make unit-ldpc_core`` gave the same cycle count for every case of the
+384-lane build and for every point of ``make cycles``.
 
 The 384-lane engine (``make synth-engine ENGINE_LANES=384``) has not been
 synthesized. The run is started only while at least 10 GiB of memory is

@@ -310,7 +310,7 @@ module gdr_ldpc_lane_array
   logic bypass_hit_q;
   gdr_ldpc_qbuf_t [LANES-1:0] bypass_q;
   gdr_ldpc_qbuf_t [LANES-1:0] q_entry;
-  logic late_hit;
+  logic late_hit_q;
 
   always_ff @(posedge clk_i) begin
     bypass_hit_q <= read_valid_q[4] && (qbuf_wr_addr == qbuf_rd_addr);
@@ -328,16 +328,18 @@ module gdr_ldpc_lane_array
       write_valid_q[1] <= 1'b0;
       write_valid_q[2] <= 1'b0;
       write_valid_q[3] <= 1'b0;
+      late_hit_q <= 1'b0;
     end else begin
       write_valid_q[1] <= wr_valid_i;
       write_valid_q[2] <= write_valid_q[1];
       write_valid_q[3] <= write_valid_q[2];
+      // the q value written at R4 in the next cycle, compared a cycle early
+      late_hit_q <= read_valid_q[3] && ({read_q[3].slot, read_q[3].pos} == qbuf_rd_addr);
     end
   end
 
-  assign late_hit = read_valid_q[4] && (qbuf_wr_addr == {write_slot_q[1], write_pos_q});
-  assign qbuf_rd  = qbuf_rd_data;
-  assign q_entry  = late_hit ? qbuf_wr : (bypass_hit_q ? bypass_q : qbuf_rd);
+  assign qbuf_rd = qbuf_rd_data;
+  assign q_entry = late_hit_q ? qbuf_wr : (bypass_hit_q ? bypass_q : qbuf_rd);
 
   // The summary of a write-back is selected at W0, so the slot select does not sit in front of
   // the posterior update. The first write-back of a layer can reach W0 in the cycle its summary
@@ -405,5 +407,7 @@ module gdr_ldpc_lane_array
   `GDR_ASSERT(a_fwd_needs_valid, (rd_fwd_i != FWD_NONE) |-> rd_valid_i)
   `GDR_ASSERT(a_fwd_write_source, (rd_fwd_i == FWD_WRITE) |-> write_valid_q[2])
   `GDR_ASSERT(a_fwd_delay_source, (rd_fwd_i == FWD_DELAY) |-> write_valid_q[3])
+  `GDR_ASSERT(a_late_hit_aligned,
+              late_hit_q == (read_valid_q[4] && (qbuf_wr_addr == {write_slot_q[1], write_pos_q})))
 
 endmodule

@@ -37,19 +37,48 @@ module gdr_ldpc_sched
   localparam int unsigned DEGREE_MAX = MAX_ROW_DEGREE;
   localparam int unsigned CLEAN_W = LAYER_W + 1;
 
-  // isolate the lowest set bit, then encode it with or-trees
-  function automatic logic [COL_W-1:0] lowest_col(input logic [MAX_COLS-1:0] flags);
-    logic [MAX_COLS-1:0] isolated;
+  // The flags below each column are ORed by a doubling prefix. Written as ~flags + 1 the carry
+  // was mapped as a chain of 17 gates.
+  function automatic logic [MAX_COLS-1:0] lowest_bit(input logic [MAX_COLS-1:0] flags);
+    logic [MAX_COLS-1:0] below;
+    below = flags << 1;
+    for (int unsigned step = 1; step < MAX_COLS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return flags & ~below;
+  endfunction
+
+  function automatic logic [COL_W-1:0] encode_col(input logic [MAX_COLS-1:0] onehot);
     logic [MAX_COLS-1:0] weight;
     logic [COL_W-1:0] found;
-    isolated = flags & (~flags + 1'b1);
     for (int unsigned index = 0; index < COL_W; index++) begin
       for (int unsigned col = 0; col < MAX_COLS; col++) begin
         weight[col] = ((col >> index) & 1) != 0;
       end
-      found[index] = |(isolated & weight);
+      found[index] = |(onehot & weight);
     end
     return found;
+  endfunction
+
+  function automatic logic [ENG_SLOT_W-1:0] encode_slot(input logic [ENG_SLOTS-1:0] onehot);
+    logic [ ENG_SLOTS-1:0] weight;
+    logic [ENG_SLOT_W-1:0] found;
+    for (int unsigned index = 0; index < ENG_SLOT_W; index++) begin
+      for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+        weight[slot] = ((slot >> index) & 1) != 0;
+      end
+      found[index] = |(onehot & weight);
+    end
+    return found;
+  endfunction
+
+  // a layer may overtake older unresolved layers only while none of them can stop the job
+  function automatic logic may_overtake(
+      input logic [ENG_SLOT_W-1:0] slot, input logic [ENG_SLOT_W-1:0] head,
+      input logic [CLEAN_W-1:0] clean, input logic et_en, input logic [LAYER_W-1:0] layers);
+    logic [ENG_SLOT_W-1:0] older;
+    older = slot - head;
+    return !et_en || (older == '0) || (32'(clean) + 32'(older) < 32'(layers));
   endfunction
 
   function automatic logic [POS_W-1:0] encode_pos(input logic [DEGREE_MAX-1:0] onehot);
@@ -86,7 +115,7 @@ module gdr_ldpc_sched
 
   // column scoreboard, and its copy per edge for the read select
   logic [MAX_COLS-1:0] pending_q;
-  logic [ENG_SLOT_W-1:0] pending_slot_q[MAX_COLS];
+  logic [ENG_SLOTS-1:0] pending_owner_q[MAX_COLS];
   logic [POS_W-1:0] pending_pos_q[MAX_COLS];
   logic [MAX_COLS-1:0] wanted_q;
   logic [DEGREE_MAX-1:0] blocked_q[ENG_SLOTS];
@@ -153,44 +182,6 @@ module gdr_ldpc_sched
   assign read_fire = (read_candidates != '0) && !stop_q && !finished_q;
   assign read_last = (32'(reads_q[cur]) + 1 == 32'(degree_q[cur]));
 
-  // write select: columns the reading layer waits for, then the oldest layer, then any
-  logic [ENG_SLOTS-1:0] et_ok;
-  logic [MAX_COLS-1:0] eligible;
-  logic [MAX_COLS-1:0] urgent;
-  logic [MAX_COLS-1:0] oldest;
-  logic write_fire;
-  logic [COL_W-1:0] write_col;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
-      logic [ENG_SLOT_W-1:0] older;
-      older = ENG_SLOT_W'(slot) - head_q;
-      // a layer may overtake older unresolved layers only while none of them can stop the job
-      et_ok[slot] = !et_en_i || (older == '0) || (32'(clean_q) + 32'(older) < 32'(layers_i));
-    end
-  end
-
-  always_comb begin
-    for (int unsigned col = 0; col < MAX_COLS; col++) begin
-      eligible[col] = pending_q[col] && write_ok_q[pending_slot_q[col]] &&
-          et_ok[pending_slot_q[col]] && !stop_q;
-      oldest[col] = eligible[col] && (pending_slot_q[col] == head_q);
-    end
-    urgent = eligible & wanted_q;
-  end
-
-  always_comb begin
-    if (urgent != '0) begin
-      write_col = lowest_col(urgent);
-    end else if (oldest != '0) begin
-      write_col = lowest_col(oldest);
-    end else begin
-      write_col = lowest_col(eligible);
-    end
-  end
-
-  assign write_fire = (eligible != '0);
-
   // layer resolution in order
   logic resolve;
   logic resolve_clean;
@@ -204,12 +195,122 @@ module gdr_ldpc_sched
       ((32'(clean_q) >= 32'(layers_i)) ? clean_q : clean_q + 1'b1);
   assign stop_next = et_en_i && (32'(clean_next) >= 32'(layers_i));
 
+  // next pointer and termination state
+  logic [ENG_SLOT_W-1:0] head_d;
+  logic [CLEAN_W-1:0] clean_d;
+  logic stop_d;
+  logic [ENG_SLOTS-1:0] write_ok_d;
+
+  always_comb begin
+    head_d  = head_q;
+    clean_d = clean_q;
+    stop_d  = stop_q;
+    if (resolve) begin
+      head_d  = head_q + 1'b1;
+      clean_d = clean_next;
+      if (stop_next || last_layer_q[head_q]) begin
+        stop_d = stop_next;
+      end
+    end
+    if (start_i) begin
+      head_d  = '0;
+      clean_d = '0;
+      stop_d  = 1'b0;
+    end
+  end
+
+  always_comb begin
+    write_ok_d = write_ok_q;
+    if (resolve) begin
+      write_ok_d[head_q] = 1'b0;
+    end
+    if (last_read_d2_q) begin
+      write_ok_d[last_read_slot_d2_q] = 1'b1;
+    end
+    if (start_i) begin
+      write_ok_d = '0;
+    end
+  end
+
+  // The write permission of every slot, and whether it is the head, are registered from the
+  // next state, so the write select reads one bit per slot instead of comparing slot numbers.
+  // et_en_i and layers_i hold from the cycle after start_i, which clears every permission.
+  logic [ENG_SLOTS-1:0] slot_ok_d;
+  logic [ENG_SLOTS-1:0] slot_ok_q;
+  logic [ENG_SLOTS-1:0] head_ok_d;
+  logic [ENG_SLOTS-1:0] head_ok_q;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+      logic hold_ok;
+      logic advance_ok;
+      hold_ok = may_overtake(ENG_SLOT_W'(slot), head_q, clean_q, et_en_i, layers_i);
+      advance_ok = may_overtake(ENG_SLOT_W'(slot), head_q + 1'b1, clean_next, et_en_i, layers_i);
+      slot_ok_d[slot] = write_ok_d[slot] && !stop_d && (resolve ? advance_ok : hold_ok);
+      head_ok_d[slot] = slot_ok_d[slot] && (ENG_SLOT_W'(slot) == head_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ok_q <= '0;
+      slot_ok_q  <= '0;
+      head_ok_q  <= '0;
+    end else begin
+      write_ok_q <= write_ok_d;
+      slot_ok_q  <= slot_ok_d;
+      head_ok_q  <= head_ok_d;
+    end
+  end
+
+  // write select: columns the reading layer waits for, then the oldest layer, then any
+  logic [MAX_COLS-1:0] eligible;
+  logic [MAX_COLS-1:0] urgent;
+  logic [MAX_COLS-1:0] oldest;
+  logic [MAX_COLS-1:0] write_pick;
+  logic write_fire;
+  logic [COL_W-1:0] write_col;
+  logic [ENG_SLOTS-1:0] write_owner;
+  logic [ENG_SLOT_W-1:0] write_slot;
+  logic [POS_W-1:0] write_pos;
+
+  always_comb begin
+    for (int unsigned col = 0; col < MAX_COLS; col++) begin
+      eligible[col] = pending_q[col] && ((pending_owner_q[col] & slot_ok_q) != '0);
+      oldest[col]   = pending_q[col] && ((pending_owner_q[col] & head_ok_q) != '0);
+    end
+    urgent = eligible & wanted_q;
+  end
+
+  always_comb begin
+    if (urgent != '0) begin
+      write_pick = lowest_bit(urgent);
+    end else if (oldest != '0) begin
+      write_pick = lowest_bit(oldest);
+    end else begin
+      write_pick = lowest_bit(eligible);
+    end
+  end
+
+  assign write_fire = (eligible != '0);
+  assign write_col  = encode_col(write_pick);
+
+  always_comb begin
+    write_owner = '0;
+    write_pos   = '0;
+    for (int unsigned col = 0; col < MAX_COLS; col++) begin
+      write_owner = write_owner | ({ENG_SLOTS{write_pick[col]}} & pending_owner_q[col]);
+      write_pos   = write_pos | ({POS_W{write_pick[col]}} & pending_pos_q[col]);
+    end
+  end
+
+  assign write_slot = encode_slot(write_owner);
+
   // slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_q <= '0;
       last_layer_q <= '0;
-      write_ok_q <= '0;
       changed_q <= '0;
       parity_known_q <= '0;
       parity_fail_q <= '0;
@@ -224,7 +325,6 @@ module gdr_ldpc_sched
       end
     end else if (start_i) begin
       alloc_q <= '0;
-      write_ok_q <= '0;
       changed_q <= '0;
       parity_known_q <= '0;
       for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
@@ -236,7 +336,6 @@ module gdr_ldpc_sched
     end else begin
       if (resolve) begin
         alloc_q[head_q] <= 1'b0;
-        write_ok_q[head_q] <= 1'b0;
         changed_q[head_q] <= 1'b0;
         parity_known_q[head_q] <= 1'b0;
         edge_ok_q[head_q] <= '0;
@@ -259,10 +358,6 @@ module gdr_ldpc_sched
       if (read_fire) begin
         read_q[cur]  <= read_q[cur] | read_pick;
         reads_q[cur] <= reads_q[cur] + 1'b1;
-      end
-
-      if (last_read_d2_q) begin
-        write_ok_q[last_read_slot_d2_q] <= 1'b1;
       end
 
       if (change_valid_i) begin
@@ -293,20 +388,18 @@ module gdr_ldpc_sched
       pending_q <= '0;
       wanted_q  <= '0;
       for (int unsigned col = 0; col < MAX_COLS; col++) begin
-        pending_slot_q[col] <= '0;
-        pending_pos_q[col]  <= '0;
+        pending_owner_q[col] <= '0;
+        pending_pos_q[col]   <= '0;
       end
     end else if (start_i) begin
       pending_q <= '0;
       wanted_q  <= '0;
     end else begin
-      if (write_fire) begin
-        pending_q[write_col] <= 1'b0;
-      end
+      pending_q <= pending_q & ~write_pick;
       // a column read in the last cycle cannot be written back yet, so the late mark is safe
       if (rd_valid_o) begin
         pending_q[rd_col_o] <= 1'b1;
-        pending_slot_q[rd_col_o] <= rd_o.slot;
+        pending_owner_q[rd_col_o] <= ENG_SLOTS'(1) << rd_o.slot;
         pending_pos_q[rd_col_o] <= rd_o.pos;
       end
       wanted_q <= '0;
@@ -353,10 +446,10 @@ module gdr_ldpc_sched
       finish_iter_o <= '0;
       converged_o <= 1'b0;
     end else if (start_i) begin
-      head_q <= '0;
+      head_q <= head_d;
       read_slot_q <= '0;
-      clean_q <= '0;
-      stop_q <= 1'b0;
+      clean_q <= clean_d;
+      stop_q <= stop_d;
       finished_q <= 1'b0;
       last_read_d1_q <= 1'b0;
       last_read_d2_q <= 1'b0;
@@ -372,11 +465,11 @@ module gdr_ldpc_sched
       end
       slot_free_o <= resolve;
       finish_o <= 1'b0;
+      head_q <= head_d;
+      clean_q <= clean_d;
+      stop_q <= stop_d;
       if (resolve) begin
-        head_q  <= head_q + 1'b1;
-        clean_q <= clean_next;
         if (stop_next || last_layer_q[head_q]) begin
-          stop_q <= stop_next;
           finished_q <= 1'b1;
           finish_o <= 1'b1;
           finish_iter_o <= iter_q[head_q];
@@ -406,8 +499,8 @@ module gdr_ldpc_sched
     rd_o.first_iter <= (iter_q[cur] == ITER_W'(1));
     rd_col_o <= read_col;
     rd_shift_o <= read_shift;
-    write_slot_q <= pending_slot_q[write_col];
-    write_pos_q <= pending_pos_q[write_col];
+    write_slot_q <= write_slot;
+    write_pos_q <= write_pos;
     write_col_q <= write_col;
   end
 
@@ -440,11 +533,77 @@ module gdr_ldpc_sched
 
   `GDR_ASSERT(a_read_not_pending, read_fire |-> !busy[read_col])
   `GDR_ASSERT(a_blocked_tracks_pending, !start_i |-> !blocked_stale)
+
+  // permissions as the plain function of the current state
+  logic [ENG_SLOTS-1:0] slot_ok;
+  logic owner_bad;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
+      slot_ok[slot] = write_ok_q[slot] && !stop_q &&
+          may_overtake(ENG_SLOT_W'(slot), head_q, clean_q, et_en_i, layers_i);
+    end
+    owner_bad = 1'b0;
+    for (int unsigned col = 0; col < MAX_COLS; col++) begin
+      if (pending_q[col] && !$onehot(pending_owner_q[col])) begin
+        owner_bad = 1'b1;
+      end
+    end
+  end
+
+  `GDR_ASSERT(a_job_stable, !start_i |-> ($stable(et_en_i) && $stable(layers_i)))
+  `GDR_ASSERT(a_slot_ok_tracks, !start_i |-> (slot_ok_q == slot_ok))
+  `GDR_ASSERT(a_head_ok_tracks, !start_i |-> (head_ok_q == (slot_ok & (ENG_SLOTS'(1) << head_q))))
+  `GDR_ASSERT(a_owner_onehot, !owner_bad)
+
+  // hazard distance, from the last read select of a layer to a read select of a column it wrote
+  localparam int unsigned HAZARD_DISTANCE = 4;
+  int unsigned now_q;
+  int unsigned last_read_at_q[ENG_SLOTS];
+  int unsigned writer_read_at_q[MAX_COLS];
+  logic [MAX_COLS-1:0] written_q;
+  int unsigned closest_q;
+  int unsigned read_gap;
+
+  assign read_gap = now_q - writer_read_at_q[read_col];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= 0;
+      written_q <= '0;
+      closest_q <= '1;
+    end else begin
+      now_q <= now_q + 1;
+      if (read_fire && read_last) begin
+        last_read_at_q[cur] <= now_q;
+      end
+      if (write_fire) begin
+        writer_read_at_q[write_col] <= last_read_at_q[write_slot];
+        written_q[write_col] <= 1'b1;
+      end
+      if (read_fire && written_q[read_col] && (read_gap < closest_q)) begin
+        closest_q <= read_gap;
+      end
+      if (start_i) begin
+        written_q <= '0;
+      end
+    end
+  end
+
+  `GDR_ASSERT(a_hazard_distance,
+              (read_fire && written_q[read_col]) |-> (read_gap >= HAZARD_DISTANCE))
+
+  final begin
+    if (closest_q != '1) begin
+      $display(
+          "gdr_ldpc_sched: closest dependent read %0d cycles after the last read of its writer",
+          closest_q);
+    end
+  end
 `endif
-  `GDR_ASSERT(
-      a_write_after_reads,
-      write_fire |-> (reads_q[pending_slot_q[write_col]] == degree_q[pending_slot_q[write_col]]))
-  `GDR_ASSERT(a_pending_slot_alloc, write_fire |-> alloc_q[pending_slot_q[write_col]])
+  `GDR_ASSERT(a_pick_onehot, write_fire |-> $onehot(write_pick))
+  `GDR_ASSERT(a_write_after_reads, write_fire |-> (reads_q[write_slot] == degree_q[write_slot]))
+  `GDR_ASSERT(a_pending_slot_alloc, write_fire |-> alloc_q[write_slot])
   `GDR_ASSERT(a_no_write_after_stop, stop_q |-> !write_fire)
   `GDR_ASSERT(a_writes_bounded,
               change_valid_i |-> (writes_done_q[change_slot_i] < degree_q[change_slot_i]))

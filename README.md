@@ -113,7 +113,7 @@ build unless stated.
 |---|---|---|---|
 | engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | at most 1.15 x circulants | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers) | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
-| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | +124 ps worst slack (write select, below the margin; read select +284 ps or more), 238,656 cells, 115 register-file macros | `make synth-engine` |
+| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +245 ps worst slack (shift reduction of the fetcher; write select +322 ps, read select +357 ps or more), 237,506 cells, 115 register-file macros | `make synth-engine` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -179 ps worst slack after the fixes (64-bit burst address of the host read master; also the HARQ base add, the completion address, the scheduler deficit update, the engine write select, the output order release), 1,255,751 cells, 1,382 register-file macros; -951 ps before them (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
@@ -134,7 +134,7 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, 11 more over changed logic) | every fault caught, at most two waived | met: 32 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table passes | `make mutants` (in CI, 1,641 s), `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
+| deliberate one-line faults (30 drawn, one removed with its line, 11 more over changed logic) | every fault caught, at most two waived | met: 31 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table passes | `make mutants` (in CI, 1,641 s), `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
@@ -214,11 +214,11 @@ which the test runner reads so they do not fail CI.
    64-bit address adds of the host read master (-179 ps), the HARQ base
    into the card-memory write address (-164 ps) and the completion address
    (-136 ps), the scheduler's deficit update (-129 ps), the engine's write
-   select (-124 ps), the output order release (-101 ps), and more above
-   -75 ps. The IN top (`make synth-top-in`) was run before the fixes and is
+   select (-124 ps, changed since), the output order release (-101 ps), and
+   more above -75 ps. The IN top (`make synth-top-in`) was run before the fixes and is
    at -293 ps, all in the engine's read select. Neither top was run on the
-   final RTL. The engine alone is at +124 ps (`make synth-engine`), the
-   scheduler unit at +69 ps inline and +83 ps look-aside, below the 150 ps
+   final RTL. The engine alone is at +245 ps (`make synth-engine`). The
+   scheduler unit is at +69 ps inline and +83 ps look-aside, below the 150 ps
    margin. The 384-lane engine was not synthesized, because the shared
    machine never had the 10 GiB of free memory the run is started with.
 9. The gate-level check covers three unit netlists only (`make gatesim`),
