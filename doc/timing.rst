@@ -136,16 +136,17 @@ run, is:
 
 The three 64-bit address paths did not fail in the unit runs of
 ``gdr_axi_rd``, ``gdr_axi_wr`` and ``gdr_harq_axi`` (+180, +196 and +515
-ps), where the base is an input port with no delay. In the top the base comes from a
-register through the read mux of ``gdr_regs``, and the add carries across
-all 64 bits. Registering the base-plus-offset sum once per descriptor or
-burst, with the low bits added per beat, removes them. The engine's write
-select and lane-array paths match the engine run (see Engine), where the
-lane-array path was fixed after this top run. The scheduler's deficit update
-is the path of the unit run (``make synth-unit-gdr_sched``, +69 ps). The
-output packer's release path is also the worst path of its unit run, at
-+252 ps, and loses 353 ps in the top. None of these was worked on after the second LA run, so the
-150 ps margin is missed in every one of them, and both tops miss timing.
+ps), where the HARQ base is an input port with no delay. In the top the base
+comes from a register of ``gdr_regs``, and every add carried across all 64
+bits, which ABC maps as a ripple chain. The output packer's release path was
+also the worst path of its unit run, at +252 ps, and lost 353 ps in the top.
+These four paths were shortened after the second LA run (see Fixes). The
+engine's write select and lane-array paths match the engine run (see
+Engine), where the lane-array path was fixed after this top run. The
+scheduler's deficit update is the path of the unit run
+(``make synth-unit-gdr_sched``, +69 ps). The scheduler and engine paths were
+not worked on after the second LA run, so the 150 ps margin is missed in
+them, and both tops miss timing. No top has been run since the four changes.
 
 In the IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
@@ -252,9 +253,10 @@ Results
 
 Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
-``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_harq_la_synth`` and ``gdr_sched``
-come from their own ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
-``make synth-unit-<top>_la``, on the current RTL. The other rows come from
+``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``
+and ``gdr_sched`` come from their own ``make synth-unit-<top>`` runs, and the
+INLINE=0 rows from ``make synth-unit-<top>_la``, on the current RTL, except
+that the ``gdr_harq_la_synth`` row predates the base copy in ``gdr_harq_axi``. The other rows come from
 earlier runs and were not repeated, and ``make synth`` as a whole was not
 run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
 to its page decision (see Fixes), which touches the inline build as well.
@@ -324,10 +326,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - bank macro address
    * - ``gdr_out_packer``
      - LANES=96
-     - 88,766
-     - 252
-     - ``u_order.release_last_q``
-     - ``u_order.rel_cpl_q``
+     - 88,438
+     - 290
+     - ``u_order.u_list_ram`` read row
+     - ``u_order.stored_q``
    * - ``gdr_stream_egress``
      -
      - 9,918
@@ -366,16 +368,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``desc_base_q``
    * - ``gdr_axi_rd``
      -
-     - 9,352
-     - 180
-     - ``addr_q``
-     - ``addr_q``
+     - 9,299
+     - 765
+     - ``addr_q`` (page)
+     - ``addr_q`` (page)
    * - ``gdr_axi_wr``
      -
-     - 12,058
-     - 196
-     - ``cpl_addr_q``
-     - ``cpl_addr_q``
+     - 12,078
+     - 766
+     - ``cpl_addr_q`` (page)
+     - ``cpl_addr_q`` (page)
    * - ``gdr_llr_fetch``
      -
      - 2,757
@@ -384,10 +386,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_tail.wr_ptr_q``
    * - ``gdr_harq_axi``
      -
-     - 10,411
-     - 515
-     - ``req_q``
-     - ``rd_page_q``
+     - 10,691
+     - 625
+     - ``a_offset_q``
+     - ``u_w.mem_q``
 
 ``gdr_harq_sram`` at PAGE_COUNT=128 did not elaborate at first. Its banks are
 512 words deep, the single-port RAM wrapper picked the 2048x39 macro for them,
@@ -536,6 +538,36 @@ Fixes
      - The product is formed from the two halves of the weight, registered,
        and added in the next cycle, so a new weight or quantum takes effect
        one cycle later.
+   * - ``gdr_axi_rd``, ``gdr_axi_wr``
+     - burst address (``addr_q``, ``cpl_addr_q``) through the 4 KiB room, the
+       burst length and the 64-bit add back to itself
+     - -179, -136 (LA top); 180, 196 (units)
+     - A burst never crosses 4 KiB, so only the 7-bit beat offset is added.
+       The page number is incremented from its register beside that add and
+       taken on its carry. The next-beat address of the output gather copies
+       the page number, because an open burst never holds the last beat of a
+       page.
+   * - ``gdr_harq_axi``
+     - ``gdr_regs.harq_base_q`` through the 64-bit base add to the write
+       address queue (``u_aw.mem_q``)
+     - -164 (LA top)
+     - The base is registered in the back end with the successor of its bits
+       above the HARQ region (bit 25 up). A word address adds only to the low
+       25 bits of the base, and the carry selects the high part. A new base
+       applies one cycle after it is written.
+   * - ``gdr_out_order``
+     - ``release_last_q`` through the round-robin pick, the 16-way head
+       select and the harq flags of the picked slot to ``rel_cpl_q``,
+       ``rel_entry_q`` and ``harq_seen_q``
+     - -101 (LA top); 252 (``gdr_out_packer`` unit)
+     - The pick for the next cycle is made from the next ready set and kept
+       as a one-hot grant, with a mask of the queues above the last release.
+       The head, the harq flags of each queue's head and the flush flag are
+       selected by an and-or of the grant, and the harq seen flag is cleared
+       per queue from its head. The released order is unchanged, which the
+       assertion ``grant_is_rotation`` compares with the earlier pick in
+       simulation. The release endpoints are no longer among the worst 1,000
+       of the unit run, which end at 967 ps.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
@@ -720,6 +752,41 @@ one is now registered (26 ps before, from ``op_proc_q`` to the next-page
 table write data), the sum of the busy queues' weights is formed in three
 register stages (-749 ps in one), the share check in two (-175 ps in one),
 and the pages leaving a queue are subtracted one cycle late (131 ps).
+
+HARQ base
+---------
+
+In the look-aside top the HARQ base reaches ``gdr_harq_axi`` from a register
+of ``gdr_regs``, while its unit run drives it from an input port with no
+delay. ``syn/gdr_harq_axi_base_synth.sv`` is a wrapper for synthesis only,
+which places a bank of four base registers and a four-way read mux ahead of
+``harq_base_i``. ``make synth-unit-gdr_harq_axi_base_synth`` synthesizes and
+times it like any unit and prints its ten worst endpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - worst slack (ps)
+     - worst path
+     - base register to ``u_aw.mem_q`` (ps)
+   * - before the base copy
+     - 11,803
+     - 250
+     - ``select_q`` to ``u_harq_axi.rd_page_next_q``
+     - 360
+   * - after it
+     - 12,015
+     - 806
+     - ``select_q`` to ``u_harq_axi.base_high_step_q``
+     - no path, 826 from ``u_harq_axi.a_addr_q``
+
+The run before the change was made on a copy of the earlier RTL with the same
+wrapper. Both read page registers and the write address queue were reached
+from the base through the mux and the 64-bit add. After the change the base
+ends at the copies in the back end, and the worst of them is the increment of
+the high part.
 
 Places where requests meet
 --------------------------

@@ -40,6 +40,7 @@ module gdr_axi_rd
   localparam int unsigned CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
   localparam int unsigned BEAT_SHIFT = $clog2(STRB_W);
   localparam int unsigned BOUNDARY = 4096;
+  localparam int unsigned PAGE_SHIFT = $clog2(BOUNDARY);
   localparam int unsigned PAGE_BEATS = BOUNDARY >> BEAT_SHIFT;
   localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS);
   localparam int unsigned BURST_W = $clog2(AXI_MAX_BURST + 1);
@@ -126,6 +127,8 @@ module gdr_axi_rd
     logic r_mine;
     split_req_t req_in;
     logic [E_W-1:0] unused_llrs;
+    logic [PAGE_BEAT_W:0] beat_next;
+    logic [ADDR_W-PAGE_SHIFT-1:0] page_step;
 
     // the llr count serves the llr fetch only
     assign req_in = '{addr: req_i[c].addr, beats: req_i[c].beats, tag: req_i[c].tag};
@@ -176,12 +179,21 @@ module gdr_axi_rd
       end
     end
 
+    // A burst never crosses 4 KiB, so only the beat offset is added. The page steps when the
+    // offset wraps, and its increment runs from the register beside the offset add.
+    assign beat_next = (PAGE_BEAT_W + 1)'(addr_q[c][BEAT_SHIFT+:PAGE_BEAT_W])
+                     + (PAGE_BEAT_W + 1)'(beats[c]);
+    assign page_step = addr_q[c][ADDR_W-1:PAGE_SHIFT] + 1'b1;
+
     always_ff @(posedge clk_i) begin
       if (load[c]) begin
         addr_q[c] <= head[c].addr;
         tag_q[c]  <= head[c].tag;
       end else if (grant[c]) begin
-        addr_q[c] <= addr_q[c] + (ADDR_W'(beats[c]) << BEAT_SHIFT);
+        addr_q[c][BEAT_SHIFT+:PAGE_BEAT_W] <= beat_next[PAGE_BEAT_W-1:0];
+        if (beat_next[PAGE_BEAT_W]) begin
+          addr_q[c][ADDR_W-1:PAGE_SHIFT] <= page_step;
+        end
       end
     end
 
@@ -274,6 +286,7 @@ module gdr_axi_rd
         req_valid_i[c] |-> ((req_i[c].beats != '0) && (32'(req_i[c].beats) <= MAX_REQ_BEATS)))
     `GDR_ASSERT(req_aligned, req_valid_i[c] |-> (req_i[c].addr[BEAT_SHIFT-1:0] == '0))
     `GDR_ASSERT(info_room, grant[c] |-> info_ready[c])
+    `GDR_ASSERT(burst_in_page, grant[c] |-> (32'(beat_next) <= PAGE_BEATS))
     `GDR_ASSERT(r_expected, r_mine |-> info_valid[c])
     `GDR_ASSERT_KNOWN(data_valid_known, data_valid_o[c])
   end

@@ -48,6 +48,8 @@ module gdr_axi_wr
 
   localparam int unsigned BEAT_SHIFT = $clog2(STRB_W);
   localparam int unsigned BOUNDARY = 4096;
+  localparam int unsigned PAGE_SHIFT = $clog2(BOUNDARY);
+  localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT;
   localparam int unsigned PAGE_BEATS = BOUNDARY >> BEAT_SHIFT;
   localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS);
   localparam int unsigned BURST_W = $clog2(AXI_MAX_BURST + 1);
@@ -153,6 +155,8 @@ module gdr_axi_wr
   logic [JID_W-1:0] cpl_tag_q;
   logic [BURST_W-1:0] cpl_beats;
   logic cpl_final;
+  logic [PAGE_BEAT_W:0] cpl_beat_next;
+  logic [PAGE_W-1:0] cpl_page_step;
   logic cdata_push_ready;
   logic cdata_valid;
   gdr_wr_data_t cdata_head;
@@ -246,9 +250,13 @@ module gdr_axi_wr
     end
   end
 
+  // The next address is compared only while a burst is open, and an open burst never ends
+  // on the last beat of a page, so the page number is copied rather than incremented.
   always_ff @(posedge clk_i) begin
     if (out_take) begin
-      gather_next_q <= out_i.addr + ADDR_W'(STRB_W);
+      gather_next_q <= {
+        out_i.addr[ADDR_W-1:PAGE_SHIFT], out_i.addr[PAGE_SHIFT-1:0] + PAGE_SHIFT'(STRB_W)
+      };
       if (!gather_q) begin
         gather_addr_q <= out_i.addr;
       end
@@ -379,12 +387,20 @@ module gdr_axi_wr
     end
   end
 
+  // only the beat offset is added, and the page steps when it wraps at 4 KiB
+  assign cpl_beat_next = (PAGE_BEAT_W + 1)'(cpl_addr_q[BEAT_SHIFT+:PAGE_BEAT_W])
+                       + (PAGE_BEAT_W + 1)'(cpl_beats);
+  assign cpl_page_step = cpl_addr_q[ADDR_W-1:PAGE_SHIFT] + 1'b1;
+
   always_ff @(posedge clk_i) begin
     if (creq_load) begin
       cpl_addr_q <= creq_head.addr;
       cpl_tag_q  <= creq_head.tag;
     end else if (grant_cpl) begin
-      cpl_addr_q <= cpl_addr_q + (ADDR_W'(cpl_beats) << BEAT_SHIFT);
+      cpl_addr_q[BEAT_SHIFT+:PAGE_BEAT_W] <= cpl_beat_next[PAGE_BEAT_W-1:0];
+      if (cpl_beat_next[PAGE_BEAT_W]) begin
+        cpl_addr_q[ADDR_W-1:PAGE_SHIFT] <= cpl_page_step;
+      end
     end
   end
 
@@ -601,6 +617,7 @@ module gdr_axi_wr
   `GDR_ASSERT(cpl_aligned, cpl_req_valid_i |-> (cpl_req_i.addr[BEAT_SHIFT-1:0] == '0))
   `GDR_ASSERT(cpl_last_matches,
               cdata_pop |-> (cdata_head.last == (axi_wlast_o && order_head.req_last)))
+  `GDR_ASSERT(cpl_burst_in_page, grant_cpl |-> (32'(cpl_beat_next) <= PAGE_BEATS))
   `GDR_ASSERT(gather_below_burst, gather_q |-> (32'(gather_beats_q) < AXI_MAX_BURST))
   `GDR_ASSERT(buffer_in_range, 32'(buf_count_q) <= BUF_DEPTH)
   `GDR_ASSERT(skid_room, buf_pending_q |-> (32'(skid_count) < SKID_DEPTH))

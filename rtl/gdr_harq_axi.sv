@@ -67,6 +67,8 @@ module gdr_harq_axi
   localparam int unsigned OFFSET_W = $clog2(BOUNDARY);
   localparam int unsigned LEN_W = 8;
   localparam int unsigned PAGE_W = ADDR_W - OFFSET_W;
+  localparam int unsigned LOW_W = HARQ_ADDR_W + 1 + BEAT_SHIFT;
+  localparam int unsigned HIGH_W = ADDR_W - LOW_W;
   localparam int unsigned OUTST_W = $clog2(AXI_OUTSTANDING + 1);
   localparam int unsigned INFO_DEPTH = 2 * AXI_OUTSTANDING;
   localparam int unsigned AW_DEPTH = 2;
@@ -94,7 +96,21 @@ module gdr_harq_axi
     return (room > (OFFSET_W + 1)'(AXI_MAX_BURST)) ? LEN_W'(AXI_MAX_BURST) : LEN_W'(room);
   endfunction
 
+  // byte address of a word: the low part is added, the high part picks the base or its successor
+  function automatic logic [ADDR_W-1:0] byte_addr(
+      input logic [HARQ_ADDR_W:0] word, input logic [LOW_W-1:0] base_low,
+      input logic [HIGH_W-1:0] base_high, input logic [HIGH_W-1:0] base_high_step);
+    logic [LOW_W:0] low;
+    low = (LOW_W + 1)'(base_low) + ((LOW_W + 1)'(word) << BEAT_SHIFT);
+    return {low[LOW_W] ? base_high_step : base_high, low[LOW_W-1:0]};
+  endfunction
+
   logic open_q;
+
+  // base copies
+  logic [LOW_W-1:0] base_low_q;
+  logic [HIGH_W-1:0] base_high_q;
+  logic [HIGH_W-1:0] base_high_step_q;
 
   // read side
   logic req_valid_q;
@@ -168,13 +184,33 @@ module gdr_harq_axi
     end
   end
 
+  // The base comes from the register block, so it is copied here with the successor of its
+  // high part, and no address add starts in another unit. A new base applies a cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_low_q <= '0;
+      base_high_q <= '0;
+      base_high_step_q <= HIGH_W'(1);
+    end else begin
+      base_low_q <= harq_base_i[LOW_W-1:0];
+      base_high_q <= harq_base_i[ADDR_W-1:LOW_W];
+      base_high_step_q <= harq_base_i[ADDR_W-1:LOW_W] + 1'b1;
+    end
+  end
+
   // read requests are registered before their byte address is formed
   assign rd_req_ready_o = open_q && !req_valid_q;
   // the next request is loaded with the last burst of the one before
   assign req_load = req_valid_q && (!rd_active_q || (ar_load && rinfo_in));
-  assign req_byte = harq_base_i + (ADDR_W'(req_q.addr) << BEAT_SHIFT);
-  assign req_page_next = PAGE_W'((harq_base_i + ((ADDR_W'(req_q.addr) + ADDR_W'(BOUNDARY >> BEAT_SHIFT))
-                                                  << BEAT_SHIFT)) >> OFFSET_W);
+  assign req_byte = byte_addr(
+      (HARQ_ADDR_W + 1)'(req_q.addr), base_low_q, base_high_q, base_high_step_q
+  );
+  assign req_page_next = PAGE_W'(byte_addr(
+      (HARQ_ADDR_W + 1)'(req_q.addr) + (HARQ_ADDR_W + 1)'(BOUNDARY >> BEAT_SHIFT),
+      base_low_q,
+      base_high_q,
+      base_high_step_q
+  ) >> OFFSET_W);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -314,7 +350,7 @@ module gdr_harq_axi
     end
     if (a_load && stage_valid) begin
       a_addr_q   <= stage.addr;
-      a_offset_q <= harq_base_i[OFFSET_W-1:0] + (OFFSET_W'(stage.addr) << BEAT_SHIFT);
+      a_offset_q <= base_low_q[OFFSET_W-1:0] + (OFFSET_W'(stage.addr) << BEAT_SHIFT);
       a_word_q   <= stage.addr[5:0];
       a_data_q   <= stage.data;
       a_last_q   <= stage.last;
@@ -331,7 +367,10 @@ module gdr_harq_axi
 
   assign beats_now = in_burst_q ? beats_left_q : wr_len;
   assign w_end = (beats_now == LEN_W'(1));
-  assign aw_in = '{addr: harq_base_i + (ADDR_W'(a_addr_q) << BEAT_SHIFT), len: wr_len - 1'b1};
+  assign aw_in = '{
+          addr: byte_addr((HARQ_ADDR_W + 1)'(a_addr_q), base_low_q, base_high_q, base_high_step_q),
+          len: wr_len - 1'b1
+      };
   assign w_in = '{data: a_data_q, last: w_end};
   assign b_take = a_valid_q && w_push_ready && (in_burst_q || aw_push_ready)
                && (!w_end || binfo_ready);
@@ -482,6 +521,7 @@ module gdr_harq_axi
   `GDR_ASSERT(page_ends_burst, (b_take && a_last_q) |-> w_end)
   `GDR_ASSERT(skid_only_when_held, (wr_valid_i && wr_ready_o && !a_load) |-> a_valid_q)
   `GDR_ASSERT(base_aligned, harq_base_i[BEAT_SHIFT-1:0] == '0)
+  `GDR_ASSERT(base_step_settled, base_high_step_q == base_high_q + 1'b1)
   `GDR_ASSERT_KNOWN(arvalid_known, axi_arvalid_o)
   `GDR_ASSERT_KNOWN(awvalid_known, axi_awvalid_o)
   `GDR_ASSERT_KNOWN(wvalid_known, axi_wvalid_o)

@@ -93,10 +93,20 @@ module gdr_out_order
   logic           [   ENTRY_W-1:0]                 list_rd_data;
   logic                                            release_fire;
   logic           [   QUEUE_W-1:0]                 release_queue;
-  logic           [   QUEUE_W-1:0]                 release_last_q;
+  logic           [NUM_QUEUES-1:0]                 grant_q;
+  logic           [NUM_QUEUES-1:0]                 after_q;
+  logic           [NUM_QUEUES-1:0]                 after_next;
+  logic           [NUM_QUEUES-1:0]                 ready_next;
   logic           [NUM_QUEUES-1:0]                 pop;
+  logic           [NUM_QUEUES-1:0]                 head_ok;
+  logic           [NUM_QUEUES-1:0]                 head_stored;
+  logic           [NUM_QUEUES-1:0]                 head_harq_error;
+  logic           [   ENTRY_W-1:0]                 pick_bits;
   gdr_out_entry_t                                  pick;
   logic                                            pick_ok;
+  logic                                            pick_stored;
+  logic                                            pick_harq_error;
+  logic                                            pick_flush;
   gdr_status_e                                     pick_status;
 
   logic                                            rel_valid_q;
@@ -118,6 +128,40 @@ module gdr_out_order
       end
     end
     return choice;
+  endfunction
+
+  // the lowest request above the last release, else the lowest request
+  function automatic logic [NUM_QUEUES-1:0] rr_grant(input logic [NUM_QUEUES-1:0] request,
+                                                     input logic [NUM_QUEUES-1:0] after);
+    logic [NUM_QUEUES-1:0] candidate;
+    logic [NUM_QUEUES-1:0] below;
+    candidate = ((request & after) != '0) ? (request & after) : request;
+    below[0]  = 1'b0;
+    for (int unsigned queue = 1; queue < NUM_QUEUES; queue++) begin
+      below[queue] = below[queue-1] || candidate[queue-1];
+    end
+    return candidate & ~below;
+  endfunction
+
+  // the queues above a one-hot grant
+  function automatic logic [NUM_QUEUES-1:0] above(input logic [NUM_QUEUES-1:0] grant);
+    logic [NUM_QUEUES-1:0] mask;
+    mask[0] = 1'b0;
+    for (int unsigned queue = 1; queue < NUM_QUEUES; queue++) begin
+      mask[queue] = mask[queue-1] || grant[queue-1];
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] encode(input logic [NUM_QUEUES-1:0] grant);
+    logic [QUEUE_W-1:0] index;
+    index = '0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (grant[queue]) begin
+        index = index | QUEUE_W'(queue);
+      end
+    end
+    return index;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,22 +228,42 @@ module gdr_out_order
   end
 
   // release arbitration over done heads
-  assign release_fire  = (|ready_q) && (!rel_valid_q || rel_ready_i);
-  assign release_queue = rr_pick(ready_q, release_last_q);
+  // The rotating pick for the next cycle is made from the next ready set and registered one-hot,
+  // so the release selects its head with an and-or of register outputs.
+  assign release_fire = (|ready_q) && (!rel_valid_q || rel_ready_i);
+  assign release_queue = encode(grant_q);
+  assign pop = release_fire ? grant_q : '0;
+  assign ready_next = head_done & ~pop;
+  assign after_next = release_fire ? above(grant_q) : after_q;
 
+  // per-queue harq flags of the head
   always_comb begin
-    pop = '0;
-    pop[release_queue] = release_fire;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      head_ok[queue] = (head_q[queue].status == ST_OK);
+      head_stored[queue] = harq_stored_q[queue][head_q[queue].jid.slot];
+      head_harq_error[queue] = harq_error_q[queue][head_q[queue].jid.slot];
+    end
   end
 
-  assign pick    = head_q[release_queue];
+  // one-hot select of the granted head
+  always_comb begin
+    pick_bits = '0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      pick_bits = pick_bits | (head_q[queue] & {ENTRY_W{grant_q[queue]}});
+    end
+  end
+
+  assign pick = gdr_out_entry_t'(pick_bits);
   assign pick_ok = (pick.status == ST_OK);
+  assign pick_stored = |(grant_q & head_stored);
+  assign pick_harq_error = |(grant_q & head_harq_error);
+  assign pick_flush = |(grant_q & flush_active_i);
 
   always_comb begin
     pick_status = pick.status;
-    if (pick_ok && flush_active_i[release_queue]) begin
+    if (pick_ok && pick_flush) begin
       pick_status = ST_FLUSHED;
-    end else if (pick_ok && harq_error_q[release_queue][pick.jid.slot]) begin
+    end else if (pick_ok && pick_harq_error) begin
       pick_status = ST_ERR_HARQ_BUS;
     end
   end
@@ -214,7 +278,8 @@ module gdr_out_order
       fetch_last_q <= '0;
       fetch_pending_q <= 1'b0;
       fetch_pending_queue_q <= '0;
-      release_last_q <= '0;
+      grant_q <= '0;
+      after_q <= {{(NUM_QUEUES - 1) {1'b1}}, 1'b0};
       rel_valid_q <= 1'b0;
       eng_done_q <= '0;
       filled_q <= '0;
@@ -230,8 +295,10 @@ module gdr_out_order
         end
         stored_q[queue] <= stored_q[queue] + (SLOT_W + 1)'(reg_fire && reg_queue == QUEUE_W'(queue))
             - (SLOT_W + 1)'(fetch_fire && fetch_queue == QUEUE_W'(queue));
-        ready_q[queue] <= head_done[queue] && !pop[queue];
       end
+      ready_q <= ready_next;
+      grant_q <= rr_grant(ready_next, after_next);
+      after_q <= after_next;
 
       // head loads and pops
       fetch_pending_q <= fetch_fire;
@@ -242,9 +309,10 @@ module gdr_out_order
       if (fetch_pending_q) begin
         head_valid_q[fetch_pending_queue_q] <= 1'b1;
       end
-      if (release_fire) begin
-        head_valid_q[release_queue] <= 1'b0;
-        release_last_q <= release_queue;
+      for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (pop[queue]) begin
+          head_valid_q[queue] <= 1'b0;
+        end
       end
 
       // events
@@ -261,8 +329,12 @@ module gdr_out_order
       end
       if (release_fire && pick_ok) begin
         eng_done_q[pick.out_slot] <= 1'b0;
-        filled_q[pick.out_slot] <= 1'b0;
-        harq_seen_q[release_queue][pick.jid.slot] <= 1'b0;
+        filled_q[pick.out_slot]   <= 1'b0;
+      end
+      for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (pop[queue] && head_ok[queue]) begin
+          harq_seen_q[queue][head_q[queue].jid.slot] <= 1'b0;
+        end
       end
 
       // release register
@@ -298,7 +370,7 @@ module gdr_out_order
       rel_cpl_q.status <= pick_status;
       rel_cpl_q.queue <= release_queue;
       if (pick_ok) begin
-        rel_cpl_q.harq_stored <= harq_stored_q[release_queue][pick.jid.slot];
+        rel_cpl_q.harq_stored <= pick_stored;
         rel_cpl_q.converged <= eng_converged_q[pick.out_slot];
         rel_cpl_q.iterations <= eng_iterations_q[pick.out_slot];
         rel_cpl_q.cycles <= eng_cycles_q[pick.out_slot];
@@ -346,5 +418,9 @@ module gdr_out_order
   `GDR_ASSERT_HOLD(register_hold, register_valid_i, register_ready_o, register_i)
   `GDR_ASSERT_KNOWN(rel_valid_known, rel_valid_o)
   `GDR_ASSERT_KNOWN(ready_known, ready_q)
+  `GDR_ASSERT(grant_matches_ready, grant_q == rr_grant(ready_q, after_q))
+  // the mask holds the queues above the last release
+  `GDR_ASSERT(grant_is_rotation, (ready_q != '0) |-> (grant_q == (NUM_QUEUES'(1) << rr_pick(
+                                 ready_q, QUEUE_W'(NUM_QUEUES - 1 - $countones(after_q))))))
 
 endmodule

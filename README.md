@@ -215,9 +215,15 @@ which the test runner reads so they do not fail CI.
    into the card-memory write address (-164 ps) and the completion address
    (-136 ps), the scheduler's deficit update (-129 ps), the engine's write
    select (-124 ps), the output order release (-101 ps), and more above
-   -75 ps. The IN top (`make synth-top-in`) was run before the fixes and is
-   at -293 ps, all in the engine's read select. Neither top was run on the
-   final RTL. The engine alone is at +124 ps (`make synth-engine`), the
+   -75 ps. The three address paths and the order release were shortened
+   after that run. Their unit runs now give +765 ps (`gdr_axi_rd`), +766 ps
+   (`gdr_axi_wr`), +625 ps (`gdr_harq_axi`, +806 ps behind a base register
+   and mux in `make synth-unit-gdr_harq_axi_base_synth`) and more than
+   +967 ps for the release in `gdr_out_packer`, whose unit is at +290 ps on
+   another path, but the LA top has not been run on them. The IN top
+   (`make synth-top-in`) was run before the fixes and is at -293 ps, all
+   in the engine's read select. Neither top was run on the final RTL. The
+   engine alone is at +124 ps (`make synth-engine`), the
    scheduler unit at +69 ps inline and +83 ps look-aside, below the 150 ps
    margin. The 384-lane engine was not synthesized, because the shared
    machine never had the 10 GiB of free memory the run is started with.
