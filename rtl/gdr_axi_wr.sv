@@ -250,8 +250,8 @@ module gdr_axi_wr
     end
   end
 
-  // The next address is compared only while a burst is open, and an open burst never ends
-  // on the last beat of a page, so the page number is copied rather than incremented.
+  // The next address is compared only while a burst is open, and the last beat of a page
+  // always closes its burst, so the page number is copied rather than incremented.
   always_ff @(posedge clk_i) begin
     if (out_take) begin
       gather_next_q <= {
