@@ -255,10 +255,9 @@ Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``
 and ``gdr_sched`` come from their own ``make synth-unit-<top>`` runs, and the
-INLINE=0 rows from ``make synth-unit-<top>_la``, on the current RTL, except
-that the ``gdr_harq_la_synth`` row predates the base copy in ``gdr_harq_axi``. The other rows come from
-earlier runs and were not repeated, and ``make synth`` as a whole was not
-run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
+INLINE=0 rows from ``make synth-unit-<top>_la``, on the current RTL. The other
+rows come from earlier runs and were not repeated, and ``make synth`` as a
+whole was not run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
 to its page decision (see Fixes), which touches the inline build as well.
 
 .. list-table::
@@ -314,9 +313,9 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_la_synth``
      - PAGE_COUNT=8192, PREFETCH_PAGES=24
-     - 95,448
-     - 148
-     - ``u_harq_mgr.u_proc.op_proc_q``
+     - 95,930
+     - 149
+     - ``u_harq_mgr.u_proc.op_queue_q``
      - ``u_harq_mgr.u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
