@@ -545,7 +545,8 @@ Fixes
        The page number is incremented from its register beside that add and
        taken on its carry. The next-beat address of the output gather copies
        the page number, because an open burst never holds the last beat of a
-       page.
+       page. The worst path of both units is now the page increment, which
+       ABC maps as a ripple chain (765 and 766 ps).
    * - ``gdr_harq_axi``
      - ``gdr_regs.harq_base_q`` through the 64-bit base add to the write
        address queue (``u_aw.mem_q``)
