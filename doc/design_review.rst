@@ -387,7 +387,8 @@ that test has run on the design as it stands and what it showed.
      - ``registers`` test of the clamp; ``unit-sched`` decision latency at
        the minimum quantum
      - open: the bound is documented in the scheduling chapter, no minimum
-       is enforced
+       is enforced. A round now takes two cycles, so the wait at a
+       ``QUANTUM`` of 16 is 1,420 cycles
    * - R3-11
      - Two document defects. In the scheduling chapter the table of requests
        that meet ends without a blank line before the heading "HARQ

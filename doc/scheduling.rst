@@ -164,10 +164,13 @@ The rules are applied at every decision:
 #. When queues are ready but none is entitled, a round is added. Every
    queue, whether it is waiting or not, sets De to min(De, 0) + Ce and Df to
    min(Df, 0) + Cf, so a debt is reduced by one credit and a positive balance
-   is replaced by exactly one credit. One round is added per cycle until a
-   ready queue is entitled.
+   is replaced by exactly one credit. A round is applied in the cycle after
+   it is decided, and no queue is chosen in that cycle, so one round is added
+   every second cycle until a ready queue is entitled. The pause keeps the
+   round decision out of the deficit adders.
 #. A dispatch charges the job's ``estimate`` to De and its ``fe_estimate`` to
-   Df.
+   Df. The charge reaches the deficits one cycle after the HARQ response,
+   ahead of the next decision.
 #. When the engine reports the job done, De is corrected by the job's
    estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
    used. Loading and readout are not charged. Corrections of both engines in
@@ -183,15 +186,16 @@ while a queue that offers more stays in debt. A queue that floods the shared
 front end with long jobs that decode quickly is held back by Df even while its
 De allows dispatch.
 
-A decision that adds rounds waits one cycle per round, and a queue in debt by
-its largest estimate (11,346 cycles for BG1 at 31 iterations) needs at most
+A decision that adds rounds waits two cycles per round, and a queue in debt
+by its largest estimate (11,346 cycles for BG1 at 31 iterations) needs at most
 11,346 / Ce of them. ``quantum_i`` and ``fe_quantum_i`` should therefore be
-1,024 or more, which keeps a decision within 12 rounds. Smaller values are
-used as written. With a ``quantum_i`` of 16, a weight-1 queue that is the only
-ready queue waits 709 cycles after a job at the iteration cap, and the engines
-can run empty. No lower limit is enforced, because a credit of 1,024 times a
-weight of 255 is about 90 maximum decodes, and shares measured over short
-windows then follow the weights only coarsely.
+1,024 or more, which keeps a decision within 12 rounds (24 cycles). Smaller
+values are used as written. With a ``quantum_i`` of 16, a weight-1 queue that
+is the only ready queue waits 710 rounds (1,420 cycles) after a job at the
+iteration cap, and the engines can run empty. No lower limit is enforced,
+because a credit of 1,024 times a weight of 255 is about 90 maximum decodes,
+and shares measured over short windows then follow the weights only
+coarsely.
 
 A job is marked sparse at dispatch in two cases. The first is that its queue
 has no other job that waits to start: no other job is stored for the queue,

@@ -141,11 +141,13 @@ register through the read mux of ``gdr_regs``, and the add carries across
 all 64 bits. Registering the base-plus-offset sum once per descriptor or
 burst, with the low bits added per beat, removes them. The engine's write
 select and lane-array paths match the engine run (see Engine), where the
-lane-array path was fixed after this top run. The scheduler's deficit update
-is the path of the unit run (``make synth-unit-gdr_sched``, +69 ps). The
+lane-array path was fixed after this top run. The four scheduler paths were
+shortened after this run (see Fixes, ``gdr_sched_dwrr`` and
+``gdr_pool_share``), and the top has not been synthesized since. The
 output packer's release path is also the worst path of its unit run, at
-+252 ps, and loses 353 ps in the top. None of these was worked on after the second LA run, so the
-150 ps margin is missed in every one of them, and both tops miss timing.
++252 ps, and loses 353 ps in the top. The other paths were not worked on
+after the second LA run, so the 150 ps margin is missed in every one of
+them, and both tops miss timing.
 
 In the IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
@@ -270,16 +272,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 99,354
-     - 69
-     - ``u_dwrr.correction_q``
+     - 99,874
+     - 319
      - ``u_dwrr.engine_q``
+     - ``llr_done_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 120,361
-     - 83
-     - ``u_admit.bank_st_q``
-     - ``u_admit.backlog_q``
+     - 121,548
+     - 248
+     - ``g_fetch.u_fetch.pages_q``
+     - ``g_fetch.u_fetch.fetch_req_o``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
@@ -288,10 +290,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_share.used_q``
    * - ``gdr_llr_pool``
      - INLINE=0
-     - 190,301
-     - 382
-     - ``fetch_req_i``
-     - ``st_q``
+     - 191,031
+     - 441
+     - ``b1_jid_q``
+     - ``u_chain_ram``
    * - ``gdr_stream_ingress``
      -
      - 1,525
@@ -536,6 +538,29 @@ Fixes
      - The product is formed from the two halves of the weight, registered,
        and added in the next cycle, so a new weight or quantum takes effect
        one cycle later.
+   * - ``gdr_sched_dwrr``
+     - round decision, charge and correction through the 33-bit deficit sum,
+       its saturation and the idle clamp to ``engine_q`` and ``fe_q``
+     - -129, -104 and -88 (LA top), 69 (inline unit)
+     - The round is registered and applied in the next cycle, in which no
+       queue is chosen. The charge and the correction of a queue are folded
+       into one registered addend, and the round credit is registered with
+       the same correction. Every deficit sum adds its lower 16 bits and
+       selects between two upper sums on their carry, with the select
+       written as gates. The round-robin choice is a one-hot grant with a
+       mask of the queues above the last one served.
+   * - ``gdr_sched_admit``
+     - bank states through the front-end backlog sum to ``backlog_q``
+     - 83 (look-aside unit)
+     - The masked estimates are summed as one expression instead of a chain
+       of adds, each behind its own select.
+   * - ``gdr_pool_share``
+     - prefetch request through the share check and the forward to
+       ``u_share.resv_q``
+     - -74 (LA top)
+     - The share check is made for every queue in parallel and the request's
+       queue selects the result. The reservation of each queue is formed
+       with and without the forwarded request, and the forward only selects.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
@@ -553,43 +578,50 @@ which ``make synth-unit-gdr_sched_la`` now runs. The worst slack was
 -422 ps, from the cached job (``cache_q``) to ``pages_q``, with -274 ps to
 ``considered_q``, -164 ps to ``fetch_req_o``, -155 ps to ``fetched_q`` and
 -112 ps to ``fetch_req_valid_o``. The deficit update was at -124 ps
-(``cur_job_q`` to ``u_dwrr.engine_q``) in the same run. On the current RTL
-every path that ends in the fetch stage is at 170 ps or more (``fetched_q``,
-from the dispatch choice), and the other fetch stage endpoints are not among
-the 1,000 reported, which end at 180 ps. The paths below 150 ps are:
+(``cur_job_q`` to ``u_dwrr.engine_q``) in the same run.
+
+The mapped adders ripple, so the 33-bit deficit sum alone took about
+1,300 ps as a chain of majority gates. A first carry-select attempt gave
+-46 ps at INLINE=1, because the mapper rebuilt the selected upper halves as
+one carry chain. Written with the select as gates, the two upper sums stay
+separate. Before the deficit change of Fixes, with the same scripts, both
+builds had a worst slack of 97 ps, inline from ``u_dwrr.correction_q`` to
+``u_dwrr.engine_q`` and look-aside from ``u_dwrr.engine_q`` to itself, with
+``u_admit.backlog_q`` at 99 ps and ``u_dwrr.fe_q`` at 113 ps. After it the
+worst paths are these (the 1,000 reported endpoints end at 393 ps inline and
+435 ps look-aside):
 
 .. list-table::
    :header-rows: 1
 
    * - start
      - end
-     - slack (ps)
-   * - ``u_admit.bank_st_q``
-     - ``u_admit.backlog_q``
-     - 83
-   * - ``u_dwrr.fe_q``
-     - ``u_dwrr.fe_q``
-     - 84
-   * - ``u_dwrr.correction_q``
-     - ``u_dwrr.engine_q``
-     - 93
+     - INLINE=1 (ps)
+     - INLINE=0 (ps)
+   * - ``g_fetch.u_fetch.pages_q``
+     - ``g_fetch.u_fetch.fetch_req_o``, ``fetched_q``, ``pages_q``
+     -
+     - 248 to 280
+   * - ``u_admit.pend_valid_q``
+     - ``u_dwrr.round_add_q``
+     - 344
+     - 302
    * - ``u_dwrr.engine_q``
      - ``u_dwrr.engine_q``
-     - 132
-   * - ``u_dwrr.last_q``
-     - ``u_admit.bank_estimate_q``
-     - 147
+     - 341
+     - 339
+   * - ``u_dwrr.fe_q``
+     - ``u_dwrr.fe_q``
+     - 349
+     - 363
+   * - ``u_dwrr.engine_q``
+     - the dispatch registers (``llr_done_q``, ``base_q``, ``head_q``,
+       ``u_admit.held_q``, ``u_admit.bank_estimate_q``)
+     - 319 to 360
+     - not reported
 
-The deficit update is a 35-bit three-input sum, its saturation, the choice
-among keep, charge and round, and the idle clamp. A carry-save pair with a
-carry-select add, and the clamp applied to every candidate before the choice,
-gave -46 ps at INLINE=1 (``u_dwrr.engine_q`` to itself), because the mapper
-rebuilt the selected upper halves as one carry chain. That change was
-returned to the single add. On the current RTL the inline build is at 69 ps
-on the same update (``correction_q`` to ``engine_q``, 72 ps before any of the
-changes here), with ``fe_q`` at 91 ps, ``engine_q`` at 103 ps and
-``cur_job_q`` at 110 ps. A shorter path needs the sum split across two
-cycles, which has not been done. The admission backlog sum was not changed.
+The fetch-stage paths are unchanged logic that the deficit paths hid. The
+admission backlog sum is no longer among the reported endpoints.
 
 Before the pool change the look-aside pool
 (``make synth-unit-gdr_llr_pool SYNTH_PARAMS_gdr_llr_pool=INLINE=0``) had a
@@ -599,7 +631,9 @@ and no path from ``free_valid_i`` was among the 1,000 worst endpoints, which
 end at 370 ps. After the change (``make synth-unit-gdr_llr_pool_la``) the
 worst path into every ``u_share.resv_q`` bit starts at ``fetch_req_i`` at
 397 ps or more, and neither ``b1_jid_q`` nor ``free_valid_i`` starts one of
-the 1,000 worst endpoints, which end at 457 ps.
+the 1,000 worst endpoints, which end at 457 ps. After the share change of
+``gdr_pool_share`` the paths from ``fetch_req_i`` are at 582 ps or more, and
+the worst path into ``u_share.resv_q`` starts at ``b1_jid_q`` at 451 ps.
 
 After these changes ``unit-sched`` passed with 111,935 checks inline and
 151,107 look-aside (151,140 before the prefetch change), and ``unit-llr_pool`` with 1,448,765 and 24,490 checks, as before.

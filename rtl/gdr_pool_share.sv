@@ -59,7 +59,8 @@ module gdr_pool_share
                                       >> PAGE_OFFSET_W);
 
   if (!INLINE) begin : g_forward
-    logic share_ok;
+    logic [NUM_QUEUES-1:0] fits;
+    logic                  share_ok;
 
     gdr_ram_1r1w #(
         .WIDTH(CHAIN_PAGES_W),
@@ -76,8 +77,16 @@ module gdr_pool_share
     );
 
     // a job is forwarded only when all of its pages fit in what is left of the share
-    assign share_ok = (32'(used_q[fetch_queue]) + 32'(resv_q[fetch_queue]) + 32'(fetch_pages))
-                      <= 32'(queue_cfg_i[fetch_queue].pool_share);
+    // Every queue is checked in parallel and the tag only selects the result, which keeps the
+    // queue decode off the adders.
+    always_comb begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        fits[q] = (32'(used_q[q]) + 32'(resv_q[q]) + 32'(fetch_pages))
+                  <= 32'(queue_cfg_i[q].pool_share);
+      end
+    end
+
+    assign share_ok = fits[fetch_queue];
     assign fetch_req_ready_o = fetch_chain_free_i && share_ok
                                && (!lf_valid_q || llr_fetch_req_ready_i);
   end else begin : g_no_forward
@@ -120,20 +129,26 @@ module gdr_pool_share
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [POOL_USED_W-1:0] used_add;
         logic [POOL_USED_W-1:0] used_sub;
-        logic [POOL_USED_W-1:0] resv_add;
         logic [POOL_USED_W-1:0] resv_sub;
+        logic [POOL_USED_W-1:0] resv_kept;
         logic                   beat_here;
         beat_here = (beat_queue_i == QUEUE_W'(q));
         used_add = (alloc_i && beat_here) ? POOL_USED_W'(1) : '0;
         used_sub = (splice_valid_i && (splice_queue_i == QUEUE_W'(q))) ?
             POOL_USED_W'(splice_pages_i) : '0;
-        resv_add = (fetch_take && (fetch_queue == QUEUE_W'(q))) ? POOL_USED_W'(fetch_pages) : '0;
         resv_sub = '0;
         if (!INLINE && beat_here) begin
           resv_sub = POOL_USED_W'(resv_used_i);
         end
         used_q[q] <= used_q[q] + used_add - used_sub;
-        resv_q[q] <= resv_q[q] + resv_add - resv_sub;
+
+        // the forwarded request only selects between two sums formed in parallel
+        resv_kept = resv_q[q] - resv_sub;
+        if (fetch_take && (fetch_queue == QUEUE_W'(q))) begin
+          resv_q[q] <= resv_kept + POOL_USED_W'(fetch_pages);
+        end else begin
+          resv_q[q] <= resv_kept;
+        end
       end
     end
   end

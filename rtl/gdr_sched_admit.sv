@@ -105,6 +105,8 @@ module gdr_sched_admit
   logic            [     QUEUE_W-1:0] pend_queue_q      [NUM_ENGINES];
   logic signed     [CORRECTION_W-1:0] pend_cycles_q     [NUM_ENGINES];
   logic                               reserved_valid_q;
+  // a plain register, which synthesis would otherwise extract and recode as a state machine
+  (* fsm_encoding = "none" *)
   logic            [     QUEUE_W-1:0] reserved_queue_q;
   logic            [    ENGINE_W-1:0] reserved_engine_q;
   logic            [      BANK_W-1:0] reserved_bank_q;
@@ -401,15 +403,15 @@ module gdr_sched_admit
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         logic [WAIT_W-1:0] wait_all;
         logic [WAIT_W-1:0] wait_sparse;
+        logic [WAIT_W-1:0] ahead;
+        // masked terms summed as one tree rather than a chain of adds and selects
         wait_all = WAIT_W'(remain_q[engine]);
         wait_sparse = WAIT_W'(remain_q[engine]);
         for (int bank = 0; bank < BANKS; bank++) begin
-          if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) begin
-            wait_all = wait_all + WAIT_W'(bank_estimate_q[engine][bank]);
-            if (bank_sparse_q[engine][bank]) begin
-              wait_sparse = wait_sparse + WAIT_W'(bank_estimate_q[engine][bank]);
-            end
-          end
+          ahead = ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) ?
+              WAIT_W'(bank_estimate_q[engine][bank]) : '0;
+          wait_all = wait_all + ahead;
+          wait_sparse = wait_sparse + (bank_sparse_q[engine][bank] ? ahead : '0);
         end
         wait_all_q[engine] <= wait_all;
         wait_sparse_q[engine] <= wait_sparse;
@@ -426,9 +428,8 @@ module gdr_sched_admit
       backlog = '0;
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         for (int bank = 0; bank < BANKS; bank++) begin
-          if (bank_st_q[engine][bank] == BK_RESV) begin
-            backlog = backlog + WAIT_W'(bank_fe_estimate_q[engine][bank]);
-          end
+          backlog = backlog + ((bank_st_q[engine][bank] == BK_RESV) ?
+              WAIT_W'(bank_fe_estimate_q[engine][bank]) : '0);
         end
       end
       backlog_q <= backlog;

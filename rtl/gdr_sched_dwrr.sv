@@ -37,32 +37,64 @@ module gdr_sched_dwrr
 );
 
   localparam int unsigned CREDIT_W = 8 + CYCLE_W;
-  localparam int unsigned SUM_W = DEFICIT_W + 3;
+  localparam int unsigned ADJUST_W = CORRECTION_W + 1;
+  localparam int unsigned ROUND_ADD_W = CREDIT_W + 2;
+  localparam int unsigned SUM_W = DEFICIT_W + 1;
+  localparam int unsigned LOW_W = 16;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'({1'b0, {(DEFICIT_W - 1) {1'b1}}});
   localparam logic signed [SUM_W-1:0] SUM_MIN = -SUM_MAX - 1;
 
-  logic signed [   DEFICIT_W-1:0] engine_q       [NUM_QUEUES];
-  logic signed [   DEFICIT_W-1:0] fe_q           [NUM_QUEUES];
-  logic        [    CREDIT_W-1:0] engine_credit_q[NUM_QUEUES];
-  logic        [    CREDIT_W-1:0] fe_credit_q    [NUM_QUEUES];
-  logic        [    CREDIT_W-1:0] engine_part_q  [NUM_QUEUES] [2];
-  logic        [    CREDIT_W-1:0] fe_part_q      [NUM_QUEUES] [2];
-  logic        [     QUEUE_W-1:0] last_q;
-  logic        [  NUM_QUEUES-1:0] entitled;
-  logic        [  NUM_QUEUES-1:0] candidates;
-  logic                           round;
-  logic signed [   DEFICIT_W-1:0] engine_next    [NUM_QUEUES];
-  logic signed [CORRECTION_W-1:0] correction_q   [NUM_QUEUES];
-  logic signed [   DEFICIT_W-1:0] fe_next        [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] engine_q         [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] fe_q             [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] engine_credit_q  [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] fe_credit_q      [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] engine_part_q    [NUM_QUEUES] [2];
+  logic        [   CREDIT_W-1:0] fe_part_q        [NUM_QUEUES] [2];
+  logic        [ NUM_QUEUES-1:0] above_q;
+  logic        [ NUM_QUEUES-1:0] entitled;
+  logic        [ NUM_QUEUES-1:0] candidates;
+  logic        [ NUM_QUEUES-1:0] candidates_above;
+  logic        [ NUM_QUEUES-1:0] candidates_pool;
+  logic        [ NUM_QUEUES-1:0] grant;
+  logic                          pick;
+  logic                          round;
+  logic                          round_q;
+  logic signed [   ADJUST_W-1:0] adjust_q         [NUM_QUEUES];
+  logic signed [ROUND_ADD_W-1:0] round_add_q      [NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0] fe_charge_q;
+  logic signed [      CYCLE_W:0] fe_charge_neg_q;
+  logic signed [  DEFICIT_W-1:0] engine_next      [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] fe_next          [NUM_QUEUES];
 
   // the sum fits when its top bits agree, otherwise it clips toward its sign
   function automatic logic signed [DEFICIT_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    logic [SUM_W-DEFICIT_W:0] top;
-    top = value[SUM_W-1:DEFICIT_W-1];
-    if ((top == '0) || (top == '1)) begin
+    if (value[SUM_W-1] == value[DEFICIT_W-1]) begin
       return value[DEFICIT_W-1:0];
     end
     return value[SUM_W-1] ? SUM_MIN[DEFICIT_W-1:0] : SUM_MAX[DEFICIT_W-1:0];
+  endfunction
+
+  // The mapped adders ripple, so every deficit sum selects its upper half on the carry of
+  // the lower half. The select is written as gates to keep synthesis from sharing the two
+  // upper adders behind a mux.
+  function automatic logic signed [SUM_W-1:0] split_add(input logic signed [SUM_W-1:0] a,
+                                                        input logic signed [SUM_W-1:0] b);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_0;
+    logic [HIGH_W-1:0] high_1;
+    logic [HIGH_W-1:0] carry;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    high_0 = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+    high_1 = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+    carry = {HIGH_W{low[LOW_W]}};
+    return {(high_0 & ~carry) | (high_1 & carry), low[LOW_W-1:0]};
+  endfunction
+
+  // a queue without a stored job keeps a debt but no credit
+  function automatic logic signed [DEFICIT_W-1:0] idle_clip(
+      input logic signed [DEFICIT_W-1:0] value, input logic waiting);
+    return (!waiting && !value[DEFICIT_W-1]) ? '0 : value;
   endfunction
 
   // credit per round, a weight of zero counting as one
@@ -90,26 +122,64 @@ module gdr_sched_dwrr
     end
   end
 
-  // choice among entitled queues, round robin after the last one served
+  // choice among entitled queues
+  // No choice is made while a round is applied, so every choice sees the credit of all rounds.
+  assign pick = pick_i && !round_q;
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       entitled[q] = !engine_q[q][DEFICIT_W-1] && !fe_q[q][DEFICIT_W-1];
     end
-    candidates = ready_i & entitled;
+  end
 
-    grant_valid_o = 1'b0;
+  // lowest candidate above the last queue served, or else the lowest candidate
+  assign candidates = ready_i & entitled;
+  assign candidates_above = candidates & above_q;
+  assign candidates_pool = (candidates_above != '0) ? candidates_above : candidates;
+  assign grant = candidates_pool & (~candidates_pool + 1'b1);
+  assign grant_valid_o = pick && (candidates != '0);
+
+  always_comb begin
     grant_queue_o = '0;
-    for (int step = NUM_QUEUES; step >= 1; step--) begin
-      logic [QUEUE_W-1:0] queue;
-      queue = last_q + QUEUE_W'(step);
-      if (candidates[queue]) begin
-        grant_valid_o = pick_i;
-        grant_queue_o = queue;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (grant[q]) begin
+        grant_queue_o = grant_queue_o | QUEUE_W'(q);
       end
     end
   end
 
-  assign round = pick_i && (candidates == '0) && (ready_i != '0);
+  assign round = pick && (candidates == '0) && (ready_i != '0);
+
+  // charge, correction and round, registered one cycle ahead of the deficits
+  // The charge and the correction of a queue are folded into one narrow sum here, so the
+  // deficit sees a single addend. The round credit carries the same correction because a
+  // round replaces the plain update in its cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= 1'b0;
+      fe_charge_q <= '0;
+      fe_charge_neg_q <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        adjust_q[q] <= '0;
+        round_add_q[q] <= '0;
+      end
+    end else begin
+      round_q <= round;
+      fe_charge_neg_q <= -$signed({1'b0, charge_fe_cycles_i});
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic signed [ADJUST_W-1:0] correction;
+        logic                       charge_here;
+        correction = '0;
+        if (correct_valid_i && (correct_queue_i == QUEUE_W'(q))) begin
+          correction = ADJUST_W'(correct_cycles_i);
+        end
+        charge_here = charge_valid_i && (charge_queue_i == QUEUE_W'(q));
+        fe_charge_q[q] <= charge_here;
+        adjust_q[q] <= charge_here ? (correction - ADJUST_W'(charge_cycles_i)) : correction;
+        round_add_q[q] <= ROUND_ADD_W'(split_add(SUM_W'(engine_credit_q[q]), SUM_W'(correction)));
+      end
+    end
+  end
 
   // deficit update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,10 +188,10 @@ module gdr_sched_dwrr
         engine_q[q] <= '0;
         fe_q[q] <= '0;
       end
-      last_q <= QUEUE_W'(NUM_QUEUES - 1);
+      above_q <= '0;
     end else begin
       if (grant_valid_o) begin
-        last_q <= grant_queue_o;
+        above_q <= ~(grant | (grant - 1'b1));
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         engine_q[q] <= engine_next[q];
@@ -130,37 +200,16 @@ module gdr_sched_dwrr
     end
   end
 
-  // A correction lands one cycle late, which is harmless because it trails the end of the
-  // decode by a variable time anyway.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        correction_q[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        correction_q[q] <= '0;
-        if (correct_valid_i && (correct_queue_i == QUEUE_W'(q))) begin
-          correction_q[q] <= correct_cycles_i;
-        end
-      end
-    end
-  end
-
-  // Every candidate sum is formed from registers and the round or charge only selects one,
-  // to keep the round decision out of the 35-bit add. A round and a charge never meet, so
-  // the priority between them is free.
+  // Both outcomes are formed and clipped in parallel, and the registered round only selects.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic signed [SUM_W-1:0] engine_own;
       logic signed [SUM_W-1:0] fe_own;
       logic signed [SUM_W-1:0] engine_debt;
       logic signed [SUM_W-1:0] fe_debt;
-      logic signed [SUM_W-1:0] correction;
-      logic signed [DEFICIT_W-1:0] engine_keep;
-      logic signed [DEFICIT_W-1:0] engine_charged;
+      logic signed [DEFICIT_W-1:0] engine_plain;
       logic signed [DEFICIT_W-1:0] engine_round;
-      logic signed [DEFICIT_W-1:0] fe_charged;
+      logic signed [DEFICIT_W-1:0] fe_plain;
       logic signed [DEFICIT_W-1:0] fe_round;
 
       // a round adds one credit to the debt, or sets a credit balance to exactly one credit
@@ -168,43 +217,31 @@ module gdr_sched_dwrr
       fe_own = SUM_W'(fe_q[q]);
       engine_debt = engine_q[q][DEFICIT_W-1] ? engine_own : '0;
       fe_debt = fe_q[q][DEFICIT_W-1] ? fe_own : '0;
-      correction = SUM_W'(correction_q[q]);
 
-      engine_keep = saturate(engine_own + correction);
-      engine_charged = saturate(engine_own - SUM_W'(charge_cycles_i) + correction);
-      engine_round = saturate(engine_debt + SUM_W'(engine_credit_q[q]) + correction);
-      fe_charged = saturate(fe_own - SUM_W'(charge_fe_cycles_i));
-      fe_round = saturate(fe_debt + SUM_W'(fe_credit_q[q]));
+      engine_plain = saturate(split_add(engine_own, SUM_W'(adjust_q[q])));
+      engine_round = saturate(split_add(engine_debt, SUM_W'(round_add_q[q])));
+      fe_plain = fe_charge_q[q] ? saturate(split_add(fe_own, SUM_W'(fe_charge_neg_q))) : fe_q[q];
+      fe_round = saturate(split_add(fe_debt, SUM_W'(fe_credit_q[q])));
 
-      engine_next[q] = engine_keep;
-      fe_next[q] = fe_q[q];
-      if (charge_valid_i && (charge_queue_i == QUEUE_W'(q))) begin
-        engine_next[q] = engine_charged;
-        fe_next[q] = fe_charged;
-      end else if (round) begin
-        engine_next[q] = engine_round;
-        fe_next[q] = fe_round;
-      end
+      engine_plain = idle_clip(engine_plain, backlog_i[q]);
+      engine_round = idle_clip(engine_round, backlog_i[q]);
+      fe_plain = idle_clip(fe_plain, backlog_i[q]);
+      fe_round = idle_clip(fe_round, backlog_i[q]);
 
-      // An idle queue drops its credit but its debt is repaid by every round, so a queue that
-      // offers no more than its share comes back from idle with its debt paid.
-      if (!backlog_i[q]) begin
-        if (!engine_next[q][DEFICIT_W-1]) begin
-          engine_next[q] = '0;
-        end
-        if (!fe_next[q][DEFICIT_W-1]) begin
-          fe_next[q] = '0;
-        end
-      end
+      engine_next[q] = round_q ? engine_round : engine_plain;
+      fe_next[q] = round_q ? fe_round : fe_plain;
     end
   end
 
   assign deficit_o = engine_q;
 
+  `GDR_ASSERT(grant_one_hot, $onehot0(grant))
   `GDR_ASSERT(grant_is_ready, grant_valid_o |-> ready_i[grant_queue_o])
   `GDR_ASSERT(grant_is_entitled, grant_valid_o |-> entitled[grant_queue_o])
   `GDR_ASSERT(no_round_with_candidate, round |-> !grant_valid_o)
-  `GDR_ASSERT(no_charge_in_round, round |-> !charge_valid_i)
+  `GDR_ASSERT(no_grant_in_round, round_q |-> !grant_valid_o)
+  `GDR_ASSERT(no_charge_in_round, (round || round_q) |-> !charge_valid_i)
+  `GDR_ASSERT(no_charge_applied_in_round, round_q |-> (fe_charge_q == '0))
   `GDR_ASSERT(charge_known, charge_valid_i |-> !$isunknown({charge_queue_i, charge_cycles_i}))
 
 endmodule

@@ -162,10 +162,13 @@ which the test runner reads so they do not fail CI.
    idle (`--no-flood`) every queue meets the target. Two design attempts
    were made in this round; the LA figure after the second (transport-block
    sparse mark) was not measured again.
-3. `unit-sched-early_stop` fails. When decodes end far below their
-   estimates, the charge at dispatch keeps a heavy queue in debt until its
-   decodes finish, and the engine shares drift from the weights (weight-4
-   queue 0.239 in IN and 0.255 in LA against 0.274 of the reference). The
+3. `unit-sched-early_stop` fails on most seeds. When decodes end far below
+   their estimates, the charge at dispatch keeps a heavy queue in debt until
+   its decodes finish, and the engine shares drift from the weights. At the
+   default seed the weight-4 queue gets 0.248 in IN and 0.268 in LA against
+   0.274 of the reference, inside the 0.03 tolerance, and at seeds 2 to 5 it
+   gets 0.233 to 0.274 against 0.271 to 0.276, failing in five of eight
+   runs. The
    third design review (R3-1) shows by a cycle model that dispatch round
    robin over the entitled queues, one spare bank per queue and engine, and
    rounds that replace a positive balance keep the weights from setting the
@@ -215,11 +218,13 @@ which the test runner reads so they do not fail CI.
    into the card-memory write address (-164 ps) and the completion address
    (-136 ps), the scheduler's deficit update (-129 ps), the engine's write
    select (-124 ps), the output order release (-101 ps), and more above
-   -75 ps. The IN top (`make synth-top-in`) was run before the fixes and is
-   at -293 ps, all in the engine's read select. Neither top was run on the
-   final RTL. The engine alone is at +124 ps (`make synth-engine`), the
-   scheduler unit at +69 ps inline and +83 ps look-aside, below the 150 ps
-   margin. The 384-lane engine was not synthesized, because the shared
+   -75 ps. The scheduler paths (deficit update and prefetch reservation)
+   were shortened after that run. The IN top (`make synth-top-in`) was run
+   before the fixes and is at -293 ps, all in the engine's read select.
+   Neither top was run on the final RTL. The engine alone is at +124 ps
+   (`make synth-engine`), below the 150 ps margin, and the scheduler unit
+   at +319 ps inline and +248 ps look-aside (`make synth-unit-gdr_sched`,
+   `make synth-unit-gdr_sched_la`). The 384-lane engine was not synthesized, because the shared
    machine never had the 10 GiB of free memory the run is started with.
 9. The gate-level check covers three unit netlists only (`make gatesim`),
     with behavioural flip-flop models because Verilator evaluates the
