@@ -272,14 +272,14 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 99,874
-     - 319
-     - ``u_dwrr.engine_q``
-     - ``llr_done_q``
+     - 99,901
+     - 331
+     - ``u_dwrr.fe_charge_neg_q``
+     - ``u_dwrr.fe_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 121,548
-     - 248
+     - 122,173
+     - 237
      - ``g_fetch.u_fetch.pages_q``
      - ``g_fetch.u_fetch.fetch_req_o``
    * - ``gdr_llr_pool``
@@ -588,8 +588,8 @@ separate. Before the deficit change of Fixes, with the same scripts, both
 builds had a worst slack of 97 ps, inline from ``u_dwrr.correction_q`` to
 ``u_dwrr.engine_q`` and look-aside from ``u_dwrr.engine_q`` to itself, with
 ``u_admit.backlog_q`` at 99 ps and ``u_dwrr.fe_q`` at 113 ps. After it the
-worst paths are these (the 1,000 reported endpoints end at 393 ps inline and
-435 ps look-aside):
+worst paths are these (the 1,000 reported endpoints end at 406 ps inline and
+422 ps look-aside):
 
 .. list-table::
    :header-rows: 1
@@ -601,24 +601,28 @@ worst paths are these (the 1,000 reported endpoints end at 393 ps inline and
    * - ``g_fetch.u_fetch.pages_q``
      - ``g_fetch.u_fetch.fetch_req_o``, ``fetched_q``, ``pages_q``
      -
-     - 248 to 280
+     - 237 to 267
+   * - ``u_dwrr.fe_charge_neg_q``
+     - ``u_dwrr.fe_q``
+     - 331
+     - 421
    * - ``u_admit.pend_valid_q``
      - ``u_dwrr.round_add_q``
-     - 344
-     - 302
+     - 362
+     - 376
    * - ``u_dwrr.engine_q``
      - ``u_dwrr.engine_q``
-     - 341
-     - 339
+     - 360
+     - 366
    * - ``u_dwrr.fe_q``
      - ``u_dwrr.fe_q``
-     - 349
-     - 363
+     - 388
+     - 376
    * - ``u_dwrr.engine_q``
-     - the dispatch registers (``llr_done_q``, ``base_q``, ``head_q``,
-       ``u_admit.held_q``, ``u_admit.bank_estimate_q``)
-     - 319 to 360
-     - not reported
+     - the dispatch registers (``llr_done_q``, ``base_q``, ``head_q`` and the
+       bank registers of ``u_admit``)
+     - 331 to 406
+     - 351 to 412
 
 The fetch-stage paths are unchanged logic that the deficit paths hid. The
 admission backlog sum is no longer among the reported endpoints.
@@ -634,6 +638,19 @@ worst path into every ``u_share.resv_q`` bit starts at ``fetch_req_i`` at
 the 1,000 worst endpoints, which end at 457 ps. After the share change of
 ``gdr_pool_share`` the paths from ``fetch_req_i`` are at 582 ps or more, and
 the worst path into ``u_share.resv_q`` starts at ``b1_jid_q`` at 451 ps.
+
+After the deficit and share changes ``unit-sched`` passed with 112,597
+checks inline and 152,017 look-aside, and ``unit-llr_pool`` with 1,448,765
+and 24,490 checks. On IN the top tests ``weights`` (13,692 cycles, as
+before), ``in_share``, ``pool_full16``, ``fe_flood`` (91,219 cycles, 91,217 before),
+``flush_busy`` and ``spec_flush_doorbell`` passed, and on LA ``weights``
+(12,215 cycles, as before), ``fe_flood`` (88,192 cycles, 88,190 before), ``flush_busy`` and
+``spec_flush_doorbell``. ``top-in-fair`` still
+fails, with a weight-1 p99 latency of 6,750 to 10,111 cycles in 396,054
+cycles (6,750 to 10,110 in 396,107 before), and ``top-la-fair`` with 6,917
+to 10,667 cycles in 395,594 cycles (6,920 to 10,667 in 395,537 before).
+Every weight-1 queue got 1.000 of its demand in both. Of the mutant rows on
+the changed files, row 35 (``gdr_pool_share``) was run again and killed.
 
 After these changes ``unit-sched`` passed with 111,935 checks inline and
 151,107 look-aside (151,140 before the prefetch change), and ``unit-llr_pool`` with 1,448,765 and 24,490 checks, as before.

@@ -223,7 +223,7 @@ which the test runner reads so they do not fail CI.
    before the fixes and is at -293 ps, all in the engine's read select.
    Neither top was run on the final RTL. The engine alone is at +124 ps
    (`make synth-engine`), below the 150 ps margin, and the scheduler unit
-   at +319 ps inline and +248 ps look-aside (`make synth-unit-gdr_sched`,
+   at +331 ps inline and +237 ps look-aside (`make synth-unit-gdr_sched`,
    `make synth-unit-gdr_sched_la`). The 384-lane engine was not synthesized, because the shared
    machine never had the 10 GiB of free memory the run is started with.
 9. The gate-level check covers three unit netlists only (`make gatesim`),
