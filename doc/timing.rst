@@ -650,7 +650,8 @@ fails, with a weight-1 p99 latency of 6,750 to 10,111 cycles in 396,054
 cycles (6,750 to 10,110 in 396,107 before), and ``top-la-fair`` with 6,917
 to 10,667 cycles in 395,594 cycles (6,920 to 10,667 in 395,537 before).
 Every weight-1 queue got 1.000 of its demand in both. Of the mutant rows on
-the changed files, row 35 (``gdr_pool_share``) was run again and killed.
+the changed files, rows 35 (``gdr_pool_share``) and 41 (``gdr_sched_admit``)
+were run again and killed. Rows 39 and 40 were not run.
 
 After these changes ``unit-sched`` passed with 111,935 checks inline and
 151,107 look-aside (151,140 before the prefetch change), and ``unit-llr_pool`` with 1,448,765 and 24,490 checks, as before.
