@@ -140,12 +140,11 @@ ps), where the HARQ base is an input port with no delay. In the top the base
 comes from a register of ``gdr_regs``, and every add carried across all 64
 bits, which ABC maps as a ripple chain. The output packer's release path was
 also the worst path of its unit run, at +252 ps, and lost 353 ps in the top.
-These four paths were shortened after the second LA run (see Fixes). The
+These four paths and the four scheduler paths were shortened after the
+second LA run (see Fixes, ``gdr_sched_dwrr`` and ``gdr_pool_share``). The
 engine's write select and lane-array paths match the engine run (see
-Engine), where both were changed after this top run. The scheduler's deficit
-update is the path of the unit run (``make synth-unit-gdr_sched``, +69 ps).
-It was not worked on after the second LA run, so the 150 ps margin is missed
-there, and both tops miss timing. No top has been run since these changes.
+Engine), where both were changed after this top run. No top has been run
+since these changes, so both tops stand as missing timing.
 
 In the IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
@@ -292,16 +291,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 99,354
-     - 69
-     - ``u_dwrr.correction_q``
-     - ``u_dwrr.engine_q``
+     - 99,901
+     - 331
+     - ``u_dwrr.fe_charge_neg_q``
+     - ``u_dwrr.fe_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 120,361
-     - 83
-     - ``u_admit.bank_st_q``
-     - ``u_admit.backlog_q``
+     - 122,173
+     - 237
+     - ``g_fetch.u_fetch.pages_q``
+     - ``g_fetch.u_fetch.fetch_req_o``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
@@ -310,10 +309,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_share.used_q``
    * - ``gdr_llr_pool``
      - INLINE=0
-     - 190,301
-     - 382
-     - ``fetch_req_i``
-     - ``st_q``
+     - 191,031
+     - 441
+     - ``b1_jid_q``
+     - ``u_chain_ram``
    * - ``gdr_stream_ingress``
      -
      - 1,525
@@ -589,6 +588,29 @@ Fixes
        assertion ``grant_is_rotation`` compares with the earlier pick in
        simulation. The release endpoints are no longer among the worst 1,000
        of the unit run, which end at 967 ps.
+   * - ``gdr_sched_dwrr``
+     - round decision, charge and correction through the 33-bit deficit sum,
+       its saturation and the idle clamp to ``engine_q`` and ``fe_q``
+     - -129, -104 and -88 (LA top), 69 (inline unit)
+     - The round is registered and applied in the next cycle, in which no
+       queue is chosen. The charge and the correction of a queue are folded
+       into one registered addend, and the round credit is registered with
+       the same correction. Every deficit sum adds its lower 16 bits and
+       selects between two upper sums on their carry, with the select
+       written as gates. The round-robin choice is a one-hot grant with a
+       mask of the queues above the last one served.
+   * - ``gdr_sched_admit``
+     - bank states through the front-end backlog sum to ``backlog_q``
+     - 83 (look-aside unit)
+     - The masked estimates are summed as one expression instead of a chain
+       of adds, each behind its own select.
+   * - ``gdr_pool_share``
+     - prefetch request through the share check and the forward to
+       ``u_share.resv_q``
+     - -74 (LA top)
+     - The share check is made for every queue in parallel and the request's
+       queue selects the result. The reservation of each queue is formed
+       with and without the forwarded request, and the forward only selects.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
@@ -606,43 +628,54 @@ which ``make synth-unit-gdr_sched_la`` now runs. The worst slack was
 -422 ps, from the cached job (``cache_q``) to ``pages_q``, with -274 ps to
 ``considered_q``, -164 ps to ``fetch_req_o``, -155 ps to ``fetched_q`` and
 -112 ps to ``fetch_req_valid_o``. The deficit update was at -124 ps
-(``cur_job_q`` to ``u_dwrr.engine_q``) in the same run. On the current RTL
-every path that ends in the fetch stage is at 170 ps or more (``fetched_q``,
-from the dispatch choice), and the other fetch stage endpoints are not among
-the 1,000 reported, which end at 180 ps. The paths below 150 ps are:
+(``cur_job_q`` to ``u_dwrr.engine_q``) in the same run.
+
+The mapped adders ripple, so the 33-bit deficit sum alone took about
+1,300 ps as a chain of majority gates. A first carry-select attempt gave
+-46 ps at INLINE=1, because the mapper rebuilt the selected upper halves as
+one carry chain. Written with the select as gates, the two upper sums stay
+separate. Before the deficit change of Fixes, with the same scripts, both
+builds had a worst slack of 97 ps, inline from ``u_dwrr.correction_q`` to
+``u_dwrr.engine_q`` and look-aside from ``u_dwrr.engine_q`` to itself, with
+``u_admit.backlog_q`` at 99 ps and ``u_dwrr.fe_q`` at 113 ps. After it the
+worst paths are these (the 1,000 reported endpoints end at 406 ps inline and
+422 ps look-aside):
 
 .. list-table::
    :header-rows: 1
 
    * - start
      - end
-     - slack (ps)
-   * - ``u_admit.bank_st_q``
-     - ``u_admit.backlog_q``
-     - 83
-   * - ``u_dwrr.fe_q``
+     - INLINE=1 (ps)
+     - INLINE=0 (ps)
+   * - ``g_fetch.u_fetch.pages_q``
+     - ``g_fetch.u_fetch.fetch_req_o``, ``fetched_q``, ``pages_q``
+     -
+     - 237 to 267
+   * - ``u_dwrr.fe_charge_neg_q``
      - ``u_dwrr.fe_q``
-     - 84
-   * - ``u_dwrr.correction_q``
-     - ``u_dwrr.engine_q``
-     - 93
+     - 331
+     - 421
+   * - ``u_admit.pend_valid_q``
+     - ``u_dwrr.round_add_q``
+     - 362
+     - 376
    * - ``u_dwrr.engine_q``
      - ``u_dwrr.engine_q``
-     - 132
-   * - ``u_dwrr.last_q``
-     - ``u_admit.bank_estimate_q``
-     - 147
+     - 360
+     - 366
+   * - ``u_dwrr.fe_q``
+     - ``u_dwrr.fe_q``
+     - 388
+     - 376
+   * - ``u_dwrr.engine_q``
+     - the dispatch registers (``llr_done_q``, ``base_q``, ``head_q`` and the
+       bank registers of ``u_admit``)
+     - 331 to 406
+     - 351 to 412
 
-The deficit update is a 35-bit three-input sum, its saturation, the choice
-among keep, charge and round, and the idle clamp. A carry-save pair with a
-carry-select add, and the clamp applied to every candidate before the choice,
-gave -46 ps at INLINE=1 (``u_dwrr.engine_q`` to itself), because the mapper
-rebuilt the selected upper halves as one carry chain. That change was
-returned to the single add. On the current RTL the inline build is at 69 ps
-on the same update (``correction_q`` to ``engine_q``, 72 ps before any of the
-changes here), with ``fe_q`` at 91 ps, ``engine_q`` at 103 ps and
-``cur_job_q`` at 110 ps. A shorter path needs the sum split across two
-cycles, which has not been done. The admission backlog sum was not changed.
+The fetch-stage paths are unchanged logic that the deficit paths hid. The
+admission backlog sum is no longer among the reported endpoints.
 
 Before the pool change the look-aside pool
 (``make synth-unit-gdr_llr_pool SYNTH_PARAMS_gdr_llr_pool=INLINE=0``) had a
@@ -652,7 +685,23 @@ and no path from ``free_valid_i`` was among the 1,000 worst endpoints, which
 end at 370 ps. After the change (``make synth-unit-gdr_llr_pool_la``) the
 worst path into every ``u_share.resv_q`` bit starts at ``fetch_req_i`` at
 397 ps or more, and neither ``b1_jid_q`` nor ``free_valid_i`` starts one of
-the 1,000 worst endpoints, which end at 457 ps.
+the 1,000 worst endpoints, which end at 457 ps. After the share change of
+``gdr_pool_share`` the paths from ``fetch_req_i`` are at 582 ps or more, and
+the worst path into ``u_share.resv_q`` starts at ``b1_jid_q`` at 451 ps.
+
+After the deficit and share changes ``unit-sched`` passed with 112,597
+checks inline and 152,017 look-aside, and ``unit-llr_pool`` with 1,448,765
+and 24,490 checks. On IN the top tests ``weights`` (13,692 cycles, as
+before), ``in_share``, ``pool_full16``, ``fe_flood`` (91,219 cycles, 91,217 before),
+``flush_busy`` and ``spec_flush_doorbell`` passed, and on LA ``weights``
+(12,215 cycles, as before), ``fe_flood`` (88,192 cycles, 88,190 before), ``flush_busy`` and
+``spec_flush_doorbell``. ``top-in-fair`` still
+fails, with a weight-1 p99 latency of 6,750 to 10,111 cycles in 396,054
+cycles (6,750 to 10,110 in 396,107 before), and ``top-la-fair`` with 6,917
+to 10,667 cycles in 395,594 cycles (6,920 to 10,667 in 395,537 before).
+Every weight-1 queue got 1.000 of its demand in both. Of the mutant rows on
+the changed files, rows 35 (``gdr_pool_share``) and 41 (``gdr_sched_admit``)
+were run again and killed. Rows 39 and 40 were not run.
 
 After these changes ``unit-sched`` passed with 111,935 checks inline and
 151,107 look-aside (151,140 before the prefetch change), and ``unit-llr_pool`` with 1,448,765 and 24,490 checks, as before.
