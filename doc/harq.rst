@@ -221,7 +221,9 @@ In the LA build the card memory answers a read about 400 cycles after it is
 issued, which is longer than the front end needs for a short retransmission.
 The manager therefore reads the stored soft bits of the next jobs of each busy
 queue before they are dispatched, into an on-chip prefetch buffer
-(``gdr_harq_ahead``). When such a job is dispatched, its prefetch data is sent
+(``gdr_harq_ahead``, with the job order in ``gdr_harq_ahead_pick``, the
+per-queue share in ``gdr_harq_ahead_share`` and the buffer pages and their
+stream in ``gdr_harq_ahead_buf``). When such a job is dispatched, its prefetch data is sent
 to the front end from the buffer instead of from the card memory. The
 ``pf_*`` channel, its header and its order are the same in both cases. The IN
 build reads its on-chip banks within a few cycles and has no buffer
@@ -267,12 +269,15 @@ that holds no pages may therefore always read one job ahead. Pages of bound
 entries count until they are sent. With weights 4 and 1 and two busy queues,
 the weight-4 queue may hold 19 pages and the weight-1 queue 4.
 
-An entry that waits in step 1 or 2 holds back the entries picked after it. An
-entry that finds too few free pages, or too small a share, in step 3 is put
-back behind the entries picked after it, with its lookup result kept, and
-tries step 3 again in its new turn. A large block therefore never stops a
-smaller one that fits. It stays in the order only while another entry is
-waiting, and otherwise waits for pages in place.
+An entry that must wait in step 1, or finds too few free pages or too small a
+share in step 3, is put back behind the entries picked after it and tries
+again in its new turn. An entry put back in step 1 has made no lookup yet and
+starts again at step 1. One put back in step 3 keeps its lookup result and
+tries step 3 again. A retransmission posted before the previous one has
+completed, or a large block, therefore never stops the entries behind it. An
+entry stays in the order only while another entry is waiting, and otherwise
+waits in place. Only the lookup of step 2, a few cycles long, holds back the
+entries picked after it.
 
 When the scheduler reserves the job, the entry is bound to the job's context
 if it is still valid, has taken its pages and issued every read, and the
@@ -697,11 +702,18 @@ directed case gives queue 11 weight 8 and queue 10 weight 1, holds the
 reservations and posts four 4-page retransmissions on each. The buffer must
 reach 20 pages (16 for queue 11, one job for queue 10, whose share is 2.7
 pages) and stay at 20 for 2,000 cycles, where round-robin picks alone fill all
-24. Read errors are not injected in this part, because the testbench cannot
+24. A fourth directed case withholds the write-back of rv2 of a 4-page block of
+queue 4 after its reservation, holds the reservations, and posts rv3 of the
+same block and then four 4-page retransmissions on queue 12. rv3 waits in step
+1, and the buffer must still reach 12 pages (queue 12's share with two busy
+queues of equal weight) within 3,000 cycles. Once the write-back and the
+reservations resume, at least three of queue 12's jobs must be served from the
+buffer, counted on ``ahead_hit_o`` by the job whose header was sent last.
+Read errors are not injected in this part, because the testbench cannot
 tell which job a read ahead of dispatch belongs to. Assertions in
-``gdr_harq_ahead`` check that every buffer page is free or held by exactly one
-entry, that returned words land only in pages held by an entry with reads
-outstanding, that a page is sent only after all its words have returned, that
+``gdr_harq_ahead`` and its units check that every buffer page is free or held
+by exactly one entry, that returned words land only in pages held by an entry
+with reads outstanding, that a page is sent only after all its words have returned, that
 the pages counted per queue for the shares match the pages its entries hold,
 and the stability of the data channel under backpressure.
 

@@ -251,10 +251,12 @@ module gdr_harq_ahead
 
   assign fits = share_decided && share_ok && (free_count >= (BUF_W + 1)'(need));
 
-  // an entry that waits for buffer pages goes behind the entries picked after it, so a large
-  // block never holds back smaller ones that fit; it is not peeked again
-  assign pass = (state_q == ST_ALLOC) && !discard_q[stage_q] && share_decided && !fits
-             && order_valid && !alloc;
+  // An entry that waits for an earlier write-back of its block, or for buffer pages, goes behind
+  // the entries picked after it, so it never holds them back. One passed in the allocation step
+  // keeps its lookup and is not peeked again.
+  assign pass = !discard_q[stage_q] && order_valid && !alloc
+             && (((state_q == ST_WAIT) && wait_i)
+                 || ((state_q == ST_ALLOC) && share_decided && !fits));
   assign order_push = alloc || pass;
   assign order_push_ent = alloc ? open_ent : stage_q;
   assign order_pop = (state_q == ST_IDLE) && order_valid;
@@ -286,6 +288,8 @@ module gdr_harq_ahead
             state_q <= ST_END;
           end else if (peek_valid_o && peek_ready_i) begin
             state_q <= ST_PEEK;
+          end else if (pass) begin
+            state_q <= ST_IDLE;
           end
         end
         ST_PEEK: begin

@@ -211,6 +211,7 @@ class Bench {
   uint64_t ahead_busy_cycles() const { return ahead_busy_cycles_; }
   uint64_t ahead_max_pages() const { return ahead_max_pages_; }
   uint64_t ahead_hits() const { return ahead_hits_; }
+  uint64_t ahead_hits(int queue) const { return ahead_queue_hits_[queue]; }
 
   void set_quota(int queue, int pages) { quota_[queue] = pages; }
   void set_weight(int queue, int weight) { weight_[queue] = weight; }
@@ -440,6 +441,9 @@ class Bench {
   uint64_t ahead_busy_cycles_ = 0;
   uint64_t ahead_max_pages_ = 0;
   uint64_t ahead_hits_ = 0;
+  uint64_t ahead_queue_hits_[kQueues] = {};
+  // a job is taken from the buffer after its header and before the next one
+  int last_hdr_job_ = -1;
   int slot_counter_[kQueues] = {};
   std::map<int, int> live_jid_;  // jid to job id, for jobs in flight
   int chain_counter_ = 0;
@@ -486,6 +490,7 @@ class Bench {
     for (auto& q : posted_) q.clear();
     accept_fifo_.clear();
     gone_fifo_.clear();
+    last_hdr_job_ = -1;
     // ring indices restart with the block
     for (int& c : slot_counter_) c = 0;
     live_jid_.clear();
@@ -885,7 +890,11 @@ class Bench {
     }
     if (top_->gone_valid_i) gone_fifo_.pop_front();
     if (top_->ahead_pages_o != 0) ++ahead_busy_cycles_;
-    if (top_->ahead_hit_o) ++ahead_hits_;
+    if (top_->ahead_hit_o) {
+      ++ahead_hits_;
+      stats.expect(last_hdr_job_ >= 0, "buffer hit after a header", cycle_);
+      if (last_hdr_job_ >= 0) ++ahead_queue_hits_[jobs_[last_hdr_job_].queue];
+    }
     ahead_max_pages_ = std::max<uint64_t>(ahead_max_pages_, top_->ahead_pages_o);
     stats.expect(top_->ahead_pages_o <= 24, "prefetch buffer occupancy", cycle_, top_->ahead_pages_o);
     if (!ahead_) stats.expect(top_->ahead_pages_o == 0, "no prefetch without scheduler reports", cycle_);
@@ -1047,6 +1056,7 @@ class Bench {
     stats.expect(ok, "written mask", cycle_, mask, expect);
     if (j.expect_mask >= 0) stats.expect(mask == uint32_t(j.expect_mask), "directed written mask", cycle_, mask, j.expect_mask);
     j.hdr_seen = true;
+    last_hdr_job_ = j.id;
     for (int s = 0; s < kMaxCbPages; ++s) {
       if (!((mask >> s) & 1)) continue;
       auto it = contents_.find({j.chain, j.cb, s});
@@ -1640,6 +1650,55 @@ int main(int argc, char** argv) {
                        static_cast<long>(bench.ahead_hits() - hits));
     bench.set_weight(10, 0);
     bench.set_weight(11, 0);
+  }
+  bench.flush_all();
+
+  // An entry that waits for an earlier write-back of its block goes behind the entries picked after
+  // it. rv2 of queue 4 is reserved and its write-back withheld, so rv3 of the same block, picked
+  // next, waits in step 1. Queue 12's four 4-page retransmissions, picked after it, must still be
+  // read ahead: with both queues busy at equal weights queue 12 may hold 12 pages, three jobs. Once
+  // the write-back and the reservations resume, those three are served from the buffer.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    int ncb = 4 * kPageLlrs;
+    int rv0 = bench.post_tx(4, 2, 1, 384, ncb, {{0, 1}}, {}, false);
+    std::vector<int> first;
+    for (int proc = 1; proc <= 4; ++proc)
+      first.push_back(bench.post_tx(12, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    bench.wait_tx(rv0, 40000);
+    for (int t : first) bench.wait_tx(t, 40000);
+    bench.run(200, directed);
+    int rv2 = bench.post_tx(4, 2, 1, 384, ncb, {{2}}, {}, false);
+    int rv2_job = bench.tx(rv2).jobs[0];
+    bench.job(rv2_job).expect_mask = 0x3;
+    bench.hold_write_back(rv2_job);
+    bench.wait_reserved(rv2_job, 2000);
+    bench.hold_reservations(true);
+    int rv3 = bench.post_tx(4, 2, 1, 384, ncb, {{3}}, {}, true);
+    bench.job(bench.tx(rv3).jobs[0]).expect_mask = 0x7;
+    uint64_t hits = bench.ahead_hits(12);
+    std::vector<int> retx;
+    for (int proc = 1; proc <= 4; ++proc)
+      retx.push_back(bench.post_tx(12, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    uint64_t most = 0;
+    for (int i = 0; i < 3000 && most < 12; ++i) {
+      bench.run(1, directed);
+      most = std::max<uint64_t>(most, bench.ahead_pages());
+    }
+    bench.stats.expect(most >= 12, "entries behind a write-back wait are read ahead", bench.cycle(),
+                       static_cast<long>(most));
+    bench.stats.expect(!bench.job(rv2_job).done, "write-back still withheld", bench.cycle());
+    bench.release_write_back();
+    bench.hold_reservations(false);
+    bench.wait_tx(rv2, 40000);
+    bench.wait_tx(rv3, 40000);
+    for (int t : retx) bench.wait_tx(t, 40000);
+    bench.stats.expect(bench.ahead_hits(12) >= hits + 3, "jobs behind a write-back wait served from the buffer",
+                       bench.cycle(), static_cast<long>(bench.ahead_hits(12) - hits));
+    std::printf("harq_mgr %d pages: %llu of 4 jobs behind a write-back wait served from the buffer\n", kPages,
+                (unsigned long long)(bench.ahead_hits(12) - hits));
   }
   bench.flush_all();
 
