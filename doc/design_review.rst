@@ -577,8 +577,14 @@ review and the model is not kept in the project.
      - ``unit-harq_mgr`` directed case with rv3 posted while rv2 is in
        flight and another queue's retransmissions posted behind it,
        counting ``ahead_hit_o`` for the other queue
-     - open: not changed, an entry waiting in step 1 still holds back the
-       entries picked after it
+     - fixed: an entry that waits in step 1 goes behind the entries picked
+       after it and starts step 1 again in its next turn. ``unit-harq_mgr``
+       withholds the write-back of rv2 of a block of queue 4, posts rv3 of it
+       and four 4-page retransmissions of queue 12 behind it, and requires 12
+       buffer pages while rv3 waits and three of queue 12's jobs served from
+       the buffer. It passes at 64, 1,024 and 8,192 pages (3 of 4 jobs
+       served). Before the change the same case at 64 pages saw no page read
+       ahead and no job served from the buffer
 
    * - R4-5
      - Three meetings on one resource have no stated outcome, and the

@@ -183,9 +183,12 @@ which the test runner reads so they do not fail CI.
    rate: the soft bits of job n+2 wait for the write-back of job n. A third
    slot (about 152 kbit more slot RAM) would move the limit to phase A.
 6. The HARQ prefetch ahead of dispatch picks jobs round robin over queues,
-   not in the order the weights dispatch them (third review, R3-7). Each
-   queue now holds at most its weight's share of the buffer pages (at least
-   one job), but the LA-versus-IN runs with unequal weights were not made.
+   not in the order the weights dispatch them (third review, R3-7, and
+   fourth review, R4-3). Each queue holds at most its weight's share of the
+   buffer pages (at least one job), which leaves the dominant queue of
+   weights 255 and 1 short of the pages the sizing needs. The dispatch-order
+   pick of R4-3 is not built, and the LA-versus-IN runs with the weights of
+   that finding were not made.
    A parked chain is freed beside the other work of the HARQ manager
    (R3-3), but work that would detach a chain waits while all 17
    parked-chain slots are in use, and the scheduler dispatches nothing
@@ -194,7 +197,7 @@ which the test runner reads so they do not fail CI.
    after 408 cycles, and a longer chain holds it longer. An APPEND of a
    queue whose own chain is being walked is refused until enough of its
    pages have been walked (R4-1), so the outcome depends on walk progress
-   that no port shows. R4-3 and R4-4 are not addressed.
+   that no port shows.
 7. Only `gdr_regs` has finished its layout, and it meets its target
    (`make pnr-regs`). The 256 KiB HARQ storage missed setup in both of its
    layouts, by 984 ps and, with a port latency of 1,000 ps, by 819 ps after
