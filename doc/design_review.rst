@@ -342,8 +342,10 @@ that test has run on the design as it stands and what it showed.
      - partly fixed: a queue takes buffer pages only up to its weight's share
        of the 24 pages among the busy queues, and always one job;
        ``unit-harq_mgr`` case with weights 8 and 1 passes (20 pages held,
-       24 before). Picks are still round robin, and the throughput runs with
-       weights 4 and 1 and the 8-queue ``--vectors`` command were not run
+       24 before). Picks are still round robin (see R4-3). The 8-queue
+       ``--vectors`` command at latency 400 takes 7.2% longer on LA than on
+       IN. The throughput run with weights 4 and 1 on these jobs was not
+       made
    * - R3-8
      - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
        reported on ``ahead_*``, and only a job without ``harq_en`` is
@@ -554,10 +556,20 @@ review and the model is not kept in the project.
        and 1, each with 4-page and 10-page retransmissions, LA within 5%
        of IN; ``unit-harq_mgr`` weights 255 and 1 checking that the
        weight-1 job is read no earlier than its predicted dispatch allows
-     - open: not changed. ``make throughput`` (weights of its three mixes,
-       not the weights of this finding) gives LA within 5% of IN in every
-       mix after the free-walk change (0.1%, -0.2% and 1.3%). The runs with
-       weights 4,1,1,1,1,1,1,1 and 255,1 were not made
+     - open: picks are still round robin and the share rule is kept.
+       ``make throughput`` (weights of its three mixes, not the weights of
+       this finding) gives LA within 5% of IN in every mix (0.1%, -0.2% and
+       1.3%), the same figures before and after the step-1 change of R4-4.
+       The customer's ``--vectors`` command (``bg1_z384_qm8_rv0rv2.bin``,
+       8 queues, weights 4,1,1,1,1,1,1,1) at latency 400 takes 29,276
+       cycles on LA and 27,307 on IN, so LA takes 7.2% longer, and the same
+       file on 2 queues with weights 255 and 1 takes 34,104 and 29,616
+       cycles (15.2% longer). Both LA figures are the same before the R4-4
+       change. The file holds 4 transport blocks of 3 code blocks, each
+       sent as rv0 and then rv2 once rv0 has completed, so these runs
+       measure latency more than a backlogged rate. The backlogged runs
+       with 4-page and 10-page retransmissions at these weights and the
+       unit case with weights 255 and 1 were not made
 
    * - R4-4
      - An entry waiting in step 1 stops the lookahead of every queue. The

@@ -187,8 +187,11 @@ which the test runner reads so they do not fail CI.
    fourth review, R4-3). Each queue holds at most its weight's share of the
    buffer pages (at least one job), which leaves the dominant queue of
    weights 255 and 1 short of the pages the sizing needs. The dispatch-order
-   pick of R4-3 is not built, and the LA-versus-IN runs with the weights of
-   that finding were not made.
+   pick of R4-3 is not built. The customer's `--vectors` command at latency
+   400 takes 7.2% longer on LA than on IN, and 15.2% longer on two queues
+   with weights 255 and 1. That file is short and each rv2 waits for its
+   rv0, so the backlogged runs at these weights that R4-3 asks for remain
+   to be made.
    A parked chain is freed beside the other work of the HARQ manager
    (R3-3), but work that would detach a chain waits while all 17
    parked-chain slots are in use, and the scheduler dispatches nothing
