@@ -567,9 +567,13 @@ review and the model is not kept in the project.
        cycles (15.2% longer). Both LA figures are the same before the R4-4
        change. The file holds 4 transport blocks of 3 code blocks, each
        sent as rv0 and then rv2 once rv0 has completed, so these runs
-       measure latency more than a backlogged rate. The backlogged runs
-       with 4-page and 10-page retransmissions at these weights and the
-       unit case with weights 255 and 1 were not made
+       measure latency more than a backlogged rate. A copy of the design
+       with the share rule switched off gives the same two vector figures
+       and the same ``make throughput`` figures except the mixed one (1.583
+       code blocks per 1,000 cycles on LA against 1.577, a shortfall of
+       1.0%), so the vector-file gap does not come from the share. The
+       backlogged runs with 4-page and 10-page retransmissions at these
+       weights and the unit case with weights 255 and 1 were not made
 
    * - R4-4
      - An entry waiting in step 1 stops the lookahead of every queue. The
