@@ -36,8 +36,8 @@ The pool has ``PAGE_COUNT`` pages (512 by default) of 64 beats. A beat holds
 32 LLRs of 6 bits, LLR i in bits 6i+5 to 6i. Every job identity has one chain
 of pages. A page is taken when a beat of the chain needs one, at the first
 beat and at every 64th beat after it, and it is returned when its last beat
-has been read by the front end or when the chain is released. A chain holds
-at most 64 pages (4,096 beats). After reset every page is free.
+has been read or when the chain is released. A chain holds at most 64 pages
+(4,096 beats). After reset every page is free.
 
 The pages each queue holds are counted against its ``pool_share`` register.
 The default share of 32 pages lets every queue hold a rate-1/3 BG1 block of
@@ -146,9 +146,11 @@ Reads
 read port is idle. The chain's beats follow on ``rd_*`` in order, one per
 cycle while ``rd_ready_i`` is high, with ``rd_last_o`` on the final beat. The
 first beat is available four cycles after the request is accepted. Each page
-returns to the free list once its last beat has been read. After the read the
+returns to the free list once its last beat has been read from the data RAM
+into the output buffer, up to four beats ahead of the front end. The read ends
+when the front end takes the beat with ``rd_last_o``. From the next cycle the
 chain counts as released, so in the inline build late beats of its generation
-are dropped.
+are dropped and a beat of another generation starts a new chain.
 
 Look-aside prefetch
 -------------------
@@ -224,6 +226,12 @@ Requests that meet
      - outcome
    * - a release and a beat of the same job in one cycle
      - the release applies first, and the beat follows the released state
+   * - a release in the cycle after a beat of the same job was taken
+     - the beat applies first and the release follows; a chain completed by
+       that beat reports no completion
+   * - a prefetch request and the first beat of its job in one cycle
+     - the request is taken first, and the beat starts the chain against the
+       new reservation
    * - a release and the completion of the same chain in one cycle
      - the completion belongs to the released chain and must be ignored
    * - a flush and a release in one cycle
@@ -255,10 +263,11 @@ count saturated. The look-aside cases forward requests against the share,
 with bus errors and releases in flight, hold a request in the output
 register, drop beats of a job without a request or after its completion, and
 flush a queue with a chain in every state. Four corner cases run as targets
-of their own (``unit-llr_pool-release_reuse``,
-``unit-llr_pool-fetch_with_beat``, ``unit-llr_pool-zombie_single`` and
-``unit-llr_pool-release_after_beat``), and all four fail (README known
-issues).
+of their own: a release in the cycle the first beat of the slot's next
+generation is taken (``unit-llr_pool-release_reuse``), a request taken with
+the first beat of its job (``unit-llr_pool-fetch_with_beat``), a one-beat job
+released before its beat (``unit-llr_pool-zombie_single``) and a release in
+the cycle after a beat was taken (``unit-llr_pool-release_after_beat``).
 Assertions check that the state a beat reads when it is taken is the state
 of the next cycle, that pages are conserved, and the handshakes between the
 sub-units.

@@ -85,9 +85,14 @@ module gdr_llr_pool
   gdr_chain_t                           fwd_chain_q;
   gdr_chain_t                           ct_rd_data;
   logic             [CHAIN_PAGES_W-1:0] rv_rd_data;
+  logic                                 rv_fwd_valid_q;
+  logic             [CHAIN_PAGES_W-1:0] rv_fwd_q;
+  logic             [CHAIN_PAGES_W-1:0] resv_pages;
+  logic             [CHAIN_PAGES_W-1:0] fetch_pages;
   gdr_chain_t                           cur;
   logic                                 c0_hit;
-  gdr_chain_state_e                     st_eff;
+  logic                                 pend_eff;
+  logic                                 cancel;
   logic             [      QUEUE_W-1:0] b1_queue;
   logic                                 gen_same;
   logic                                 start;
@@ -115,6 +120,7 @@ module gdr_llr_pool
   logic             [CHAIN_PAGES_W-1:0] resv_left;
   logic                                 resv_release;
   logic             [CHAIN_PAGES_W-1:0] resv_used;
+  logic             [CHAIN_PAGES_W-1:0] drawn_pages;
   logic                                 link_valid;
   logic                                 drop;
   logic             [            E_W:0] llrs_sum;
@@ -151,6 +157,7 @@ module gdr_llr_pool
   gdr_chain_state_e                     c0_st;
   logic                                 lookup_take;
   gdr_jid_t                             lookup_jid;
+  logic                                 lookup_live_q;
 
   // chain copy read port and read path
   logic                                 cl_rd_en;
@@ -163,14 +170,16 @@ module gdr_llr_pool
   // state after a release or flush of a job in the given state
   function automatic gdr_chain_state_e release_state(input gdr_chain_state_e state,
                                                      input logic flush);
+    gdr_chain_state_e result;
     unique case (state)
-      CH_FREE:   return (INLINE && !flush) ? CH_ZOMBIE : CH_FREE;
-      CH_RESV:   return CH_ZOMBIE;
-      CH_OPEN:   return INLINE ? CH_STALE : CH_DISCARD;
-      CH_DONE:   return INLINE ? CH_STALE : CH_FREE;
-      CH_ZOMBIE: return (INLINE && flush) ? CH_FREE : CH_ZOMBIE;
-      default:   return state;
+      CH_FREE:   result = (INLINE && !flush) ? CH_ZOMBIE : CH_FREE;
+      CH_RESV:   result = CH_ZOMBIE;
+      CH_OPEN:   result = INLINE ? CH_STALE : CH_DISCARD;
+      CH_DONE:   result = INLINE ? CH_STALE : CH_FREE;
+      CH_ZOMBIE: result = (INLINE && flush) ? CH_FREE : CH_ZOMBIE;
+      default:   result = state;
     endcase
+    return result;
   endfunction
 
   function automatic logic release_splice(input gdr_chain_state_e state);
@@ -304,7 +313,7 @@ module gdr_llr_pool
     st_read = st_q[wr_jid_i];
     st_pre_next = st_read;
     if (c0_valid && (c0_jid == wr_jid_i)) begin
-      st_pre_next = release_state(st_read, c0_flush);
+      st_pre_next = release_state(c0_st, c0_flush);
     end
     if (fetch_take && (gdr_jid_t'(fetch_req_i.tag) == wr_jid_i)) begin
       st_pre_next = CH_RESV;
@@ -315,16 +324,19 @@ module gdr_llr_pool
     if (rd_finish && (rd_jid == wr_jid_i)) begin
       st_pre_next = INLINE ? CH_STALE : CH_FREE;
     end
-    if (st_b1_we && (b1_jid_q == wr_jid_i)) begin
+    if (st_b1_we && !c0_hit && (b1_jid_q == wr_jid_i)) begin
       st_pre_next = st_b1_new;
     end
 
     pend_pre_next = lookup_pend_q[wr_jid_i];
-    if (c0_valid && (c0_jid == wr_jid_i) && release_splice(st_read)) begin
-      pend_pre_next = 1'b1;
+    if (cancel && (b1_jid_q == wr_jid_i)) begin
+      pend_pre_next = 1'b0;
     end
     if (lookup_take && (lookup_jid == wr_jid_i)) begin
       pend_pre_next = 1'b0;
+    end
+    if (c0_valid && (c0_jid == wr_jid_i) && release_splice(c0_st)) begin
+      pend_pre_next = 1'b1;
     end
 
     zombie_pre_next = zombie_gen_q[wr_jid_i];
@@ -345,6 +357,8 @@ module gdr_llr_pool
       st_pre_q <= CH_FREE;
       pend_pre_q <= 1'b0;
       zombie_pre_q <= '0;
+      rv_fwd_valid_q <= 1'b0;
+      rv_fwd_q <= '0;
       fwd_valid_q <= 1'b0;
       fwd_jid_q <= '0;
       fwd_chain_q <= '0;
@@ -359,6 +373,8 @@ module gdr_llr_pool
         st_pre_q <= st_pre_next;
         pend_pre_q <= pend_pre_next;
         zombie_pre_q <= zombie_pre_next;
+        rv_fwd_valid_q <= fetch_take && (gdr_jid_t'(fetch_req_i.tag) == wr_jid_i);
+        rv_fwd_q <= fetch_pages;
       end
       fwd_valid_q <= ct_we;
       if (ct_we) begin
@@ -368,14 +384,22 @@ module gdr_llr_pool
     end
   end
 
-  // chain state seen by the beat, after a release in the same cycle; a release of the
-  // beat's own job finds the state the beat read
   assign cur = (fwd_valid_q && (fwd_jid_q == b1_jid_q)) ? fwd_chain_q : ct_rd_data;
-  assign c0_hit = c0_valid && (c0_jid == b1_jid_q);
-  assign st_eff = c0_hit ? release_state(st_pre_q, c0_flush) : st_pre_q;
   assign b1_queue = b1_jid_q.queue;
   assign gen_same = (b1_gen_q == cur.gen);
-  assign zombie_gen_same = (b1_gen_q == ((c0_hit && !c0_flush) ? free_gen_i : zombie_pre_q));
+  assign zombie_gen_same = (b1_gen_q == zombie_pre_q);
+
+  // The reservation RAM is written at the end of the cycle a request is taken, so a beat
+  // taken in that cycle gets the request's pages from a register instead.
+  assign fetch_pages = CHAIN_PAGES_W'((32'(fetch_req_i.beats) + POOL_PAGE_BEATS - 1)
+                                     >> PAGE_OFFSET_W);
+  assign resv_pages = rv_fwd_valid_q ? rv_fwd_q : rv_rd_data;
+
+  // a release in the decision cycle comes after the beat, which was taken a cycle earlier
+  assign c0_hit = c0_valid && b1_valid_q && (c0_jid == b1_jid_q);
+
+  // a lookup taken in this cycle still reads the released record before the beat writes it
+  assign pend_eff = pend_pre_q && !(lookup_take && (lookup_jid == b1_jid_q));
 
   // generation of each job released before any of its beats arrived
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,7 +420,7 @@ module gdr_llr_pool
     abandon = 1'b0;
     if (b1_valid_q) begin
       if (INLINE) begin
-        unique case (st_eff)
+        unique case (st_pre_q)
           CH_FREE:  start = 1'b1;
           CH_STALE: start = !gen_same;
           // a job released before its first beat: only its own generation is stale
@@ -405,14 +429,13 @@ module gdr_llr_pool
             start = !zombie_gen_same;
           end
           CH_OPEN: begin
-            append  = gen_same;
-            start   = !gen_same;
-            abandon = !gen_same && (cur.pages != '0);
+            append = gen_same;
+            start  = !gen_same;
           end
           default:  ;
         endcase
       end else begin
-        unique case (st_eff)
+        unique case (st_pre_q)
           CH_RESV: start = 1'b1;
           CH_OPEN: append = 1'b1;
           CH_ZOMBIE: zombie_hit = 1'b1;
@@ -420,13 +443,13 @@ module gdr_llr_pool
           default: ;
         endcase
       end
-
-      // a chain waiting for its release keeps its record until the release has read it
-      if (start && (pend_pre_q || (c0_hit && release_splice(st_pre_q)))) begin
-        start   = 1'b0;
-        abandon = 1'b0;
-      end
     end
+
+    // A beat that replaces the record hands back its pages, those of an open chain of another
+    // generation or of a released chain still waiting for its lookup. The waiting lookup is
+    // cancelled, because the record it would read is overwritten.
+    cancel  = (start || zombie_hit) && pend_eff;
+    abandon = ((start && (st_pre_q == CH_OPEN)) || cancel) && (cur.pages != '0);
   end
 
   always_comb begin
@@ -440,14 +463,14 @@ module gdr_llr_pool
   assign active = start || append;
   assign need_page = active && !base.overrun && (base.beats[PAGE_OFFSET_W-1:0] == '0);
 
-  // The page decision is formed for a new and for a continued chain from registers, and the
-  // chain state only selects one, so a release in this cycle stays out of the compares.
-  assign alloc_fresh = pop_valid && (INLINE ? share_room[b1_queue] : (rv_rd_data != '0));
+  // The page decision is formed for a new and for a continued chain, and the generation
+  // compare only selects one.
+  assign alloc_fresh = pop_valid && (INLINE ? share_room[b1_queue] : (resv_pages != '0));
   assign alloc_more = pop_valid && !cur.overrun && (cur.beats[PAGE_OFFSET_W-1:0] == '0)
-                      && (INLINE ? share_room[b1_queue] : (cur.pages < rv_rd_data))
+                      && (INLINE ? share_room[b1_queue] : (cur.pages < resv_pages))
                       && (cur.pages < CHAIN_PAGES_W'(CHAIN_MAX_PAGES));
   assign alloc = start ? alloc_fresh : (append && alloc_more);
-  assign resv_left = rv_rd_data - cur.pages;
+  assign resv_left = resv_pages - cur.pages;
   assign overrun_now = need_page && !alloc;
   assign accept = active && !base.overrun && !overrun_now;
   assign beat_page = alloc ? pop_page : base.tail;
@@ -489,10 +512,11 @@ module gdr_llr_pool
       resv_used = CHAIN_PAGES_W'(alloc);
       if (close) begin
         st_b1_new = CH_DONE;
-        done_fire = 1'b1;
+        // a chain released in this cycle reports no completion
+        done_fire = !c0_hit;
         resv_release = !INLINE;
         // the page taken by the last beat leaves the reservation either way
-        resv_used = start ? rv_rd_data : resv_left;
+        resv_used = start ? resv_pages : resv_left;
       end
     end else if (zombie_hit) begin
       // the first beat after a release of a job with no beats names the stale generation
@@ -505,7 +529,7 @@ module gdr_llr_pool
       end else if (b1_last_q) begin
         st_b1_new = CH_FREE;
         resv_release = 1'b1;
-        resv_used = rv_rd_data;
+        resv_used = resv_pages;
       end else begin
         st_b1_new = CH_DISCARD;
       end
@@ -521,6 +545,10 @@ module gdr_llr_pool
   end
 
   assign drop = b1_valid_q && !accept;
+
+  // pages the job has drawn from its reservation; a record under a released job with no
+  // beats still belongs to the slot's previous chain
+  assign drawn_pages = zombie_hit ? '0 : next.pages;
 
   // beat results
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -569,13 +597,14 @@ module gdr_llr_pool
       .lookup_jid_o  (lookup_jid),
       .chain_head_i  (cl_rd_data.head),
       .chain_tail_i  (cl_rd_data.tail),
-      .chain_pages_i (cl_rd_data.pages),
+      .chain_pages_i (lookup_live_q ? cl_rd_data.pages : '0),
       .splice_valid_o(cmd_splice_valid),
       .splice_take_i (cmd_splice_take),
       .splice_o      (cmd_splice)
   );
 
-  assign c0_st = st_q[c0_jid];
+  // a release of the beat's own job finds the state the beat leaves
+  assign c0_st = (c0_hit && st_b1_we) ? st_b1_new : st_q[c0_jid];
 
   // the release lookup goes ahead of the read path on the copy port
   assign cl_rd_en = lookup_take || rd_start;
@@ -597,6 +626,7 @@ module gdr_llr_pool
   end
 
   // The beat writes the chain state last because its decision already saw every other update.
+  // A release of the same job in that cycle writes the state after the beat instead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < JOBS; j++) begin
@@ -616,16 +646,30 @@ module gdr_llr_pool
       if (rd_finish) begin
         st_q[rd_jid] <= INLINE ? CH_STALE : CH_FREE;
       end
-      if (st_b1_we) begin
+      if (st_b1_we && !c0_hit) begin
         st_q[b1_jid_q] <= st_b1_new;
       end
 
-      if (c0_valid && release_splice(c0_st)) begin
-        lookup_pend_q[c0_jid] <= 1'b1;
+      // a new release of a job outlasts the lookup or cancel of its previous one
+      if (cancel) begin
+        lookup_pend_q[b1_jid_q] <= 1'b0;
       end
       if (lookup_take) begin
         lookup_pend_q[lookup_jid] <= 1'b0;
       end
+      if (c0_valid && release_splice(c0_st)) begin
+        lookup_pend_q[c0_jid] <= 1'b1;
+      end
+    end
+  end
+
+  // A lookup finds no pages when a new chain took its record over or an earlier lookup of the
+  // job already returned it, so each released record is returned once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_live_q <= 1'b0;
+    end else begin
+      lookup_live_q <= lookup_take && lookup_pend_q[lookup_jid];
     end
   end
 
@@ -651,7 +695,8 @@ module gdr_llr_pool
 
   `GDR_ASSERT(read_only_finished_chain, rd_start |-> (st_q[rd_req_jid_i] == CH_DONE))
   `GDR_ASSERT(free_not_while_read, free_valid_i |-> (st_q[free_jid_i] != CH_READ))
-  `GDR_ASSERT(reserve_never_negative, resv_release |-> (rv_rd_data >= next.pages))
+  `GDR_ASSERT(reserve_never_negative, resv_release |-> (resv_pages >= drawn_pages))
+  `GDR_ASSERT(finish_only_read_chain, rd_finish |-> (st_q[rd_jid] == CH_READ))
   `GDR_ASSERT_KNOWN(done_known, done_valid_o)
   `GDR_ASSERT_KNOWN(drop_known, drop_o)
 

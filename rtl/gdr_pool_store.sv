@@ -19,7 +19,8 @@ module gdr_pool_store
     input logic [  POOL_PAGE_W-1:0] store_page_i,
     input logic [PAGE_OFFSET_W-1:0] store_offset_i,
 
-    // chain read, started on a request and set up from the chain record a cycle later
+    // chain read, started on a request and set up from the chain record a cycle later, and
+    // finished in the cycle after the front end takes its last beat
     input  logic                       rd_req_valid_i,
     output logic                       rd_req_ready_o,
     input  gdr_jid_t                   rd_req_jid_i,
@@ -53,6 +54,7 @@ module gdr_pool_store
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SPLICE_W = $bits(gdr_splice_t);
+  localparam int unsigned OUT_W = JID_W + 1 + BEAT_W;
 
   typedef enum logic [1:0] {
     RD_IDLE,
@@ -80,10 +82,15 @@ module gdr_pool_store
   logic                            rd_page_end;
   logic                            rd_more_pages;
   logic                            rd_credit;
-  logic                            rd_finish;
+  logic                            rd_issue_last;
   logic                            ret_valid_q;
   logic                            ret_last_q;
+  gdr_jid_t                        ret_jid_q;
   logic        [       BEAT_W-1:0] data_rd_data;
+  gdr_jid_t                        out_jid;
+  logic                            out_take_last;
+  logic                            rd_finish_q;
+  gdr_jid_t                        rd_finish_jid_q;
   logic        [    OUT_CNT_W-1:0] out_count;
   logic                            out_push_ready;
 
@@ -139,7 +146,7 @@ module gdr_pool_store
   assign rd_credit = (32'(out_count) + 32'(ret_valid_q)) < OUT_DEPTH;
   assign rd_issue = (rd_state_q == RD_RUN) && (rd_left_q != '0) && rd_credit
                     && (!rd_page_end || ((!rd_more_pages || rd_next_valid_q) && splice_ready));
-  assign rd_finish = rd_issue && (rd_left_q == JOB_BEAT_W'(1));
+  assign rd_issue_last = rd_issue && (rd_left_q == JOB_BEAT_W'(1));
   assign next_req_valid_o = (rd_state_q == RD_RUN) && rd_more_pages && !rd_next_valid_q
                             && !rd_next_pend_q;
   assign next_req_page_o = rd_page_q;
@@ -156,9 +163,13 @@ module gdr_pool_store
       rd_next_pend_q <= 1'b0;
       ret_valid_q <= 1'b0;
       ret_last_q <= 1'b0;
+      ret_jid_q <= '0;
     end else begin
       ret_valid_q <= rd_issue;
-      ret_last_q  <= rd_finish;
+      ret_last_q  <= rd_issue_last;
+      if (rd_issue) begin
+        ret_jid_q <= rd_jid_q;
+      end
       unique case (rd_state_q)
         RD_IDLE: begin
           if (rd_start) begin
@@ -193,7 +204,7 @@ module gdr_pool_store
               rd_off_q <= rd_off_q + 1'b1;
             end
           end
-          if (rd_finish || (rd_left_q == '0)) begin
+          if (rd_issue_last || (rd_left_q == '0)) begin
             rd_state_q <= RD_IDLE;
           end
         end
@@ -202,8 +213,23 @@ module gdr_pool_store
     end
   end
 
-  assign rd_finish_o = rd_finish;
-  assign rd_jid_o = rd_jid_q;
+  // the chain stays in the read state until its last beat has left the output buffer
+  assign out_take_last = rd_valid_o && rd_ready_i && rd_last_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_finish_q <= 1'b0;
+      rd_finish_jid_q <= '0;
+    end else begin
+      rd_finish_q <= out_take_last;
+      if (out_take_last) begin
+        rd_finish_jid_q <= out_jid;
+      end
+    end
+  end
+
+  assign rd_finish_o = rd_finish_q;
+  assign rd_jid_o = rd_finish_jid_q;
 
   // a page goes back once its last beat is read
   assign splice_push = rd_issue && rd_page_end;
@@ -229,7 +255,7 @@ module gdr_pool_store
   );
 
   gdr_fifo #(
-      .WIDTH(BEAT_W + 1),
+      .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk_i       (clk_i),
@@ -237,10 +263,10 @@ module gdr_pool_store
       .flush_i     (1'b0),
       .push_valid_i(ret_valid_q),
       .push_ready_o(out_push_ready),
-      .push_data_i ({ret_last_q, data_rd_data}),
+      .push_data_i ({ret_jid_q, ret_last_q, data_rd_data}),
       .pop_valid_o (rd_valid_o),
       .pop_ready_i (rd_ready_i),
-      .pop_data_o  ({rd_last_o, rd_data_o}),
+      .pop_data_o  ({out_jid, rd_last_o, rd_data_o}),
       .count_o     (out_count)
   );
 

@@ -275,28 +275,10 @@ which the test runner reads so they do not fail CI.
     `gatesim-top-la-test` (one harness test on the netlist) has not been
     run, because its Verilator build did not finish on the loaded machine,
     and the inline top has no netlist check.
-20. Four corner cases of the LLR pool fail, each a target of its own. In
-    `unit-llr_pool-release_reuse` (inline) the first beat of a slot's next
-    generation, taken in the cycle its open chain is released, is dropped
-    while the release looks up the old record, and the new chain completes
-    one beat short without its error flag. In
-    `unit-llr_pool-fetch_with_beat` (look-aside) a beat taken in the cycle
-    its request is taken reads the slot's previous reservation, so a
-    one-beat job hands back three reserved pages instead of one. In
-    `unit-llr_pool-zombie_single` (look-aside) a one-beat job released
-    before its beat fires `reserve_never_negative`, which compares the
-    reservation with the record of the slot's previous chain. In
-    `unit-llr_pool-release_after_beat` (look-aside) a release in the cycle
-    after a beat was taken drops that beat, while `doc/llr_pool.rst` says a
-    beat taken in an earlier cycle has already been applied. The first two
-    need a beat and a release or request of the same job within a few
-    cycles, which the top level should not produce, because a slot is
-    reused only after its job has completed and the beats of a look-aside
-    job follow its bus read. The other two can occur at the top level, but
-    differ from the expected outcome only in the assertion and in one more
-    count in `DROP_COUNT`. Apart from these, `unit-llr_pool` passes at
-    its default seed but fails at seeds 2, 5, 9, 10 and 12 (of 2 to 12) on
-    its bound for the beats dropped while a chain is read (5 or 6 against
-    more than 6). The chain counts as released once its last beat has been
-    issued into the output buffer, before that beat is delivered, and
-    `doc/llr_pool.rst` does not say which of the two ends a read.
+20. Two paths of the LLR pool are reached by no committed test: a new chain
+    that takes over the record of a released chain whose lookup still
+    waits (it returns the old pages itself and the lookup finds none), and
+    a release in the cycle after the last beat of a look-aside chain was
+    taken (the chain reports no completion). Both were run only in extra
+    cases of the unit test that are not committed, with every page and
+    reservation returned. `unit-llr_pool` passes at seeds 1 to 12.
