@@ -139,7 +139,7 @@ build unless stated.
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
-| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 35/41 lines, missed only by the six arms of `release_state` that Verilator does not count (listed), 96/96 branches, two of them reached only by known failures; `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its four corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
+| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 42/42 lines, 102/104 branches, missing the two branches of a new chain that cancels a waiting release lookup (known issue 20); `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its four corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
 
 ## Known issues
