@@ -147,7 +147,7 @@ read port is idle. The chain's beats follow on ``rd_*`` in order, one per
 cycle while ``rd_ready_i`` is high, with ``rd_last_o`` on the final beat. The
 first beat is available four cycles after the request is accepted. Each page
 returns to the free list once its last beat has been read from the data RAM
-into the output buffer, up to four beats ahead of the front end. The read ends
+into the output buffer, up to three beats ahead of the front end. The read ends
 when the front end takes the beat with ``rd_last_o``. From the next cycle the
 chain counts as released, so in the inline build late beats of its generation
 are dropped and a beat of another generation starts a new chain.
