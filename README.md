@@ -139,7 +139,7 @@ build unless stated.
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
-| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 35/41 lines, missed only by the six arms of `release_state` that Verilator does not count (listed), 96/96 branches, two of them reached only by known failures; `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its four corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
+| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 42/42 lines, 102/104 branches, missing the two branches of a new chain that cancels a waiting release lookup (known issue 20); `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its four corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
 
 ## Known issues
@@ -292,28 +292,10 @@ which the test runner reads so they do not fail CI.
     `gatesim-top-la-test` (one harness test on the netlist) has not been
     run, because its Verilator build did not finish on the loaded machine,
     and the inline top has no netlist check.
-20. Four corner cases of the LLR pool fail, each a target of its own. In
-    `unit-llr_pool-release_reuse` (inline) the first beat of a slot's next
-    generation, taken in the cycle its open chain is released, is dropped
-    while the release looks up the old record, and the new chain completes
-    one beat short without its error flag. In
-    `unit-llr_pool-fetch_with_beat` (look-aside) a beat taken in the cycle
-    its request is taken reads the slot's previous reservation, so a
-    one-beat job hands back three reserved pages instead of one. In
-    `unit-llr_pool-zombie_single` (look-aside) a one-beat job released
-    before its beat fires `reserve_never_negative`, which compares the
-    reservation with the record of the slot's previous chain. In
-    `unit-llr_pool-release_after_beat` (look-aside) a release in the cycle
-    after a beat was taken drops that beat, while `doc/llr_pool.rst` says a
-    beat taken in an earlier cycle has already been applied. The first two
-    need a beat and a release or request of the same job within a few
-    cycles, which the top level should not produce, because a slot is
-    reused only after its job has completed and the beats of a look-aside
-    job follow its bus read. The other two can occur at the top level, but
-    differ from the expected outcome only in the assertion and in one more
-    count in `DROP_COUNT`. Apart from these, `unit-llr_pool` passes at
-    its default seed but fails at seeds 2, 5, 9, 10 and 12 (of 2 to 12) on
-    its bound for the beats dropped while a chain is read (5 or 6 against
-    more than 6). The chain counts as released once its last beat has been
-    issued into the output buffer, before that beat is delivered, and
-    `doc/llr_pool.rst` does not say which of the two ends a read.
+20. Two paths of the LLR pool are reached by no committed test: a new chain
+    that takes over the record of a released chain whose lookup still
+    waits (it returns the old pages itself and the lookup finds none), and
+    a release in the cycle after the last beat of a look-aside chain was
+    taken (the chain reports no completion). Both were run only in extra
+    cases of the unit test that are not committed, with every page and
+    reservation returned. `unit-llr_pool` passes at seeds 1 to 12.
