@@ -1547,8 +1547,8 @@ coverage points.
 
 The target is met in 54 of 62 units. The seven units marked "missed,
 listed" miss it only by the points in the Exclusions table.
-``gdr_llr_pool`` missed 8 line and 4 branch points in that run, and is
-listed since its directed cases were added (see below). All 72 cover points
+``gdr_llr_pool`` missed 8 line and 4 branch points in that run, before its
+directed cases were added and its RTL was changed (see below). All 72 cover points
 of the job space were hit, among them every corner case of the requirements.
 Of the design's own cover points, 142 of 165 were hit. Not hit were the timer restart of the
 interrupt coalescing on 12 queues and the timer interrupt on 9 queues of the
@@ -1556,13 +1556,14 @@ queue-manager unit test (the top-level tests hit the timer interrupt of
 every queue), a stalled job in the parser and a fetch waiting for the
 descriptor window.
 
-The directed cases of the LLR pool were added after that run. The pool's
-five targets (``unit-llr_pool`` and the four corner cases that run on their
-own) were then built and run again with the flags of ``make coverage-ci``,
-and ``make coverage-report`` was run on their data alone. The top-level
-suites and the other unit tests were not run again, so the figures below
-are what the pool's own tests reach. ``gdr_llr_pool`` has 96 branch points
-here against 92 in the table above, and the difference was not traced.
+The directed cases of the LLR pool were added after that run, and the pool's
+RTL was changed since. The pool's eight targets (``unit-llr_pool`` and the
+seven corner cases that run on their own) and ``formal-sim-fifo_d3`` were then
+built and run again with the flags of ``make coverage-ci``, and ``make
+coverage-report`` was run on their data alone. The top-level suites and the
+other unit tests were not run again, so the figures below are what the pool's
+own tests reach on the current RTL. Its point counts differ from the table
+above because the RTL differs.
 
 .. list-table::
    :header-rows: 1
@@ -1572,9 +1573,9 @@ here against 92 in the table above, and the difference was not traced.
      - branches
      - 90% lines and branches
    * - ``gdr_llr_pool``
-     - 35/41 (85.4%)
-     - 96/96 (100.0%)
-     - missed, listed
+     - 42/42 (100.0%)
+     - 104/104 (100.0%)
+     - met
    * - ``gdr_pool_alloc``
      - 4/4 (100.0%)
      - 22/22 (100.0%)
@@ -1584,33 +1585,47 @@ here against 92 in the table above, and the difference was not traced.
      - 18/18 (100.0%)
      - met
    * - ``gdr_pool_share``
-     - 9/9 (100.0%)
+     - 11/11 (100.0%)
      - 14/14 (100.0%)
      - met
    * - ``gdr_pool_store``
-     - 6/7 (85.7%)
-     - 22/22 (100.0%)
+     - 7/8 (87.5%)
+     - 28/28 (100.0%)
      - missed, listed
+   * - ``gdr_stream_ingress``
+     - 12/13 (92.3%)
+     - 8/8 (100.0%)
+     - met
+   * - ``gdr_fifo``
+     - 7/7 (100.0%)
+     - 10/10 (100.0%)
+     - met
 
-The six lines left in ``gdr_llr_pool`` are the arms of ``release_state`` in
-the Exclusions table. The new cases reach the overrun of a chain at 64 pages
-with its LLR count saturated at 131,071, a one-beat job in both builds, a
-second release and a flush of a job released before any beat, beats of a
-look-aside job that has no request or is complete, a one-beat job released
-before its beat, the forward register held by the fetch engine, and a flush
-of a look-aside queue with a chain in every state. Two branches are reached
-only by cases that fail (``dv/known_failures.txt``). A new chain held back
-while the released chain of its slot waits for its record lookup is reached
-by ``unit-llr_pool-release_reuse`` alone. A request taken in the cycle in
+The report passes on this data. The arms of ``release_state`` assign a result
+variable and are counted as lines. The directed cases reach the overrun of a
+chain at 64 pages with its LLR count saturated at 131,071, a one-beat job in
+both builds, a second release and a flush of a job released before any beat,
+beats of a look-aside job that has no request or is complete, a one-beat job
+released before its beat, the forward register held by the fetch engine, and
+a flush of a look-aside queue with a chain in every state.
+
+Two branches are reached by corner cases alone. A new chain that takes over
+the record of a released chain whose lookup still waits (it cancels the
+lookup) is reached only by ``unit-llr_pool-release_pending`` and
+``unit-llr_pool-release_pending_new``, in which the lookup of a chain
+released one cycle earlier holds back that of the slot's chain. Without their
+data ``gdr_llr_pool`` has 102 of 104 branches. A request taken in the cycle in
 which a beat of its job is taken is reached by
-``unit-llr_pool-fetch_with_beat``; ``unit-llr_pool`` counts the same branch
-when a request is taken while the idle write port still shows the job, which
-does not decide any beat. On the pool's data alone the report also finds
-``gdr_fifo`` at 6 of 7 lines, because the pool never flushes a FIFO, and
-fails on it. With the data of ``formal-sim-fifo_d3`` added, built with the
-same flags, the report passes with ``gdr_llr_pool`` and ``gdr_pool_store``
-listed, and it fails again when the row of ``gdr_llr_pool`` is taken out of
-the Exclusions table.
+``unit-llr_pool-fetch_with_beat``, and ``unit-llr_pool`` counts the same
+branch when a request is taken while the idle write port still shows the job,
+which does not decide any beat. The completion that a release in the cycle
+after a chain's last beat suppresses is an expression, not a branch, so the
+figures do not show it. It is reached by ``unit-llr_pool-release_after_last``,
+and a copy of the pool that does not suppress it failed that target alone.
+
+On the pool's data without ``formal-sim-fifo_d3`` the report finds
+``gdr_fifo`` at 6 of 7 lines, because the pool never flushes a FIFO, and fails
+on it.
 
 ``make coverage-ci`` has not been timed in one piece. On the shared machine,
 under the load of synthesis and layout runs, the two instrumented top-level
@@ -1655,26 +1670,14 @@ the first column of this table.
    * - ``gdr_llr_fetch``
      - 2
      - Both clipping arms of ``saturate`` are ``if`` arms that end in
-       ``return``, and Verilator 5.052 does not count such an arm (see
-       ``gdr_llr_pool``). The annotated counts show that
+       ``return``. Verilator 5.052 counts no arm that ends in ``return``,
+       ``case`` or ``if``, while the function itself is counted on every
+       call. The annotated counts show that
        the function is entered about 1.5 million more times than its second
        test is reached, so the first arm was taken that often. The clipping itself is checked by
        ``llr_range``, whose LLRs from -128 to 127 decode as the model's
        ``sat6`` values, and by ``unit-axi_dma``, which compares every pool
        beat with ``sat6`` of random host bytes.
-   * - ``gdr_llr_pool``
-     - 6
-     - The six arms of ``release_state`` are ``case`` arms that end in
-       ``return``. Verilator 5.052 counts no arm that ends in ``return``,
-       ``case`` or ``if``: in a three-arm function of this form every arm
-       stays at zero while the function itself is counted on every call.
-       The arms are taken. The branch points of the conditional expressions
-       in the arms for a free, open, complete and released-early chain are
-       hit. The arm for a reserved chain is taken when a look-aside job is
-       released or flushed before its first beat, and the default arm when
-       a flush walks over a chain that was read (inline) or released
-       (look-aside), all in ``unit-llr_pool``, which checks the drops, the
-       returned pages and reservations and the chains started afterwards.
    * - ``gdr_sched_dwrr``
      - 4
      - The arms of ``saturate`` are ``if`` arms that end in ``return`` and

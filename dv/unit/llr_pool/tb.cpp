@@ -1155,6 +1155,85 @@ void test_release_after_beat(Bench& bench) {
                      kPages);
 }
 
+// Chains A and B of one queue are released in consecutive cycles, and the first beat of
+// B's next generation reaches the pool in the cycle of B's release, so it starts a new chain
+// while the release of A is still returning pages. With release_new set, the new job is
+// released two cycles after B, and its beats from that cycle on are dropped.
+void test_release_pending(Bench& bench, bool release_new) {
+  const int queue = 3;
+  const int stored_beats = 70;
+  const int new_beats = 40;
+  int a = jid_of(queue, 11);
+  int b = jid_of(queue, 12);
+  bench.post(a, true, 40);
+  bench.post(b, true, 50);
+  Job old_a = bench.make_job(a, 40, 100 * kBeatLlrs);
+  Job old_b = bench.make_job(b, 50, 100 * kBeatLlrs);
+  for (int i = 0; i < stored_beats; ++i) {
+    bench.send(bench.next_beat(old_a));
+    bench.send(bench.next_beat(old_b));
+  }
+  bench.drain(5);
+  bench.stats.expect(bench.free_pages() == kPages - 4, bench.cycle(), "pages held by the open chains",
+                     bench.free_pages(), kPages - 4);
+
+  bench.post(b, true, 51);
+  Job next = bench.make_job(b, 51, new_beats * kBeatLlrs);
+  if (!release_new) bench.expect_done(next);
+  // a beat reaches the pool two cycles after the stream presents it
+  bench.each_cycle = [&] {
+    if (next.beats_sent < next.beats()) bench.drive(bench.next_beat(next));
+  };
+  bench.step();
+  bench.free_job(a, 40);
+  bench.free_job(b, 50);
+  if (release_new) {
+    bench.step();
+    bench.free_job(b, 51);
+    bench.add_pool_drops(uint64_t(new_beats - 2), queue);
+  }
+  while (next.beats_sent < next.beats()) bench.step();
+  bench.each_cycle = nullptr;
+  bench.drain(10);
+  if (!release_new) bench.read_job(b);
+  bench.post(a, false, 40);
+  bench.post(b, false, 51);
+  bench.check_quiet(release_new ? "new chain released" : "new chain with releases pending");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the pending releases",
+                     bench.free_pages(), kPages);
+}
+
+// A one-beat job and a 70-beat job, each released in the cycle after its last beat was
+// taken: neither completes, nothing is dropped, and the pages and reservations return.
+void test_release_after_last(Bench& bench) {
+  const int queue = 11;
+  bench.set_share(queue, 4);
+  int jid = jid_of(queue, 21);
+  Job single = bench.make_job(jid, 0, 9);
+  Job longer = bench.make_job(jid, 0, 70 * kBeatLlrs);
+  for (Job* job : {&single, &longer}) {
+    bench.stats.expect(bench.fetch(jid, job->beats(), 20), bench.cycle(), "fetch before the last beat",
+                       job->beats());
+    send_job(bench, *job);
+    bench.free_job(jid);
+    bench.drain(10);
+  }
+  int whole = jid_of(queue, 22);
+  Job share = bench.make_job(whole, 0, 4 * kPageBeats * kBeatLlrs);
+  bool forwarded = bench.fetch(whole, share.beats(), 20);
+  bench.stats.expect(forwarded, bench.cycle(), "fetch of the whole share");
+  if (forwarded) {
+    bench.expect_done(share);
+    send_job(bench, share);
+    bench.drain(10);
+    bench.read_job(whole);
+  }
+  bench.set_share(queue, 32);
+  bench.check_quiet("release after the last beat");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the release after the last beat",
+                     bench.free_pages(), kPages);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1175,6 +1254,12 @@ int main(int argc, char** argv) {
     // cases run on their own, each in the build it needs
     if (single_case == "release_reuse" && TB_INLINE) {
       test_release_reuse(bench);
+    } else if (single_case == "release_pending" && TB_INLINE) {
+      test_release_pending(bench, false);
+    } else if (single_case == "release_pending_new" && TB_INLINE) {
+      test_release_pending(bench, true);
+    } else if (single_case == "release_after_last" && !TB_INLINE) {
+      test_release_after_last(bench);
     } else if (single_case == "zombie_single" && !TB_INLINE) {
       test_zombie_single(bench);
     } else if (single_case == "fetch_with_beat" && !TB_INLINE) {

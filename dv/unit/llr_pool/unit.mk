@@ -12,8 +12,9 @@ LLR_POOL_VLT := dv/unit/llr_pool/waivers.vlt
 LLR_POOL_BINS := $(LLR_POOL_BUILD)/in/Vgdr_pool_tb $(LLR_POOL_BUILD)/la/Vgdr_pool_tb
 
 # corner cases that run on their own, each in the build it needs
-LLR_POOL_CASES_IN := unit-llr_pool-release_reuse
-LLR_POOL_CASES_LA := unit-llr_pool-zombie_single unit-llr_pool-fetch_with_beat unit-llr_pool-release_after_beat
+LLR_POOL_CASES_IN := unit-llr_pool-release_reuse unit-llr_pool-release_pending unit-llr_pool-release_pending_new
+LLR_POOL_CASES_LA := unit-llr_pool-zombie_single unit-llr_pool-fetch_with_beat unit-llr_pool-release_after_beat \
+  unit-llr_pool-release_after_last
 
 UNIT_TESTS += unit-llr_pool $(LLR_POOL_CASES_IN) $(LLR_POOL_CASES_LA)
 

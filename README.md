@@ -139,7 +139,7 @@ build unless stated.
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
-| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 42/42 lines, 102/104 branches, missing the two branches of a new chain that cancels a waiting release lookup (known issue 20); `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its four corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
+| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 42/42 lines, 104/104 branches; `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its seven corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
 
 ## Known issues
@@ -247,16 +247,18 @@ which the test runner reads so they do not fail CI.
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
     chains of `gdr_harq_proc` and `gdr_llr_pool` are not proved.
-11. Coverage misses the 90% line and branch target in eight units, each
-    only by points listed with their reasons in `doc/verification.rst`
+11. Coverage misses the 90% line and branch target in seven units, each only
+    by points listed with their reasons in `doc/verification.rst`
     (elaboration-only functions, arms ending in `return` that Verilator
     5.052 does not count, default arms, and a wait that the APB slave never
-    meets). The listing of `gdr_llr_pool` rests on a run of the pool's own
-    targets after its directed cases were added; the top-level suites were
-    not run again with them. `make coverage` has not been run in one piece
-    (the figures merge the two top-level suites with the unit part of `make
-    coverage-ci`), and `make coverage-ci` is not part of CI because its two
-    top-level builds alone took 23 and 28 minutes on the shared machine.
+    meets). `gdr_llr_pool` missed it in the full run, which predates its
+    directed cases and its last changes. A run of the pool's own targets on
+    the current RTL reaches every line and branch of it, but the top-level
+    suites were not run again with them. `make coverage` has not been run in
+    one piece (the figures merge the two top-level suites with the unit part
+    of `make coverage-ci`), and `make coverage-ci` is not part of CI because
+    its two top-level builds alone took 23 and 28 minutes on the shared
+    machine.
 12. The scheduler makes one dispatch or retirement at a time (at least 7
     cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
     queue whose head has changed is admitted only three cycles later. The
@@ -292,10 +294,3 @@ which the test runner reads so they do not fail CI.
     `gatesim-top-la-test` (one harness test on the netlist) has not been
     run, because its Verilator build did not finish on the loaded machine,
     and the inline top has no netlist check.
-20. Two paths of the LLR pool are reached by no committed test: a new chain
-    that takes over the record of a released chain whose lookup still
-    waits (it returns the old pages itself and the lookup finds none), and
-    a release in the cycle after the last beat of a look-aside chain was
-    taken (the chain reports no completion). Both were run only in extra
-    cases of the unit test that are not committed, with every page and
-    reservation returned. `unit-llr_pool` passes at seeds 1 to 12.
