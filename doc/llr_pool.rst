@@ -262,12 +262,17 @@ before any beat, a one-beat job, and chains at the 64-page limit with the LLR
 count saturated. The look-aside cases forward requests against the share,
 with bus errors and releases in flight, hold a request in the output
 register, drop beats of a job without a request or after its completion, and
-flush a queue with a chain in every state. Four corner cases run as targets
+flush a queue with a chain in every state. Seven corner cases run as targets
 of their own: a release in the cycle the first beat of the slot's next
 generation is taken (``unit-llr_pool-release_reuse``), a request taken with
 the first beat of its job (``unit-llr_pool-fetch_with_beat``), a one-beat job
-released before its beat (``unit-llr_pool-zombie_single``) and a release in
-the cycle after a beat was taken (``unit-llr_pool-release_after_beat``).
+released before its beat (``unit-llr_pool-zombie_single``), a release in
+the cycle after a beat was taken (``unit-llr_pool-release_after_beat``), the
+first beat of a new generation arriving while the chain released one cycle
+earlier still waits for its lookup (``unit-llr_pool-release_pending``), the
+same with the new job released two cycles later
+(``unit-llr_pool-release_pending_new``), and a release in the cycle after a
+chain's last beat (``unit-llr_pool-release_after_last``).
 Assertions check that the state a beat reads when it is taken is the state
 of the next cycle, that pages are conserved, and the handshakes between the
 sub-units.
