@@ -77,36 +77,45 @@ gatesim-fault: $(GATESIM_BUILD)/crc/netlist.v $(GATESIM_CELLS)
 	  tail -1 $(GATESIM_FAULT)/run.log; echo "gatesim-fault: the changed netlist fails, as it must"; \
 	fi
 
-# the whole look-aside top at its fewest lanes; RAM wrapper arrays stay behavioural
+# whole tops at their fewest lanes; RAM wrapper arrays stay behavioural
 GATESIM_TOP_LANES ?= 2
+GATESIM_TOP_HARQ_BYTES ?= 4096
 GATESIM_TOP_TEST ?= retx_qm_e
 GATESIM_TOP_DIR := $(GATESIM_BUILD)/top_la
 GATESIM_ICARUS_CELLS = $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v) $(GATESIM_CELL_DIR)/empty.v
+GATESIM_TOP_PARAMS_la := LANES=$(GATESIM_TOP_LANES)
+GATESIM_TOP_PARAMS_in := LANES=$(GATESIM_TOP_LANES) HARQ_BYTES=$(GATESIM_TOP_HARQ_BYTES)
 
-.PHONY: gatesim-top gatesim-top-la-xcheck gatesim-top-la-test
+.PHONY: gatesim-top gatesim-top-la-xcheck gatesim-top-la-test gatesim-top-in-xcheck
 
-gatesim-top: gatesim-top-la-xcheck gatesim-top-la-test
+gatesim-top: gatesim-top-la-xcheck gatesim-top-la-test gatesim-top-in-xcheck
 
-$(GATESIM_TOP_DIR)/netlist.v: $(wildcard rtl/*.sv rtl/*.svh) $(FILELIST_la) dv/gatesim/synth_top.tcl
-	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	  GDR_TOP=gdr_top_la GDR_PARAMS="LANES=$(GATESIM_TOP_LANES)" GDR_FILELIST=$(FILELIST_la) \
-	  GDR_OUT=$(@D) $(YOSYS) -q -l $(@D)/yosys.log -c dv/gatesim/synth_top.tcl || exit 1; \
-	  echo "gatesim-top: synthesis of gdr_top_la, LANES=$(GATESIM_TOP_LANES), took $$(( $$(date +%s) - start )) s"
-	@awk '$$3 == "cells" { print "gatesim-top: " $$1 " cells"; exit }' $(@D)/stat.txt
-	@grep -h '\$$mem_v2' $(@D)/stat.txt | head -1
-	cp $(@D)/gdr_top_la.v $@
+define GATESIM_TOP
+$(GATESIM_BUILD)/top_$(1)/netlist.v: $(wildcard rtl/*.sv rtl/*.svh) $(FILELIST_$(1)) dv/gatesim/synth_top.tcl
+	@mkdir -p $$(@D)
+	@start=$$$$(date +%s); \
+	  GDR_TOP=$(TOP_$(1)) GDR_PARAMS="$(GATESIM_TOP_PARAMS_$(1))" GDR_FILELIST=$(FILELIST_$(1)) \
+	  GDR_OUT=$$(@D) $$(YOSYS) -q -l $$(@D)/yosys.log -c dv/gatesim/synth_top.tcl || exit 1; \
+	  echo "gatesim-top: synthesis of $(TOP_$(1)), $(GATESIM_TOP_PARAMS_$(1)), took $$$$(( $$$$(date +%s) - start )) s"
+	@awk '$$$$3 == "cells" { print "gatesim-top: " $$$$1 " cells"; exit }' $$(@D)/stat.txt
+	@grep -h '\$$$$mem_v2' $$(@D)/stat.txt | head -1
+	cp $$(@D)/$(TOP_$(1)).v $$@
 
 # reset from X in Icarus with the platform's own models, flip-flops included
-$(GATESIM_TOP_DIR)/xcheck.vvp: $(GATESIM_TOP_DIR)/netlist.v dv/gatesim/gdr_top_la_xcheck.sv \
-    $(GATESIM_ICARUS_CELLS)
-	iverilog -g2012 -o $@ -s gdr_top_la_xcheck -P gdr_top_la_xcheck.LANES=$(GATESIM_TOP_LANES) \
-	  dv/gatesim/gdr_top_la_xcheck.sv $< $(GATESIM_ICARUS_CELLS) > $(GATESIM_TOP_DIR)/iverilog.log 2>&1 \
-	  || { tail -20 $(GATESIM_TOP_DIR)/iverilog.log; exit 1; }
+$(GATESIM_BUILD)/top_$(1)/xcheck.vvp: $(GATESIM_BUILD)/top_$(1)/netlist.v \
+    dv/gatesim/$(TOP_$(1))_xcheck.sv $(GATESIM_ICARUS_CELLS)
+	iverilog -g2012 -o $$@ -s $(TOP_$(1))_xcheck \
+	  $(addprefix -P $(TOP_$(1))_xcheck.,$(GATESIM_TOP_PARAMS_$(1))) \
+	  dv/gatesim/$(TOP_$(1))_xcheck.sv $$< $(GATESIM_ICARUS_CELLS) \
+	  > $(GATESIM_BUILD)/top_$(1)/iverilog.log 2>&1 \
+	  || { tail -20 $(GATESIM_BUILD)/top_$(1)/iverilog.log; exit 1; }
 
-gatesim-top-la-xcheck: $(GATESIM_TOP_DIR)/xcheck.vvp
-	@vvp -n $< > $(GATESIM_TOP_DIR)/xcheck.log; status=$$?; cat $(GATESIM_TOP_DIR)/xcheck.log; \
-	  test $$status -eq 0 && grep -q '^gdr_top_la_xcheck: pass' $(GATESIM_TOP_DIR)/xcheck.log
+gatesim-top-$(1)-xcheck: $(GATESIM_BUILD)/top_$(1)/xcheck.vvp
+	@vvp -n $$< > $(GATESIM_BUILD)/top_$(1)/xcheck.log; status=$$$$?; \
+	  cat $(GATESIM_BUILD)/top_$(1)/xcheck.log; \
+	  test $$$$status -eq 0 && grep -q '^$(TOP_$(1))_xcheck: pass' $(GATESIM_BUILD)/top_$(1)/xcheck.log
+endef
+$(foreach variant,la in,$(eval $(call GATESIM_TOP,$(variant))))
 
 # the harness built from the netlist, with a wrapper that reads no internal net
 GATESIM_HARNESS_CFLAGS = $(GATESIM_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) \
@@ -115,7 +124,7 @@ GATESIM_HARNESS_CFLAGS = $(GATESIM_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR)) -
 $(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist.v $(GATESIM_CELLS) $(HARNESS_SRCS) \
     dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
 	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --top-module gdr_top_la \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --stats --top-module gdr_top_la \
 	  -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread --Mdir $(GATESIM_TOP_DIR)/obj \
 	  -o ../gdr_harness $< $(GATESIM_CELLS) \
 	  $(abspath $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_MODEL_SRCS)) \
