@@ -117,18 +117,57 @@ gatesim-top-$(1)-xcheck: $(GATESIM_BUILD)/top_$(1)/xcheck.vvp
 endef
 $(foreach variant,la in,$(eval $(call GATESIM_TOP,$(variant))))
 
+# the netlist with its combinational cells flattened in, for Verilator
+# (dv/gatesim/flatten_cells.tcl); the models lose their specify blocks and
+# UDPs, which Yosys cannot read and no mapped cell uses
+GATESIM_FLAT_CELL_DIR := $(GATESIM_BUILD)/cells
+GATESIM_FLAT_CELLS = $(addprefix $(GATESIM_FLAT_CELL_DIR)/,$(notdir $(foreach file, \
+  $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v),$(if $(findstring _SEQ_,$(file)),,$(file)))))
+
+$(GATESIM_FLAT_CELL_DIR)/%.v: $(GATESIM_CELL_DIR)/%.v
+	@mkdir -p $(@D)
+	sed -e '/^[[:space:]]*specify[[:space:]]*$$/,/^[[:space:]]*endspecify/d' \
+	  -e '/^[[:space:]]*primitive /,/^[[:space:]]*endprimitive/d' $< > $@
+
+# netlist directory and top
+define GATESIM_FLATTEN
+$(GATESIM_BUILD)/$(1)/netlist_flat.v: $(GATESIM_BUILD)/$(1)/netlist.v $(GATESIM_FLAT_CELLS) \
+    $(GATESIM_CELL_DIR)/empty.v dv/gatesim/gdr_seq_cells.v dv/gatesim/flatten_cells.tcl
+	@start=$$$$(date +%s); \
+	  GDR_TOP=$(2) GDR_NETLIST=$$< GDR_CELLS="$(GATESIM_FLAT_CELLS) $(GATESIM_CELL_DIR)/empty.v" \
+	  GDR_SEQ_CELLS=dv/gatesim/gdr_seq_cells.v GDR_OUT=$$@ \
+	  $$(YOSYS) -q -l $$(@D)/flatten.log -c dv/gatesim/flatten_cells.tcl || exit 1; \
+	  echo "gatesim: cells of $(2) flattened in $$$$(( $$$$(date +%s) - start )) s"
+endef
+$(eval $(call GATESIM_FLATTEN,top_la,gdr_top_la))
+$(eval $(call GATESIM_FLATTEN,crc,$(GATESIM_TOP_crc)))
+
+# the flattened CRC netlist under the CRC unit test, as evidence for the step
+.PHONY: gatesim-crc-flat
+$(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_flat.v \
+    dv/gatesim/gdr_seq_cells.v $(GATESIM_TB_crc)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module $(GATESIM_TOP_crc) -CFLAGS $(GATESIM_OPT) --Mdir $(@D)/obj -o ../$(@F) \
+	  $< dv/gatesim/gdr_seq_cells.v $(abspath $(GATESIM_TB_crc)) > $(@D)/verilator.log
+
+gatesim-crc-flat: $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc)
+	$< +verilator+rand+reset+2
+
 # the harness built from the netlist, with a wrapper that reads no internal net
 GATESIM_HARNESS_CFLAGS = $(GATESIM_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) \
   -I$(abspath sw) -DGDR_LANES=$(GATESIM_TOP_LANES)
 
-$(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist.v $(GATESIM_CELLS) $(HARNESS_SRCS) \
-    dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
-	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --stats --top-module gdr_top_la \
-	  -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread --Mdir $(GATESIM_TOP_DIR)/obj \
-	  -o ../gdr_harness $< $(GATESIM_CELLS) \
+$(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist_flat.v dv/gatesim/gdr_seq_cells.v \
+    $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
+	@start=$$(date +%s); \
+	  $(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --stats \
+	  --top-module gdr_top_la -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread \
+	  --Mdir $(GATESIM_TOP_DIR)/obj -o ../gdr_harness $< dv/gatesim/gdr_seq_cells.v \
 	  $(abspath $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_MODEL_SRCS)) \
-	  > $(GATESIM_TOP_DIR)/verilator.log
+	  > $(GATESIM_TOP_DIR)/verilator.log || exit 1; \
+	  echo "gatesim-top: Verilator build of the netlist took $$(( $$(date +%s) - start )) s"
 
 gatesim-top-la-test: $(GATESIM_TOP_DIR)/gdr_harness
 	$(GATESIM_TOP_DIR)/gdr_harness --test $(GATESIM_TOP_TEST) --seed 1 +verilator+rand+reset+2
