@@ -923,20 +923,23 @@ shifter, the inline build of the packer and the other units were not.
 Whole top
 ~~~~~~~~~
 
-``make gatesim-top`` synthesizes the whole look-aside top at the fewest lanes
-it accepts and runs two checks on that netlist: reset from X in Icarus, and
-one top-level test in the harness. ``dv/gatesim/synth_top.tcl`` reads the
-build's file list without ``GDR_ASAP7_MACROS`` and maps as the unit script
-does, except for the arrays of the RAM wrappers (``gdr_ram_1r1w``,
-``gdr_ram_1p``). These are left unmapped and written into the netlist as
-behavioural Verilog arrays, so the netlist simulates without macro models and
-at a size that a simulator can hold. Every other array, register and gate is
-a cell of the platform. ``LANES`` is the top's only size parameter. The HARQ
-page count (8,192) and the LLR pool size are fixed inside the look-aside top
-and are synthesized at full size.
+``make gatesim-top`` synthesizes both tops at the fewest lanes they accept
+and checks that each netlist leaves reset from X in Icarus. The look-aside
+netlist also runs one top-level test in the harness.
+``dv/gatesim/synth_top.tcl`` reads the build's file list without
+``GDR_ASAP7_MACROS`` and maps as the unit script does, except for the arrays
+of the RAM wrappers (``gdr_ram_1r1w``, ``gdr_ram_1p``). These are left
+unmapped and written into the netlist as behavioural Verilog arrays, so the
+netlist simulates without macro models and at a size that a simulator can
+hold. Every other array, register and gate is a cell of the platform.
 
-``LANES=2`` is the smallest value the top elaborates with (lifting size 2 is
-the smallest in the standard). The inline top was not synthesized.
+``LANES=2`` is the smallest value either top elaborates with (lifting size 2
+is the smallest in the standard). The HARQ page count (8,192) and the LLR
+pool size of the look-aside top are fixed inside it and are synthesized at
+full size. The inline top is synthesized with ``HARQ_BYTES=4096``
+(``GATESIM_TOP_HARQ_BYTES``), two pages of 2,048 bytes. It is the smallest
+value that elaborates cleanly, because one page leaves a page address of zero
+width and a smaller value does not elaborate.
 
 .. list-table::
    :header-rows: 1
@@ -947,23 +950,32 @@ the smallest in the standard). The inline top was not synthesized.
      - flip-flops
      - Yosys wall-clock time and peak memory
    * - ``gdr_top_la``, ``LANES=2``
-     - 477,009
+     - 488,146
      - 139
-     - 58,728
-     - 2,008 s, 4.5 GB, on a machine shared with other builds
+     - 61,342
+     - 1,628 s, 4.6 GB, on a machine shared with other builds
+   * - ``gdr_top_in``, ``LANES=2``, ``HARQ_BYTES=4096``
+     - not synthesized
+     -
+     -
+     - stopped after 43 minutes in its final ABC mapping, to keep the
+       shared machine above 3 GB of free memory
 
 Reset from X
 ^^^^^^^^^^^^
 
-``make gatesim-top-la-xcheck`` compiles the netlist in Icarus with every
-``*RVT*.v`` model of the platform and ``empty.v``, flip-flops included, so
-each register and each array word starts at X, as it does at power-up. The
-testbench (``dv/gatesim/gdr_top_la_xcheck.sv``) holds ``rst_ni`` low from
-time zero for 8 cycles with every input at an idle, known level, releases
-it and runs 256 idle cycles. It then reads ``ID`` and ``CAPS`` over AXI4-Lite
-and compares them with the values of the interface specification
-(``0x47445201``, and ``LANES`` with 16 queues). Outputs are sampled on the
-falling clock edge.
+``make gatesim-top-la-xcheck`` and ``make gatesim-top-in-xcheck`` compile the
+netlist in Icarus with every ``*RVT*.v`` model of the platform and
+``empty.v``, flip-flops included, so each register and each array word starts
+at X, as it does at power-up. The testbench (``dv/gatesim/gdr_top_la_xcheck.sv``
+or ``dv/gatesim/gdr_top_in_xcheck.sv``) holds ``rst_ni`` low from time zero
+for 8 cycles with every input at an idle, known level, releases it and runs
+256 idle cycles. It then reads ``ID`` and ``CAPS`` over the register port and
+compares them with the values of the interface specification
+(``0x47445201``, and ``LANES`` with 16 queues, with bit 16 set for the inline
+build). Outputs are sampled on the falling clock edge. The inline testbench
+keeps the input stream idle and the output stream ready, and reads over APB
+with a setup cycle followed by access cycles until ``pready``.
 
 The control outputs are these:
 
@@ -972,11 +984,15 @@ The control outputs are these:
 
    * - interface
      - control outputs
-   * - AXI4-Lite slave
+   * - AXI4-Lite slave (LA)
      - ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
        ``rvalid``, ``rresp``
-   * - ``m0_axi`` and ``m1_axi`` masters
+   * - ``m0_axi`` and ``m1_axi`` masters (LA)
      - ``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``
+   * - APB slave (IN)
+     - ``pready``, ``pslverr``
+   * - ``s_axis_llr`` and ``m_axis_out`` (IN)
+     - ``s_axis_llr_tready``, ``m_axis_out_tvalid``
    * - interrupts
      - ``irq_o[15:0]``
 
@@ -985,25 +1001,48 @@ edge with reset asserted to the end of the run, so the bound after release is
 zero cycles. As the interface specification requires, every ready output and
 every master valid output must also be low in each reset cycle and ahead of
 the first two rising edges after release, so that no transfer is accepted or
-started at those edges. Address, ID, length, data and strobe outputs are
-payload. They are counted, not checked, and the count of unknown payload bits
-at the end is printed. The target fails on any unknown control bit, on a
-wrong or missing register response, and when Icarus or the log line of the
-result is missing.
+started at those edges. Address, ID, length, data, strobe, ``tkeep``,
+``tuser`` and ``tlast`` outputs are payload. They are counted, not checked,
+and the count of unknown payload bits at the end is printed. The target fails
+on any unknown control bit, on a wrong or missing register response, and when
+Icarus or the log line of the result is missing.
+
+Linked by hand with the RTL in Verilator (two-state, at the same
+parameters), the inline testbench reads both registers as specified and passes its 1,402
+checks. That run checks the testbench only.
 
 Top-level test on the netlist
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``make gatesim-top-la-test`` builds the harness with Verilator from the
-netlist and the cell models of the unit runs instead of the RTL file list,
-with ``GDR_LANES`` set to the netlist's lanes. The netlist is flat, so the
-harness's wrapper of the top (``gdr_dut_la.cpp``), which samples named nets
-of ``gdr_core``, is replaced by ``dv/gatesim/gdr_dut_la_gate.cpp``, which
-drives and reads the ports only. Tests that read those nets (``flush_busy``,
-the throughput and trace runs) cannot run on this build. Linked by hand with
-the RTL model of the harness built at ``HARNESS_LANES=2`` in place of the
-netlist, the port-only wrapper passes ``retx_qm_e`` in the same 6,876 cycles
-as the harness's own wrapper.
+netlist instead of the RTL file list, with ``GDR_LANES`` set to the netlist's
+lanes. The netlist is flat, so the harness's wrapper of the top
+(``gdr_dut_la.cpp``), which samples named nets of ``gdr_core``, is replaced
+by ``dv/gatesim/gdr_dut_la_gate.cpp``, which drives and reads the ports only.
+Tests that read those nets (``flush_busy``, the throughput and trace runs)
+cannot run on this build. Linked by hand with the RTL model of the harness
+built at ``HARNESS_LANES=2`` in place of the netlist, the port-only wrapper
+passes ``retx_qm_e`` in the same 6,876 cycles as the harness's own wrapper.
+
+Verilator 5.052 does not finish this netlist when the cells are modules. Its
+module-inlining pass counts every instance of a module once for each of its
+instances, which is quadratic in the instances of one cell type (about
+1.6 x 10^10 steps here, with 76,662 ``AO21x1`` cells alone). Two builds were
+stopped after 18 and 12 minutes, both inside that count, which was found by
+sampling the process. The combinational cells are therefore flattened into
+the netlist by Yosys first (``dv/gatesim/flatten_cells.tcl``). The step reads the platform's RVT models
+with their ``specify`` blocks and UDP definitions removed by ``sed``, because
+Yosys cannot parse them and they hold timing and latch tables that no mapped
+cell uses. It runs ``proc``, ``memory_collect``, ``flatten`` and
+``opt_clean`` and no pass that rewrites logic. The flip-flops stay instances
+of the behavioural models of the unit runs (``dv/gatesim/gdr_seq_cells.v``).
+Flattening took 14 min 41 s and 8.2 GB. The harness is then compiled at
+``-O0`` (``GATESIM_OPT``) with two jobs.
+
+``make gatesim-crc-flat`` runs the CRC netlist, flattened the same way, under
+the CRC unit test and passes its 244,181 checks with no mismatch. Run by hand
+with the first XOR2 cell turned into an XNOR2 before flattening, as in
+``make gatesim-fault``, the same test reports 47,520 mismatches.
 
 The test is ``retx_qm_e`` (``GATESIM_TOP_TEST``), a BG1 transport block sent
 as rv0, rv2 and rv3 with Qm 6, 2 and 8 and three values of E, combined
@@ -1021,31 +1060,33 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
    * - target
      - result
    * - ``make gatesim-top-la-xcheck``
-     - fails: ``m1_axi_rready_o`` is X in every sample from the third cycle
-       after release to the end (266 checks of 4,980). Every other control
-       output is known from the first sample in reset, and ``ID`` and
-       ``CAPS`` read back as specified. 764 of 982 payload bits are still X
-       at the end.
+     - passes: 4,980 checks over 8 reset cycles and 269 later cycles, every
+       control output known from the first sample in reset, the quiet rule
+       met, ``ID`` and ``CAPS`` read back as specified. 764 of 982 payload
+       bits are still X at the end. Icarus took 8 min 52 s (compile and
+       run) and 6.1 GB.
+   * - ``make gatesim-top-in-xcheck``
+     - not run, because the inline netlist was not synthesized
    * - ``make gatesim-top-la-test``
-     - not run: the Verilator build of the netlist was stopped after 30
-       minutes, still in Verilator's own passes at 4.7 GB, because the
-       machine's free memory had fallen below 2 GB
+     - not completed, so the test did not run. The Verilator build of the
+       flattened netlist spent about 10 minutes reading and elaborating it,
+       12 minutes in the module-inlining count over the 61,342 flip-flop
+       instances (40,257 of one cell type) and 4 minutes in later passes. It
+       was stopped after 26 minutes at 12.8 GB, before any C++ was written,
+       when the shared machine's free memory fell to 1.5 GB.
 
-The unknown ``rready`` of the card-memory master comes from
-``gdr_harq_prefetch``, where ``hm_rd_data_ready_o`` takes the ``ahead`` bit
-of the head of its page-tracking FIFO without checking that the FIFO holds an
-entry. The FIFO's storage is not reset, so with the FIFO empty after reset
-the bit is X. The RTL simulation is two-state and sees a random 0 or 1 there,
-which is harmless while no read is outstanding. The figures above come from a run of the testbench in which the quiet rule
-was sampled one edge too late, so it also failed at the third rising edge,
-where the AXI4-Lite readies rise as specified. The rule was then corrected to
-the two edges that the specification names, and the corrected testbench has
-not been run again, because the machine's free memory stayed below what
-Icarus needs for this netlist (5.7 GB).
+An earlier look-aside netlist failed the reset check with
+``m1_axi_rready_o`` unknown from the third cycle after release, because
+``gdr_harq_prefetch`` drove it from the head entry of an empty, unreset FIFO.
+The netlist above was synthesized after the RTL fix.
 
-``make gatesim-top`` is not part of CI. The synthesis alone takes over half
-an hour, which is beyond the half hour that CI aims at for all of its
-targets. It belongs with ``make pnr`` among the release checks.
+The count over the flip-flop instances can be avoided by flattening them as
+well. Yosys turns each flip-flop with asynchronous set and reset into a
+process triggered by derived signals, which was not tried.
+
+``make gatesim-top`` is not part of CI. The look-aside synthesis alone takes
+over 25 minutes and the flattening 15 more, and the Verilator build needs
+more than 12.8 GB. It belongs with ``make pnr`` among the release checks.
 
 
 Formal proofs

@@ -142,7 +142,7 @@ endef
 $(eval $(call GATESIM_FLATTEN,top_la,gdr_top_la))
 $(eval $(call GATESIM_FLATTEN,crc,$(GATESIM_TOP_crc)))
 
-# the flattened CRC netlist under the CRC unit test, as evidence for the step
+# the CRC netlist, flattened the same way, under the CRC unit test
 .PHONY: gatesim-crc-flat
 $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_flat.v \
     dv/gatesim/gdr_seq_cells.v $(GATESIM_TB_crc)
