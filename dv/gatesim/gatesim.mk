@@ -77,49 +77,97 @@ gatesim-fault: $(GATESIM_BUILD)/crc/netlist.v $(GATESIM_CELLS)
 	  tail -1 $(GATESIM_FAULT)/run.log; echo "gatesim-fault: the changed netlist fails, as it must"; \
 	fi
 
-# the whole look-aside top at its fewest lanes; RAM wrapper arrays stay behavioural
+# whole tops at their fewest lanes; RAM wrapper arrays stay behavioural
 GATESIM_TOP_LANES ?= 2
+GATESIM_TOP_HARQ_BYTES ?= 4096
 GATESIM_TOP_TEST ?= retx_qm_e
 GATESIM_TOP_DIR := $(GATESIM_BUILD)/top_la
 GATESIM_ICARUS_CELLS = $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v) $(GATESIM_CELL_DIR)/empty.v
+GATESIM_TOP_PARAMS_la := LANES=$(GATESIM_TOP_LANES)
+GATESIM_TOP_PARAMS_in := LANES=$(GATESIM_TOP_LANES) HARQ_BYTES=$(GATESIM_TOP_HARQ_BYTES)
 
-.PHONY: gatesim-top gatesim-top-la-xcheck gatesim-top-la-test
+.PHONY: gatesim-top gatesim-top-la-xcheck gatesim-top-la-test gatesim-top-in-xcheck
 
-gatesim-top: gatesim-top-la-xcheck gatesim-top-la-test
+gatesim-top: gatesim-top-la-xcheck gatesim-top-la-test gatesim-top-in-xcheck
 
-$(GATESIM_TOP_DIR)/netlist.v: $(wildcard rtl/*.sv rtl/*.svh) $(FILELIST_la) dv/gatesim/synth_top.tcl
-	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	  GDR_TOP=gdr_top_la GDR_PARAMS="LANES=$(GATESIM_TOP_LANES)" GDR_FILELIST=$(FILELIST_la) \
-	  GDR_OUT=$(@D) $(YOSYS) -q -l $(@D)/yosys.log -c dv/gatesim/synth_top.tcl || exit 1; \
-	  echo "gatesim-top: synthesis of gdr_top_la, LANES=$(GATESIM_TOP_LANES), took $$(( $$(date +%s) - start )) s"
-	@awk '$$3 == "cells" { print "gatesim-top: " $$1 " cells"; exit }' $(@D)/stat.txt
-	@grep -h '\$$mem_v2' $(@D)/stat.txt | head -1
-	cp $(@D)/gdr_top_la.v $@
+define GATESIM_TOP
+$(GATESIM_BUILD)/top_$(1)/netlist.v: $(wildcard rtl/*.sv rtl/*.svh) $(FILELIST_$(1)) dv/gatesim/synth_top.tcl
+	@mkdir -p $$(@D)
+	@start=$$$$(date +%s); \
+	  GDR_TOP=$(TOP_$(1)) GDR_PARAMS="$(GATESIM_TOP_PARAMS_$(1))" GDR_FILELIST=$(FILELIST_$(1)) \
+	  GDR_OUT=$$(@D) $$(YOSYS) -q -l $$(@D)/yosys.log -c dv/gatesim/synth_top.tcl || exit 1; \
+	  echo "gatesim-top: synthesis of $(TOP_$(1)), $(GATESIM_TOP_PARAMS_$(1)), took $$$$(( $$$$(date +%s) - start )) s"
+	@awk '$$$$3 == "cells" { print "gatesim-top: " $$$$1 " cells"; exit }' $$(@D)/stat.txt
+	@grep -h '\$$$$mem_v2' $$(@D)/stat.txt | head -1
+	cp $$(@D)/$(TOP_$(1)).v $$@
 
 # reset from X in Icarus with the platform's own models, flip-flops included
-$(GATESIM_TOP_DIR)/xcheck.vvp: $(GATESIM_TOP_DIR)/netlist.v dv/gatesim/gdr_top_la_xcheck.sv \
-    $(GATESIM_ICARUS_CELLS)
-	iverilog -g2012 -o $@ -s gdr_top_la_xcheck -P gdr_top_la_xcheck.LANES=$(GATESIM_TOP_LANES) \
-	  dv/gatesim/gdr_top_la_xcheck.sv $< $(GATESIM_ICARUS_CELLS) > $(GATESIM_TOP_DIR)/iverilog.log 2>&1 \
-	  || { tail -20 $(GATESIM_TOP_DIR)/iverilog.log; exit 1; }
+$(GATESIM_BUILD)/top_$(1)/xcheck.vvp: $(GATESIM_BUILD)/top_$(1)/netlist.v \
+    dv/gatesim/$(TOP_$(1))_xcheck.sv $(GATESIM_ICARUS_CELLS)
+	iverilog -g2012 -o $$@ -s $(TOP_$(1))_xcheck \
+	  $(addprefix -P $(TOP_$(1))_xcheck.,$(GATESIM_TOP_PARAMS_$(1))) \
+	  dv/gatesim/$(TOP_$(1))_xcheck.sv $$< $(GATESIM_ICARUS_CELLS) \
+	  > $(GATESIM_BUILD)/top_$(1)/iverilog.log 2>&1 \
+	  || { tail -20 $(GATESIM_BUILD)/top_$(1)/iverilog.log; exit 1; }
 
-gatesim-top-la-xcheck: $(GATESIM_TOP_DIR)/xcheck.vvp
-	@vvp -n $< > $(GATESIM_TOP_DIR)/xcheck.log; status=$$?; cat $(GATESIM_TOP_DIR)/xcheck.log; \
-	  test $$status -eq 0 && grep -q '^gdr_top_la_xcheck: pass' $(GATESIM_TOP_DIR)/xcheck.log
+gatesim-top-$(1)-xcheck: $(GATESIM_BUILD)/top_$(1)/xcheck.vvp
+	@vvp -n $$< > $(GATESIM_BUILD)/top_$(1)/xcheck.log; status=$$$$?; \
+	  cat $(GATESIM_BUILD)/top_$(1)/xcheck.log; \
+	  test $$$$status -eq 0 && grep -q '^$(TOP_$(1))_xcheck: pass' $(GATESIM_BUILD)/top_$(1)/xcheck.log
+endef
+$(foreach variant,la in,$(eval $(call GATESIM_TOP,$(variant))))
+
+# the netlist with its combinational cells flattened in, for Verilator
+# (dv/gatesim/flatten_cells.tcl); the models lose their specify blocks and
+# UDPs, which Yosys cannot read and no mapped cell uses
+GATESIM_FLAT_CELL_DIR := $(GATESIM_BUILD)/cells
+GATESIM_FLAT_CELLS = $(addprefix $(GATESIM_FLAT_CELL_DIR)/,$(notdir $(foreach file, \
+  $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v),$(if $(findstring _SEQ_,$(file)),,$(file)))))
+
+$(GATESIM_FLAT_CELL_DIR)/%.v: $(GATESIM_CELL_DIR)/%.v
+	@mkdir -p $(@D)
+	sed -e '/^[[:space:]]*specify[[:space:]]*$$/,/^[[:space:]]*endspecify/d' \
+	  -e '/^[[:space:]]*primitive /,/^[[:space:]]*endprimitive/d' $< > $@
+
+# netlist directory and top
+define GATESIM_FLATTEN
+$(GATESIM_BUILD)/$(1)/netlist_flat.v: $(GATESIM_BUILD)/$(1)/netlist.v $(GATESIM_FLAT_CELLS) \
+    $(GATESIM_CELL_DIR)/empty.v dv/gatesim/gdr_seq_cells.v dv/gatesim/flatten_cells.tcl
+	@start=$$$$(date +%s); \
+	  GDR_TOP=$(2) GDR_NETLIST=$$< GDR_CELLS="$(GATESIM_FLAT_CELLS) $(GATESIM_CELL_DIR)/empty.v" \
+	  GDR_SEQ_CELLS=dv/gatesim/gdr_seq_cells.v GDR_OUT=$$@ \
+	  $$(YOSYS) -q -l $$(@D)/flatten.log -c dv/gatesim/flatten_cells.tcl || exit 1; \
+	  echo "gatesim: cells of $(2) flattened in $$$$(( $$$$(date +%s) - start )) s"
+endef
+$(eval $(call GATESIM_FLATTEN,top_la,gdr_top_la))
+$(eval $(call GATESIM_FLATTEN,crc,$(GATESIM_TOP_crc)))
+
+# the CRC netlist, flattened the same way, under the CRC unit test
+.PHONY: gatesim-crc-flat
+$(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_flat.v \
+    dv/gatesim/gdr_seq_cells.v $(GATESIM_TB_crc)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module $(GATESIM_TOP_crc) -CFLAGS $(GATESIM_OPT) --Mdir $(@D)/obj -o ../$(@F) \
+	  $< dv/gatesim/gdr_seq_cells.v $(abspath $(GATESIM_TB_crc)) > $(@D)/verilator.log
+
+gatesim-crc-flat: $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc)
+	$< +verilator+rand+reset+2
 
 # the harness built from the netlist, with a wrapper that reads no internal net
 GATESIM_HARNESS_CFLAGS = $(GATESIM_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) \
   -I$(abspath sw) -DGDR_LANES=$(GATESIM_TOP_LANES)
 
-$(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist.v $(GATESIM_CELLS) $(HARNESS_SRCS) \
-    dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
-	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --top-module gdr_top_la \
-	  -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread --Mdir $(GATESIM_TOP_DIR)/obj \
-	  -o ../gdr_harness $< $(GATESIM_CELLS) \
+$(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist_flat.v dv/gatesim/gdr_seq_cells.v \
+    $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
+	@start=$$(date +%s); \
+	  $(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --stats \
+	  --top-module gdr_top_la -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread \
+	  --Mdir $(GATESIM_TOP_DIR)/obj -o ../gdr_harness $< dv/gatesim/gdr_seq_cells.v \
 	  $(abspath $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_MODEL_SRCS)) \
-	  > $(GATESIM_TOP_DIR)/verilator.log
+	  > $(GATESIM_TOP_DIR)/verilator.log || exit 1; \
+	  echo "gatesim-top: Verilator build of the netlist took $$(( $$(date +%s) - start )) s"
 
 gatesim-top-la-test: $(GATESIM_TOP_DIR)/gdr_harness
 	$(GATESIM_TOP_DIR)/gdr_harness --test $(GATESIM_TOP_TEST) --seed 1 +verilator+rand+reset+2
