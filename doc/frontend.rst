@@ -18,6 +18,33 @@ n of the sequence uses half and slot n mod 2, so phase A of one job overlaps
 phase B of the job before it, and the write-back of a job overlaps phase B of
 the next. The arithmetic follows :doc:`datapath` exactly.
 
+.. list-table:: Sub-units
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``gdr_rr_setup``
+     - job setup: E/Qm, row starts and the reach of the transmission
+   * - ``gdr_rr_deinterleave``
+     - transpose buffers of phase A
+   * - ``gdr_rr_position``
+     - circular-buffer position of every row segment, filler skip and wrap
+       at Ncb
+   * - ``gdr_rr_stage``
+     - staging buffer with its read-modify-write accumulation
+   * - ``gdr_rr_harq_buf``
+     - prefetch headers, the two prefetch slots and the conversion of 42-value
+       words to column blocks
+   * - ``gdr_rr_combine``
+     - phase B: combining, posterior initialisation and bank loads
+   * - ``gdr_rr_writeback``
+     - write-back of the combined pages
+   * - ``gdr_rr_divider``
+     - restoring divider, one quotient bit per cycle, used by the setup and
+       the buffer conversions
+   * - ``gdr_rr_gearbox``
+     - value gearbox between word and block widths
+
 Ports
 -----
 
@@ -57,7 +84,7 @@ Ports
      - one pulse when a job's bank is complete
 
 Every transfer uses the valid/ready rule of the block. The parameter
-``LANES`` (384, or 96 for the layout build) sets the width of
+``LANES`` (384 by default) sets the width of
 ``load_data_o``. A dispatched job must have Zc of at most ``LANES``.
 
 Job setup

@@ -30,7 +30,14 @@ second AXI4 master in the LA build (``gdr_harq_axi``).
    * - ``gdr_harq_prefetch``
      - prefetch of dispatched jobs, in dispatch order
    * - ``gdr_harq_ahead``
-     - prefetch ahead of dispatch and its buffer (LA)
+     - prefetch ahead of dispatch (LA): entries and their steps
+   * - ``gdr_harq_ahead_pick``
+     - job table and round-robin pick of the prefetch ahead
+   * - ``gdr_harq_ahead_share``
+     - per-queue share of the prefetch buffer
+   * - ``gdr_harq_ahead_buf``
+     - prefetch buffer pages, their occupancy and their stream to the front
+       end
    * - ``gdr_harq_wb``
      - write-back and acknowledgements
 
@@ -55,7 +62,8 @@ every other page as zero.
      - pages
      - storage
    * - IN
-     - ``PAGE_COUNT`` (1,024 for 2 MiB, 128 for the layout build)
+     - ``PAGE_COUNT`` (1,024 for 2 MiB, 128 in the whole-top synthesis and
+       the layout of ``gdr_harq_sram``)
      - 16 SRAM banks
    * - LA
      - ``harq_pages_i``, at most 8,192
@@ -581,7 +589,8 @@ Manager limits
    * - page reads in flight
      - 16
    * - largest quota
-     - 8,192 pages (the width of ``harq_quota``)
+     - 16,383 pages (the 14-bit ``Q_HARQ_QUOTA``); at or above the usable
+       page count, only the free pages limit the queue
    * - prefetch buffer (LA)
      - 24 pages of 64 words, 8 entries, at most 4 per queue and a
        queue's weight share of the pages

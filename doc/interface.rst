@@ -21,11 +21,11 @@ Parameters
      - both
      - 384
      - decoder lanes; every lifting size up to ``LANES`` is supported (96 in
-       the layout build)
+       the whole-top syntheses)
    * - ``HARQ_BYTES``
      - ``gdr_top_in``
      - 2,097,152
-     - on-chip HARQ storage (262,144 in the layout build)
+     - on-chip HARQ storage (262,144 in the whole-top synthesis)
 
 Clock and reset
 ---------------
@@ -83,6 +83,246 @@ to zero. A read burst is returned in order for one ID, and data of different
 IDs may interleave. ``SLVERR`` and ``DECERR`` responses are reported as
 errors (see :ref:`errors`).
 
+.. list-table:: AXI4-Lite slave
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``s_axil_awaddr_i``
+     - in
+     - 18
+     - write address
+   * - ``s_axil_awprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_awvalid_i``
+     - in
+     - 1
+     - 
+   * - ``s_axil_awready_o``
+     - out
+     - 1
+     - 
+   * - ``s_axil_wdata_i``
+     - in
+     - 32
+     - 
+   * - ``s_axil_wstrb_i``
+     - in
+     - 4
+     - byte strobes
+   * - ``s_axil_wvalid_i``
+     - in
+     - 1
+     - 
+   * - ``s_axil_wready_o``
+     - out
+     - 1
+     - 
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+     - ``OKAY`` or ``SLVERR``
+   * - ``s_axil_bvalid_o``
+     - out
+     - 1
+     - 
+   * - ``s_axil_bready_i``
+     - in
+     - 1
+     - 
+   * - ``s_axil_araddr_i``
+     - in
+     - 18
+     - read address
+   * - ``s_axil_arprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_arvalid_i``
+     - in
+     - 1
+     - 
+   * - ``s_axil_arready_o``
+     - out
+     - 1
+     - 
+   * - ``s_axil_rdata_o``
+     - out
+     - 32
+     - 
+   * - ``s_axil_rresp_o``
+     - out
+     - 2
+     - ``OKAY`` or ``SLVERR``
+   * - ``s_axil_rvalid_o``
+     - out
+     - 1
+     - 
+   * - ``s_axil_rready_i``
+     - in
+     - 1
+     -
+
+.. list-table:: AXI4 masters, n = 0 and 1
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``m<n>_axi_awid_o``
+     - out
+     - 4
+     - 
+   * - ``m<n>_axi_awaddr_o``
+     - out
+     - 64
+     - byte address, 32-byte aligned
+   * - ``m<n>_axi_awlen_o``
+     - out
+     - 8
+     - beats minus one, at most 31
+   * - ``m<n>_axi_awsize_o``
+     - out
+     - 3
+     - 5
+   * - ``m<n>_axi_awburst_o``
+     - out
+     - 2
+     - INCR
+   * - ``m<n>_axi_awlock_o``
+     - out
+     - 1
+     - 0
+   * - ``m<n>_axi_awcache_o``
+     - out
+     - 4
+     - 0
+   * - ``m<n>_axi_awprot_o``
+     - out
+     - 3
+     - 0
+   * - ``m<n>_axi_awqos_o``
+     - out
+     - 4
+     - 0
+   * - ``m<n>_axi_awvalid_o``
+     - out
+     - 1
+     - 
+   * - ``m<n>_axi_awready_i``
+     - in
+     - 1
+     - 
+   * - ``m<n>_axi_wdata_o``
+     - out
+     - 256
+     - 
+   * - ``m<n>_axi_wstrb_o``
+     - out
+     - 32
+     - 
+   * - ``m<n>_axi_wlast_o``
+     - out
+     - 1
+     - 
+   * - ``m<n>_axi_wvalid_o``
+     - out
+     - 1
+     - 
+   * - ``m<n>_axi_wready_i``
+     - in
+     - 1
+     - 
+   * - ``m<n>_axi_bid_i``
+     - in
+     - 4
+     - 
+   * - ``m<n>_axi_bresp_i``
+     - in
+     - 2
+     - 
+   * - ``m<n>_axi_bvalid_i``
+     - in
+     - 1
+     - 
+   * - ``m<n>_axi_bready_o``
+     - out
+     - 1
+     - 
+   * - ``m<n>_axi_arid_o``
+     - out
+     - 4
+     - 
+   * - ``m<n>_axi_araddr_o``
+     - out
+     - 64
+     - byte address, 32-byte aligned
+   * - ``m<n>_axi_arlen_o``
+     - out
+     - 8
+     - beats minus one, at most 31
+   * - ``m<n>_axi_arsize_o``
+     - out
+     - 3
+     - 5
+   * - ``m<n>_axi_arburst_o``
+     - out
+     - 2
+     - INCR
+   * - ``m<n>_axi_arlock_o``
+     - out
+     - 1
+     - 0
+   * - ``m<n>_axi_arcache_o``
+     - out
+     - 4
+     - 0
+   * - ``m<n>_axi_arprot_o``
+     - out
+     - 3
+     - 0
+   * - ``m<n>_axi_arqos_o``
+     - out
+     - 4
+     - 0
+   * - ``m<n>_axi_arvalid_o``
+     - out
+     - 1
+     - 
+   * - ``m<n>_axi_arready_i``
+     - in
+     - 1
+     - 
+   * - ``m<n>_axi_rid_i``
+     - in
+     - 4
+     - 
+   * - ``m<n>_axi_rdata_i``
+     - in
+     - 256
+     - 
+   * - ``m<n>_axi_rresp_i``
+     - in
+     - 2
+     - 
+   * - ``m<n>_axi_rlast_i``
+     - in
+     - 1
+     - 
+   * - ``m<n>_axi_rvalid_i``
+     - in
+     - 1
+     - 
+   * - ``m<n>_axi_rready_o``
+     - out
+     - 1
+     -
+
 Inline build ports
 ------------------
 
@@ -93,7 +333,8 @@ Inline build ports
      - protocol
      - description
    * - ``apb_*``
-     - APB (AMBA 4), 18-bit address, 32-bit data, ``pstrb``
+     - APB (AMBA 4) with ``pstrb`` and without ``pprot``, 18-bit address,
+       32-bit data
      - register access and the on-chip rings; ``pslverr`` for an unmapped
        address
    * - ``s_axis_llr_*``
@@ -104,6 +345,106 @@ Inline build ports
      - AXI4-Stream master, 256-bit ``tdata``, 32-bit ``tkeep``, 48-bit
        ``tuser``
      - decoded transport blocks
+
+.. list-table:: APB slave
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``apb_paddr_i``
+     - in
+     - 18
+     - 
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - 
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - 
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - 
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - 
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - byte strobes
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - 
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - 
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     -
+
+.. list-table:: AXI4-Stream ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``s_axis_llr_tdata_i``
+     - in
+     - 256
+     - 32 LLRs
+   * - ``s_axis_llr_tkeep_i``
+     - in
+     - 32
+     - valid LLRs
+   * - ``s_axis_llr_tuser_i``
+     - in
+     - 24
+     - see Input stream
+   * - ``s_axis_llr_tlast_i``
+     - in
+     - 1
+     - last beat of a job
+   * - ``s_axis_llr_tvalid_i``
+     - in
+     - 1
+     - 
+   * - ``s_axis_llr_tready_o``
+     - out
+     - 1
+     - 
+   * - ``m_axis_out_tdata_o``
+     - out
+     - 256
+     - 
+   * - ``m_axis_out_tkeep_o``
+     - out
+     - 32
+     - valid bytes
+   * - ``m_axis_out_tuser_o``
+     - out
+     - 48
+     - see Output stream
+   * - ``m_axis_out_tlast_o``
+     - out
+     - 1
+     - last beat of a transport block
+   * - ``m_axis_out_tvalid_o``
+     - out
+     - 1
+     - 
+   * - ``m_axis_out_tready_i``
+     - in
+     - 1
+     -
 
 Input stream
 ~~~~~~~~~~~~

@@ -8,6 +8,20 @@ rings are in host memory. In the inline build each queue has 32 descriptor
 slots and 32 completion entries on chip, reached through the register
 windows. The registers are listed in :doc:`interface`.
 
+.. list-table:: Sub-units
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``gdr_queue_fetch``
+     - descriptor buffers of four per queue, host reads (LA) or on-chip ring
+       reads (IN), hand-over to the parser
+   * - ``gdr_queue_ring``
+     - on-chip descriptor and completion rings and their register windows,
+       posted-slot lookup (IN)
+   * - ``gdr_irq_coalesce``
+     - completion interrupt of one queue, one instance per queue
+
 Indices
 -------
 

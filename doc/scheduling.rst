@@ -7,6 +7,23 @@ HARQ decision for the chosen job, and starts loaded banks on the engines. It
 also retires every job that will not be decoded. In the look-aside build it
 issues the LLR prefetch requests.
 
+.. list-table:: Sub-units
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``gdr_sched``
+     - job and LLR-completion stores, queue heads, retirement, decision
+       sequencing
+   * - ``gdr_sched_dwrr``
+     - the two deficits of every queue, rounds, charges and corrections,
+       round-robin choice among entitled queues
+   * - ``gdr_sched_admit``
+     - bank and output-slot reservation, engine choice, sparse marks and the
+       start choice
+   * - ``gdr_sched_fetch``
+     - LLR prefetch requests and their pool-share accounting (LA)
+
 Queue order
 -----------
 

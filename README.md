@@ -56,7 +56,10 @@ reference model, checking every completion, decoded bit and iteration count:
   memory, error responses on every master;
 * reset in mid-traffic with an access in the first cycle after reset.
 
-Every unit has its own testbench, listed by `make test-list`.
+The hardest units (the engine, front end, HARQ manager and both storage back
+ends, LLR pool, scheduler, queue manager, parser, output packer, host masters,
+shifter, CRC and base-graph tables) also have testbenches of their own.
+`make test-list` lists every test.
 
 ## Layout
 
