@@ -667,7 +667,7 @@ Status codes
      - code-block index out of sequence
    * - 8
      - ``ERR_ITER``
-     - iteration limit zero
+     - iteration limit zero, or ``Q_ITER_CAP`` of the queue zero
    * - 9
      - ``ERR_HARQ_GEOM``
      - retransmission with a geometry other than the stored one

@@ -40,8 +40,9 @@ The register header for software is `sw/gdr_regs.h`.
 The top-level suites of both builds run these end to end against the C++
 reference model, checking every completion, decoded bit and iteration count:
 
-* BG1 and BG2 at every lifting size up to 384, every Qm (1, 2, 4, 6, 8), every
-  rv, limited-buffer Ncb, E up to several times the transmitted span;
+* BG1 and BG2 in each of the eight lifting-size sets and at Zc 384, every Qm
+  (1, 2, 4, 6, 8), every rv, limited-buffer Ncb, E up to several times the
+  transmitted span;
 * HARQ combining across retransmissions (rv0+rv2, other Qm and E), page
   quotas, written-page tracking and the code-block cursor;
 * multi-code-block transport blocks with CRC24B and CRC24A, CRC16 transport
