@@ -69,14 +69,15 @@ shifter, CRC and base-graph tables) also have testbenches of their own.
 | `rtl/` | RTL and the file lists `gdr_la.f` and `gdr_in.f` |
 | `dv/` | unit testbenches, the C++ reference model, the harness, test cases |
 | `doc/` | specification |
-| `syn/` | synthesis and timing scripts |
+| `syn/` | synthesis, timing and layout scripts, and the synthesis wrappers of two HARQ timing runs |
 | `sw/` | register header |
-| `scripts/` | table generator, layer-order chooser, vector generator, test runner, mutant runner |
+| `scripts/` | table generator, layer-order chooser, vector generator, test runner, mutant runner, throughput report |
 
 ## Build and test
 
-Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with
-py3gpp 0.6.0 (`pip install py3gpp==0.6.0`) are needed. `make synth` and
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
+g++ and Python 3 with py3gpp 0.6.0, NumPy and SciPy
+(`pip install py3gpp==0.6.0 numpy scipy`) are needed. `make synth` and
 `make gatesim` also need the ASAP7 platform of the OpenROAD flow under
 `$FLOW_HOME`, and `make gatesim-top` needs Icarus Verilog as well.
 
