@@ -101,15 +101,15 @@ errors (see :ref:`errors`).
    * - ``s_axil_awvalid_i``
      - in
      - 1
-     - 
+     -
    * - ``s_axil_awready_o``
      - out
      - 1
-     - 
+     -
    * - ``s_axil_wdata_i``
      - in
      - 32
-     - 
+     -
    * - ``s_axil_wstrb_i``
      - in
      - 4
@@ -117,11 +117,11 @@ errors (see :ref:`errors`).
    * - ``s_axil_wvalid_i``
      - in
      - 1
-     - 
+     -
    * - ``s_axil_wready_o``
      - out
      - 1
-     - 
+     -
    * - ``s_axil_bresp_o``
      - out
      - 2
@@ -129,11 +129,11 @@ errors (see :ref:`errors`).
    * - ``s_axil_bvalid_o``
      - out
      - 1
-     - 
+     -
    * - ``s_axil_bready_i``
      - in
      - 1
-     - 
+     -
    * - ``s_axil_araddr_i``
      - in
      - 18
@@ -145,15 +145,15 @@ errors (see :ref:`errors`).
    * - ``s_axil_arvalid_i``
      - in
      - 1
-     - 
+     -
    * - ``s_axil_arready_o``
      - out
      - 1
-     - 
+     -
    * - ``s_axil_rdata_o``
      - out
      - 32
-     - 
+     -
    * - ``s_axil_rresp_o``
      - out
      - 2
@@ -161,7 +161,7 @@ errors (see :ref:`errors`).
    * - ``s_axil_rvalid_o``
      - out
      - 1
-     - 
+     -
    * - ``s_axil_rready_i``
      - in
      - 1
@@ -177,7 +177,7 @@ errors (see :ref:`errors`).
    * - ``m<n>_axi_awid_o``
      - out
      - 4
-     - 
+     -
    * - ``m<n>_axi_awaddr_o``
      - out
      - 64
@@ -213,51 +213,51 @@ errors (see :ref:`errors`).
    * - ``m<n>_axi_awvalid_o``
      - out
      - 1
-     - 
+     -
    * - ``m<n>_axi_awready_i``
      - in
      - 1
-     - 
+     -
    * - ``m<n>_axi_wdata_o``
      - out
      - 256
-     - 
+     -
    * - ``m<n>_axi_wstrb_o``
      - out
      - 32
-     - 
+     -
    * - ``m<n>_axi_wlast_o``
      - out
      - 1
-     - 
+     -
    * - ``m<n>_axi_wvalid_o``
      - out
      - 1
-     - 
+     -
    * - ``m<n>_axi_wready_i``
      - in
      - 1
-     - 
+     -
    * - ``m<n>_axi_bid_i``
      - in
      - 4
-     - 
+     -
    * - ``m<n>_axi_bresp_i``
      - in
      - 2
-     - 
+     -
    * - ``m<n>_axi_bvalid_i``
      - in
      - 1
-     - 
+     -
    * - ``m<n>_axi_bready_o``
      - out
      - 1
-     - 
+     -
    * - ``m<n>_axi_arid_o``
      - out
      - 4
-     - 
+     -
    * - ``m<n>_axi_araddr_o``
      - out
      - 64
@@ -293,31 +293,31 @@ errors (see :ref:`errors`).
    * - ``m<n>_axi_arvalid_o``
      - out
      - 1
-     - 
+     -
    * - ``m<n>_axi_arready_i``
      - in
      - 1
-     - 
+     -
    * - ``m<n>_axi_rid_i``
      - in
      - 4
-     - 
+     -
    * - ``m<n>_axi_rdata_i``
      - in
      - 256
-     - 
+     -
    * - ``m<n>_axi_rresp_i``
      - in
      - 2
-     - 
+     -
    * - ``m<n>_axi_rlast_i``
      - in
      - 1
-     - 
+     -
    * - ``m<n>_axi_rvalid_i``
      - in
      - 1
-     - 
+     -
    * - ``m<n>_axi_rready_o``
      - out
      - 1
@@ -356,23 +356,23 @@ Inline build ports
    * - ``apb_paddr_i``
      - in
      - 18
-     - 
+     -
    * - ``apb_psel_i``
      - in
      - 1
-     - 
+     -
    * - ``apb_penable_i``
      - in
      - 1
-     - 
+     -
    * - ``apb_pwrite_i``
      - in
      - 1
-     - 
+     -
    * - ``apb_pwdata_i``
      - in
      - 32
-     - 
+     -
    * - ``apb_pstrb_i``
      - in
      - 4
@@ -380,11 +380,11 @@ Inline build ports
    * - ``apb_pready_o``
      - out
      - 1
-     - 
+     -
    * - ``apb_prdata_o``
      - out
      - 32
-     - 
+     -
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -416,15 +416,15 @@ Inline build ports
    * - ``s_axis_llr_tvalid_i``
      - in
      - 1
-     - 
+     -
    * - ``s_axis_llr_tready_o``
      - out
      - 1
-     - 
+     -
    * - ``m_axis_out_tdata_o``
      - out
      - 256
-     - 
+     -
    * - ``m_axis_out_tkeep_o``
      - out
      - 32
@@ -440,7 +440,7 @@ Inline build ports
    * - ``m_axis_out_tvalid_o``
      - out
      - 1
-     - 
+     -
    * - ``m_axis_out_tready_i``
      - in
      - 1
