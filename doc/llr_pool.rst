@@ -98,12 +98,16 @@ the chain records the generation of its first beat.
      - other generation
      - a new chain starts with the beat
    * - released before any beat arrived
-     - any
-     - dropped, and the chain counts as released with the beat's generation
+     - generation given with the release
+     - dropped, and the chain counts as released
+   * - released before any beat arrived
+     - other generation
+     - a new chain starts with the beat
 
 In the look-aside build a chain exists only after its prefetch request has
 been forwarded. Generations are not used, and beats for a job without a
-forwarded request are dropped.
+forwarded request are dropped. A job released after its request was
+forwarded and before its first beat drops every beat up to its last.
 
 Overrun
 ~~~~~~~
@@ -126,10 +130,11 @@ chain never reports a completion.
 Release
 -------
 
-``free_*`` releases the chain of one job, and takes effect in the cycle it
-arrives. A beat taken in an earlier cycle has already been applied, and a
-completion pulsed in the same cycle as the release belongs to the released
-chain. No completion of the chain follows. The pages return to the free list
+``free_*`` releases the chain of one job (``free_jid_i``) and names the
+generation of its descriptor (``free_gen_i``, inline build). It takes effect
+in the cycle it arrives. A beat taken in an earlier cycle has already been
+applied, and a completion pulsed in the same cycle as the release belongs to
+the released chain. No completion of the chain follows. The pages return to the free list
 within a few cycles. A chain that is being read must not be released.
 
 ``flush_free_i[q]`` releases every chain of queue q that is not being read,
