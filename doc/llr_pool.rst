@@ -107,7 +107,7 @@ the chain records the generation of its first beat.
 In the look-aside build a chain exists only after its prefetch request has
 been forwarded. Generations are not used, and beats for a job without a
 forwarded request are dropped. A job released after its request was
-forwarded and before its first beat drops every beat up to its last.
+forwarded drops every later beat up to its last.
 
 Overrun
 ~~~~~~~
