@@ -1249,7 +1249,8 @@ proved.
 
 Each of the three rows survived its test on the current RTL. The whole table
 was then run by ``make mutants`` inside ``make ci`` on a clean clone, in 1,641
-s, and passed, with no row surviving and none left unrun.
+s, and passed: every row that survived its test is proved equivalent or
+waived in ``dv/mutants/resolved.tsv``, and none was left unrun.
 
 Coverage
 --------
