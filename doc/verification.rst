@@ -696,11 +696,14 @@ Results
 ~~~~~~~
 
 The customer's command, ``gdr_harness --bler --model-only --snr
-0.5:0.25:3.0 --blocks 20000``, was run on two cores of the shared machine and
-stopped during the third configuration, because the seven would have taken
-several hours. ``make bler`` runs the same command with ``--threads 2``. Each
+0.5:0.25:3.0 --blocks 20000``, was run on two cores of the shared machine for
+the first two configurations and stopped during the third, because the seven
+would have taken several hours in one process. The other five were then run
+one per process with the same command and ``--bg``, ``--rate``, ``--harq``
+and ``--search``, which repeats the full run's search and seed for one
+configuration. ``make bler`` runs the whole command with ``--threads 2``. Each
 block draws its noise from a seed of its own, so the thread count does not
-change the result.
+change the result. The points of the first two configurations are below.
 
 .. list-table::
    :header-rows: 1
@@ -764,12 +767,36 @@ change the result.
      - 4.523
      - -0.114
      - met
+   * - BG2 rate 1/3 rv0
+     - -0.614
+     - -0.384
+     - -0.230
+     - met
+   * - BG2 rate 3/4 rv0
+     - 4.564
+     - 4.629
+     - -0.065
+     - met
+   * - BG1 rate 3/4 rv0+rv2
+     - -0.206
+     - 0.026
+     - -0.232
+     - met
+   * - BG2 rate 3/4 rv0+rv2
+     - 0.067
+     - 0.153
+     - -0.086
+     - met
+   * - BG1 rate 1/2 rv0
+     - 1.488
+     - 1.750
+     - -0.262
+     - missed
 
-Both agree with the runs at 2,000 blocks per point (-0.321 and -0.115 dB).
-The five other configurations have not been run at 20,000 blocks per
-point. The table below gives all seven from
-``make bler BLER_BLOCKS=2000``. A run of the first configuration at 5,000
-blocks per point gave the same gap to 0.01 dB.
+Every configuration agrees with the run at 2,000 blocks per point below to
+within 0.02 dB. BG1 rate 1/2 moved from -0.251 dB to -0.262 dB and stays a
+miss. A run of the first configuration at 5,000 blocks per point gave the
+same gap to 0.01 dB.
 
 .. list-table::
    :header-rows: 1

@@ -128,7 +128,7 @@ build unless stated.
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
-| BLER at 10%, Zc 384, QPSK, 8 iterations, BG1 rates 1/3 and 3/4 (20,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | rate 1/3 missed: model -0.769 dB, reference -0.452 dB Es/N0, gap -0.317 dB; rate 3/4 met: 4.409 dB, 4.523 dB, gap -0.114 dB; the other five configurations were not reached | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 20000` (stopped in the third configuration) |
+| BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (20,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations (BG1 rate 3/4 -0.114 dB, BG2 rate 1/3 -0.230, BG2 rate 3/4 -0.065, BG1 rate 3/4 rv0+rv2 -0.232, BG2 rate 3/4 rv0+rv2 -0.086); missed for BG1 rate 1/3 (model -0.769 dB, reference -0.452 dB Es/N0, gap -0.317 dB) and BG1 rate 1/2 (1.488, 1.750, -0.262 dB), the model being better; per configuration in `doc/verification.rst` | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 20000` (the first two configurations; the other five one per process with `--bg`, `--rate`, `--harq` and `--search`) |
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
@@ -180,14 +180,11 @@ which the test runner reads so they do not fail CI.
    robin over the entitled queues, one spare bank per queue and engine, and
    rounds that replace a positive balance keep the weights from setting the
    shares of backlogged queues with unequal jobs; its fix is not built.
-4. `make bler` misses the BLER target for BG1 rate 1/3 (gap -0.32 dB) and
-   BG1 rate 1/2 (-0.2504 dB). The fixed-point model reaches 10% BLER at a
-   lower SNR than py3gpp's normalized min-sum. Against a floating-point
-   offset min-sum the gap is -0.06 dB, so the difference lies in the
-   algorithm. The customer's command at 20,000 blocks per point confirms
-   the first of these (-0.317 dB); it was stopped in the third
-   configuration, so the rest of the matrix stands at 2,000 blocks per
-   point.
+4. The BLER target is missed for BG1 rate 1/3 (gap -0.317 dB) and BG1 rate
+   1/2 (-0.262 dB) at 20,000 blocks per point, and met in the other five
+   configurations. The fixed-point model reaches 10% BLER at a lower SNR
+   than py3gpp's normalized min-sum. Against a floating-point offset
+   min-sum the gap is -0.06 dB, so the difference lies in the algorithm.
 5. In the rate-8/9 retransmission mix of `make throughput` each engine
    decodes 72% of the time, and the two front-end prefetch slots set the
    rate: the soft bits of job n+2 wait for the write-back of job n. A third
