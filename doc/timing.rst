@@ -76,6 +76,14 @@ time. The target prints the twenty worst endpoints in order of slack.
      - 1,382 (1,180 fakeregfile_128x64, 202 fakeregfile_64x64)
      - -179
      - ``make synth-top-la``
+   * - ``gdr_top_la``, LANES=96
+     - third run, with the address, output-order, scheduler, engine
+       write-select, LLR-pool and HARQ prefetch changes
+     - 1,273,946
+     - 161,342
+     - 1,382 (1,180 fakeregfile_128x64, 202 fakeregfile_64x64)
+     - -208
+     - ``make synth-top-la``
    * - ``gdr_top_in``, LANES=96, HARQ_BYTES=262144
      - before the fixes below
      - 1,208,232
@@ -90,12 +98,25 @@ fix, the scheduler fetch-stage, retire-pick and pool-release changes and the
 HARQ free-walk and prefetch-share changes. It predates the lane-array
 summary select of the engine, the restart of a queue's order after a flush,
 and the 32-byte alignment of the HARQ base register. The IN run was made on
-the RTL before all of these. Neither top has been run on the final RTL.
+the RTL before all of these.
 
-The report keeps the worst 1,000 endpoints of the clock, and in each run
-every one of them is negative, so the number of failing endpoints is not
-known. The worst path of each pair of units among them, in the second LA
-run, is:
+The third LA run was made on the RTL that this document describes, after
+the changes listed under Fixes, and took 3,603 s for synthesis and timing
+together. It keeps the worst 2,000 endpoints, of which 130 are negative, in
+three groups. The write select (``u_sched.slot_ok_q`` to ``write_slot_q``,
+``write_pos_q``, ``write_col_q`` and ``pending_q``) has 46 failing endpoints
+in engine 1, down to -208 ps, and 3 in engine 0, although the same logic is
+at +245 ps in ``make synth-engine``, so ABC maps the one-hot select
+differently in each instance. The fetch stage of engine 0
+(``u_fetch.position_q`` to ``edge_q`` and ``degree_q``, and ``job_q`` to
+``stage_edge_q``, 11 endpoints) is at -70 ps, and the look-aside fetch stage of
+the scheduler (``u_fetch.pages_q`` to ``fetch_req_o``, 70 endpoints) at
+-18 ps, which is its +237 ps unit path. The address adds, the output order
+release, the deficit update and the LLR-pool reservation, which failed in
+the second run, are no longer among the failing endpoints. The IN top was
+not run again. The second LA run's report kept the worst 1,000 endpoints,
+and every one of them was negative, so the number of failing endpoints of
+that run is not known. The worst path of each pair of units among them was:
 
 .. list-table::
    :header-rows: 1
@@ -143,8 +164,7 @@ also the worst path of its unit run, at +252 ps, and lost 353 ps in the top.
 These four paths and the four scheduler paths were shortened after the
 second LA run (see Fixes, ``gdr_sched_dwrr`` and ``gdr_pool_share``). The
 engine's write select and lane-array paths match the engine run (see
-Engine), where both were changed after this top run. No top has been run
-since these changes, so both tops stand as missing timing.
+Engine), where both were changed after this top run.
 
 In the IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,

@@ -120,7 +120,7 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +245 ps worst slack (shift reduction of the fetcher; write select +322 ps, read select +357 ps or more), 237,506 cells, 115 register-file macros | `make synth-engine` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -179 ps worst slack after the fixes (64-bit burst address of the host read master; also the HARQ base add, the completion address, the scheduler deficit update, the engine write select, the output order release), 1,255,751 cells, 1,382 register-file macros; -951 ps before them (`doc/timing.rst`) | `make synth-top-la` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
 | unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (-819 ps setup after clock-tree synthesis in its second layout, -984 ps in the first, port to macro across the die); the other units not laid out (`doc/timing.rst`) | `make pnr-regs`, `make pnr-harq_sram`, `make pnr` |
@@ -221,27 +221,18 @@ which the test runner reads so they do not fail CI.
    40,000 cells (engine LANES=8, rate recovery LANES=16, output packer
    LANES=32, LLR pool 16 pages, HARQ manager four contexts), and the queue
    manager and the scheduler have no size parameter.
-8. Both tops miss timing before placement. The LA top is at -179 ps after
-   the fixes of the engine's read select, the scheduler's fetch stage, its
-   release into the LLR pool and the HARQ manager's boundary
-   (`make synth-top-la`, -951 ps before them). Its failing paths are the
-   64-bit address adds of the host read master (-179 ps), the HARQ base
-   into the card-memory write address (-164 ps) and the completion address
-   (-136 ps), the scheduler's deficit update (-129 ps), the engine's write
-   select (-124 ps, changed since), the output order release (-101 ps), and
-   more above -75 ps. The three address paths, the order release and the
-   scheduler paths (deficit update and prefetch reservation) were shortened
-   after that run. Their unit runs now give +765 ps (`gdr_axi_rd`), +766 ps
-   (`gdr_axi_wr`), +625 ps (`gdr_harq_axi`, +806 ps behind a base register
-   and mux in `make synth-unit-gdr_harq_axi_base_synth`), more than +967 ps
-   for the release in `gdr_out_packer` (whose unit is at +290 ps on another
-   path) and +331 ps inline and +237 ps look-aside for the scheduler
-   (`make synth-unit-gdr_sched`, `make synth-unit-gdr_sched_la`). The IN top
-   (`make synth-top-in`) was run before the fixes and is at -293 ps, all in
-   the engine's read select. Neither top was run on the final RTL. The
-   engine alone is at +245 ps (`make synth-engine`). The 384-lane engine
-   was not synthesized, because the shared
-   machine never had the 10 GiB of free memory the run is started with.
+8. Both tops miss timing before placement. The LA top on the current RTL
+   is at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
+   -951 ps in the first). Of its worst 2,000 endpoints 130 fail: the
+   engine's write select (49, down to -208 ps in engine 1, although the same
+   logic is at +245 ps in `make synth-engine`), engine 0's fetch stage (11,
+   -70 ps) and the scheduler's look-aside fetch stage (70, -18 ps). The host
+   address adds, the output order release, the deficit update and the
+   LLR-pool reservation that failed in the second run now pass. The IN top
+   (`make synth-top-in`) was run on older RTL and is at -293 ps, all in the
+   engine's read select, which was changed since. The 384-lane engine was
+   not synthesized, because the shared machine never had the 10 GiB of free
+   memory the run is started with.
 9. The gate-level check covers three unit netlists (`make gatesim`), with
     behavioural flip-flop models because Verilator evaluates the platform's
     flip-flop tables out of order, and the reset of the whole LA netlist at
