@@ -953,11 +953,11 @@ Sizes
 
 The requirements allow a reduced size for a unit of more than 40,000 cells.
 The machine used for layout has 24 GiB, 60,000 cells take about 18 GB, and
-about 30,000 cells route in an hour, so a larger unit is reduced to a size
-estimated from its ``make synth`` count to come near 30,000 cells. The counts
-at the reduced sizes were not yet measured. Counts from the flow's own
-synthesis are larger than those of ``make synth`` for the same RTL
-(``gdr_harq_mgr`` gives 64,509 cells at 128 pages against 39,249 at 1,024).
+about 30,000 cells route in an hour, so a larger unit was reduced to a size
+estimated from its ``make synth`` count to come near 30,000 cells. The table
+gives the counts of the flow's own synthesis at the reduced sizes, which are
+larger than those of ``make synth`` for the same RTL, and every reduced unit
+is still above 58,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -970,7 +970,7 @@ synthesis are larger than those of ``make synth`` for the same RTL
    * - ``gdr_harq_sram``
      - 256 KiB
      - PAGE_COUNT=128
-     - 19,816 (32)
+     - 33,286 (32)
      - as requested
    * - ``gdr_regs``
      - LANES=96
@@ -980,28 +980,28 @@ synthesis are larger than those of ``make synth`` for the same RTL
    * - ``gdr_harq_mgr``
      - 256 KiB
      - PAGE_COUNT=128 NUM_CTX=4
-     - 64,509 (4) with 16 contexts
+     - 67,999 (56)
      - four job contexts instead of 16
    * - ``gdr_out_packer``
      - LANES=96
      - LANES=32
-     - 88,766 at LANES=96 in ``make synth``
+     - 89,828 (18)
      - the datapath is LANES wide
    * - ``gdr_llr_pool``
      - PAGE_COUNT=512 INLINE=1
      - PAGE_COUNT=16 INLINE=1
-     - 188,677 at 512 pages in ``make synth``
+     - 58,953 (36)
      - the beat RAM at 512 pages is 1,024 register-file macros and a
        256-to-1 read select
    * - ``gdr_rate_recovery``
      - LANES=96
      - LANES=16
-     - 179,522 at LANES=96 in ``make synth``
+     - 181,676
      - the datapath is LANES wide
    * - ``gdr_ldpc_core``
      - LANES=96
      - LANES=8
-     - 238,656 at LANES=96 (``make synth-engine``)
+     - 72,966 (12)
      - the datapath is LANES wide
    * - ``gdr_queue_mgr``
      - INLINE=1
@@ -1050,12 +1050,12 @@ Layout results
 
 One unit, ``gdr_regs``, has finished its layout and met its target. For the
 others the table gives the stage each run reached and the last figures the
-flow printed. Figures after clock-tree
-synthesis and global routing use estimated parasitics and are the worse of
-the two corners. They are not sign-off figures, and the target of every unit
-(all nets routed, no router DRC or antenna violation, no negative setup or
-hold slack at either corner) is open until ``syn/pnr/report.py`` prints
-``met`` for it.
+flow printed. Figures after clock-tree synthesis and global routing use
+estimated parasitics and are the worse of the two corners. They are not
+sign-off figures, and the target of every unit (all nets routed, no router
+DRC or antenna violation, no negative setup or hold slack at either corner)
+is open until ``syn/pnr/report.py`` prints ``met`` for it. Cells are counted
+after the flow's own synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1076,37 +1076,74 @@ hold slack at either corner) is open until ``syn/pnr/report.py`` prints
        utilization, 0 DRC and 0 antenna violations, 7.13 mW
    * - ``gdr_harq_sram``
      - ``make pnr-harq_sram``
-     - First run (port latency 0) stopped in global routing. Second run (port
-       latency 1,000 ps) stopped after 75 minutes of global routing, which
-       was still removing overflow (iteration 13 of 30).
-     - second run after clock-tree synthesis: setup -819 ps, total -313 ns,
-       hold not repaired at the outputs (-214 ps); first run -984 ps
-   * - ``gdr_harq_mgr``, ``gdr_llr_pool``, ``gdr_ldpc_core``
-     - ``make pnr-harq_mgr``, ``make pnr-llr_pool``, ``make pnr-ldpc_core``
-     - not started, to leave memory to the runs above
-     - none
+     - Three runs. The first (port latency 0) stopped in global routing, the
+       second (port latency 1,000 ps) after 75 minutes of global routing at
+       iteration 13 of 30. The third, on the registered ports and 33,286
+       cells, was still removing overflow in global routing (iteration 23
+       of 30 after about 110 minutes) when the results were taken.
+     - third run after clock-tree synthesis: setup -214 ps (WC), total
+       -0.52 ns, hold +0.04 ps (BC), every port path met; second run -819 ps,
+       first run -984 ps
+   * - ``gdr_llr_pool``
+     - ``make pnr-llr_pool``
+     - 58,953 cells, 36 macros, on the RTL before the read-end and release
+       changes of the pool. The first run at 40% utilization stopped in
+       macro placement (MPL-0040). The second, at 25%, finished global
+       routing and was killed by the kernel for lack of memory in the first
+       detailed-routing pass (15.8 GB at its peak, at 10% of the pass).
+     - after global routing: setup -24.8 ps (WC, ``free_valid_i`` to a
+       chain-copy macro), total -0.11 ns, hold -0.26 ps (BC, ``wr_data_i``
+       to ``u_store.beat_data_q``)
+   * - ``gdr_harq_mgr``
+     - ``make pnr-harq_mgr``
+     - 67,999 cells, 56 macros, on the RTL before the prefetch split. The
+       first run at 40% stopped in macro placement (MPL-0040). The second,
+       at 20%, was in global routing when the results were taken.
+     - after clock-tree synthesis: setup -420 ps (WC, prefetch buffer macro
+       to ``pf_data_o``), total -415 ns, hold -600 ps (WC, ``flush_free_i``
+       to ``u_proc.flush_pend_q``), because the ports are timed with a port
+       latency of 0 against a clock tree of several hundred picoseconds
+   * - ``gdr_ldpc_core``
+     - ``make pnr-ldpc_core``
+     - 72,966 cells and 12 macros at LANES=8. The first run stopped in
+       synthesis, because the base-graph tables exceeded
+       ``SYNTH_MEMORY_MAX_BITS``. The second, on the current RTL, was in
+       global routing when the results were taken.
+     - after clock-tree synthesis: setup +187 ps (WC), hold +0.05 ps (BC),
+       no negative slack
    * - ``gdr_out_packer``
      - ``make pnr-out_packer``
-     - stopped in macro placement, to leave memory to ``gdr_regs``
-     - none
+     - 89,828 cells and 18 macros at LANES=32. The first run was stopped
+       in macro placement to leave memory to ``gdr_regs``. The second, on
+       the current RTL, was in global routing when the results were taken.
+     - after clock-tree synthesis: setup +44 ps (WC, completion queue to
+       ``cpl_o``), hold +0.04 ps (BC), no negative slack
    * - ``gdr_rate_recovery``
      - ``make pnr-rate_recovery``
-     - not started
-     - none; the cell counts at the reduced sizes are not known
+     - stopped after synthesis at 181,676 cells at LANES=16, beyond the
+       memory of the layout machine. ``make synth`` gives 179,522 cells at
+       LANES=96, so LANES does not set the unit's size. Which parts do was
+       not analysed.
+     - none
    * - ``gdr_queue_mgr``, ``gdr_sched``
      - ``make pnr-queue_mgr``, ``make pnr-sched``
      - not run
      - 60,549 and about 82,000 cells at full size, beyond the memory of the
        layout machine
 
-The second layout of the HARQ storage misses setup at its ports, not in its
-logic. The worst path runs from ``wr_i`` to the write-data pins of a bank on
-the far side of the 480 um die, with 2.1 ns of buffers on the wire after the
-1,375 ps of input delay, and the read data reaches ``rd_data_o`` 173 ps late
-from the output FIFO. Both ports fan out to or in from all 32 macros, so the
-fix is in the RTL. With the port latency of 1,000 ps the input-to-macro hold
-paths were met and the output hold paths were not. The best figure of the two
-runs (-819 ps) is listed in the README known issues.
+Detailed routing takes far more memory than the stages before it. The LLR
+pool at 58,953 cells reached 15.8 GB at 10% of its first pass with two
+threads, and ``gdr_regs`` at 27,826 cells 6.9 GB. No unit above about 30,000
+cells can therefore be routed on this machine beside other work, and the
+units at reduced sizes are still above that. Reducing them further needs
+size parameters that do not exist yet (rate recovery, the scheduler and the
+queue manager).
+
+The first two layouts of the HARQ storage missed setup at its ports. The
+worst path ran from ``wr_i`` to the write-data pins of a bank on the far side
+of the 480 um die, with 2.1 ns of buffers on the wire after the 1,375 ps of
+input delay, and the read data reached ``rd_data_o`` 173 ps late from the
+output FIFO. Both ports fanned out to or in from all 32 macros.
 
 For the third layout every port of ``gdr_harq_sram`` is registered (see
 HARQ storage). A write is taken into a register at the port and then into
@@ -1114,16 +1151,14 @@ one of four group registers, each of which drives the address and data pins
 of only four banks (eight macros) and can be placed beside them. The read
 address takes the same two stages. The word read from a group is registered
 in that group, the group select feeds the output queue, and ``rd_data_o``
-comes from a register behind the queue. No port therefore reaches a macro
-pin, and no macro output reaches a port, without a register between them, so
-the path that failed is now one cycle of wire from a port register to a
-group register. The read latency grows from three to six cycles and the
-queue from four to five words. ``make synth-unit-gdr_harq_sram`` gives 27,375
-cells against 19,279 before, with a worst slack of 1,202 ps (1,198 ps
-before) on the read address increment, which does not show wire delay. The
-port latency drops from 1,000 ps to 800 ps, just below the 811 to 843 ps of
-the flops in the first layout, because no port path ends at a macro any
-more. The output hold paths, which missed by 214 ps at
-1,000 ps in the second run, gain 200 ps of hold margin and the input paths
-lose the same. Whether the third clock tree matches is known only after the
-layout. The third layout has not been run.
+comes from a register behind the queue. The read latency grows from three to
+six cycles and the queue from four to five words.
+``make synth-unit-gdr_harq_sram`` gives 27,375 cells against 19,279 before,
+with a worst slack of 1,202 ps (1,198 ps before). The port latency drops
+from 1,000 ps to 800 ps, just below the 811 to 843 ps of the flops in the
+first layout. After clock-tree synthesis every port path of the third run
+meets setup and hold. The failing path is now inside the unit: from a bank
+macro's read data to its group's read register, where the first gate of the
+group select was placed far from the macro and the unbuffered macro output
+wire takes 1,088 ps. The miss after three runs, -214 ps, is listed in the
+README known issues.

@@ -101,6 +101,14 @@ make coverage                # merged line, branch, toggle and cover-point cover
 make coverage-ci             # the same without toggles and flood runs, three targets at a time
 ```
 
+`make pnr` lays out one unit at a time from one configuration
+(`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ
+storage is laid out at 256 KiB as asked, but the engine could not be laid
+out at 96 lanes on the layout machine and runs at LANES=8. Rate recovery
+(LANES=16), the output packer (LANES=32), the LLR pool (16 pages) and the
+HARQ manager (four contexts) are reduced as well, and the sizes and their
+reasons are listed in `doc/timing.rst` (Layout).
+
 The harness commands:
 
 ```
@@ -123,7 +131,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
-| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (-819 ps setup after clock-tree synthesis in its second layout, -984 ps in the first, port to macro across the die); the other units not laid out (`doc/timing.rst`) | `make pnr-regs`, `make pnr-harq_sram`, `make pnr` |
+| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_llr_pool` (-24.8 ps setup, -0.26 ps hold after global routing, detailed routing out of memory) and `gdr_harq_mgr` (-420 ps setup, -600 ps hold at its ports after clock-tree synthesis); `gdr_ldpc_core` (LANES=8) and `gdr_out_packer` (LANES=32) without negative slack after clock-tree synthesis, not routed; rate recovery, queue manager and scheduler not laid out (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
@@ -208,19 +216,22 @@ which the test runner reads so they do not fail CI.
    queue whose own chain is being walked is refused until enough of its
    pages have been walked (R4-1), so the outcome depends on walk progress
    that no port shows.
-7. Only `gdr_regs` has finished its layout, and it meets its target
-   (`make pnr-regs`). The 256 KiB HARQ storage missed setup in both of its
-   layouts, by 984 ps and, with a port latency of 1,000 ps, by 819 ps after
-   clock-tree synthesis, because its write-data ports fan out to 32 macros
-   across a 480 um die and its read data crosses it back; its global routing
-   did not converge in 75 minutes. Every port of the storage is now
-   registered, with a register stage per bank group (`make unit-harq_sram`),
-   and the third layout has not been run. The other units were not laid out,
-   because the shared machine's memory was taken by whole-top synthesis and
-   these two runs. Five units are set to reduced sizes because they exceed
-   40,000 cells (engine LANES=8, rate recovery LANES=16, output packer
-   LANES=32, LLR pool 16 pages, HARQ manager four contexts), and the queue
-   manager and the scheduler have no size parameter.
+7. `make pnr` does not pass. Only `gdr_regs` has finished its layout, and
+   it meets its target (`make pnr-regs`). The 256 KiB HARQ storage missed
+   setup in three layouts: -984 ps and -819 ps at its ports, then, with
+   every port registered, -214 ps inside the unit from a bank macro's read
+   data to its group read register (after clock-tree synthesis; global
+   routing did not converge in any of the three). The LLR pool (16 pages)
+   was at -24.8 ps setup and -0.26 ps hold after global routing, and its
+   detailed routing was killed for lack of memory at 15.8 GB. The HARQ
+   manager (four contexts) is at -420 ps setup and -600 ps hold after
+   clock-tree synthesis, at its ports. The engine (LANES=8) and the output
+   packer (LANES=32) meet setup and hold after clock-tree synthesis and
+   were in global routing. Rate recovery (181,676 cells at LANES=16), the
+   queue manager and the scheduler were not laid out. Every unit at its
+   reduced size is still above 58,000 cells, and detailed routing of such
+   a unit needs more memory than the layout machine has
+   (`doc/timing.rst`, Layout results).
 8. Both tops miss timing before placement. The LA top on the current RTL
    is at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
    -951 ps in the first). Of its worst 2,000 endpoints 130 fail: the
