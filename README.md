@@ -260,7 +260,10 @@ which the test runner reads so they do not fail CI.
     meets). `gdr_llr_pool` missed it in the full run, which predates its
     directed cases and its last changes. A run of the pool's own targets on
     the current RTL reaches every line and branch of it, but the top-level
-    suites were not run again with them. `make coverage` has not been run in
+    suites were not run again with them. The other units changed since the
+    full run (HARQ storage, host masters, HARQ back end, output order,
+    scheduler, engine write select, HARQ prefetch, now in four modules) have
+    not been measured again. `make coverage` has not been run in
     one piece (the figures merge the two top-level suites with the unit part
     of `make coverage-ci`), and `make coverage-ci` is not part of CI because
     its two top-level builds alone took 23 and 28 minutes on the shared
