@@ -11,6 +11,8 @@ FILELIST_in := rtl/gdr_in.f
 LINT_WAIVERS := dv/lint/waivers.vlt
 
 UNIT_TESTS :=
+# test binaries that more than one target runs; CI builds them before the parallel runs
+UNIT_SHARED_BINS :=
 TOP_TESTS_la :=
 TOP_TESTS_in :=
 MEASUREMENTS :=
@@ -75,10 +77,12 @@ cycles: $(ENGINE_CYCLES_TARGETS)
 mutants:
 	$(PYTHON) scripts/mutants.py run
 
-# the continuous-integration entry point: the harness builds and the vectors come
-# first, so the parallel runs that use them never build them twice
+# the continuous-integration entry point: the harness builds, the vectors and the
+# unit binaries shared by several targets come first, so the parallel runs that
+# use them never build them twice or at the same time
 ci:
-	$(PYTHON) scripts/run_suite.py --jobs 3 --timeout 3600 build/la/gdr_harness build/in/gdr_harness vectors :: \
+	$(PYTHON) scripts/run_suite.py --jobs 3 --timeout 3600 build/la/gdr_harness build/in/gdr_harness vectors \
+	  $(UNIT_SHARED_BINS) :: \
 	  mutants elab-la elab-in lint-la lint-in bler-smoke $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in) \
 	  $(addprefix formal-,$(FORMAL_SHORT)) $(FORMAL_SIM_TARGETS)
 

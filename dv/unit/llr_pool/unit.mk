@@ -10,6 +10,7 @@ LLR_POOL_VLT := dv/unit/llr_pool/waivers.vlt
 
 # one build per variant: in (inline, with the stream ingress) and la (look-aside)
 LLR_POOL_BINS := $(LLR_POOL_BUILD)/in/Vgdr_pool_tb $(LLR_POOL_BUILD)/la/Vgdr_pool_tb
+UNIT_SHARED_BINS += $(LLR_POOL_BINS)
 
 # corner cases that run on their own, each in the build it needs
 LLR_POOL_CASES_IN := unit-llr_pool-release_reuse unit-llr_pool-release_pending unit-llr_pool-release_pending_new

@@ -9,6 +9,7 @@ SCHED_VLT := dv/unit/sched/waivers.vlt
 
 # one build per variant: in (inline) and la (look-aside, with the llr prefetch)
 SCHED_BINS := $(SCHED_BUILD)/in/Vgdr_sched_tb $(SCHED_BUILD)/la/Vgdr_sched_tb
+UNIT_SHARED_BINS += $(SCHED_BINS)
 
 UNIT_TESTS += unit-sched unit-sched-early_stop
 
