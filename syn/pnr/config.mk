@@ -9,15 +9,19 @@ export DESIGN_NAME = gdr_$(GDR_UNIT)
 export DESIGN_NICKNAME = gdr_$(GDR_UNIT)
 
 # layout sizes; see the layout section of doc/timing.rst for the reasons
-GDR_PARAMS_ldpc_core = LANES 8
-GDR_PARAMS_rate_recovery = LANES 16
-GDR_PARAMS_harq_mgr = PAGE_COUNT 128 NUM_CTX 4
+GDR_PARAMS_harq_mgr = PAGE_COUNT 64 NUM_CTX 2 PREFETCH_PAGES 8 AHEAD_ENTRIES 4 AHEAD_PER_QUEUE 2
 GDR_PARAMS_harq_sram = PAGE_COUNT 128
-GDR_PARAMS_llr_pool = PAGE_COUNT 16 INLINE 1
-GDR_PARAMS_sched = INLINE 1
-GDR_PARAMS_out_packer = LANES 32
 GDR_PARAMS_regs = LANES 96
-GDR_PARAMS_queue_mgr = INLINE 1
+GDR_PARAMS_queue_fetch = INLINE 1
+GDR_PARAMS_ldpc_lane_array = LANES 16
+GDR_PARAMS_ldpc_readout = LANES 16
+GDR_PARAMS_rr_harq_buf = LANES 16
+GDR_PARAMS_rr_combine = LANES 16
+GDR_PARAMS_pool_store = PAGE_COUNT 16
+GDR_PARAMS_pool_alloc = PAGE_COUNT 16
+GDR_PARAMS_pool_share = INLINE 1
+GDR_PARAMS_out_gather = LANES 8
+GDR_PARAMS_out_slots = LANES 8
 export VERILOG_TOP_PARAMS = $(GDR_PARAMS_$(GDR_UNIT))
 
 GDR_PACKAGES = $(GDR_ROOT)/rtl/gdr_pkg.sv $(sort $(wildcard $(GDR_ROOT)/rtl/gdr_*_pkg.sv))
@@ -51,12 +55,21 @@ GDR_UTILIZATION_regs = 30
 # at 40% the macros and their halos left the macro placer no solution
 GDR_UTILIZATION_llr_pool = 25
 GDR_UTILIZATION_harq_mgr = 20
+GDR_UTILIZATION_queue_ring = 20
+GDR_UTILIZATION_rr_harq_buf = 20
+# seven macros beside 1,939 cells
+GDR_UTILIZATION_queue_fetch = 15
+GDR_UTILIZATION_out_slots = 15
+# 3,727 ports
+GDR_UTILIZATION_pool_share = 15
 # clock insertion delay of the port flops, from the unit's first layout
 GDR_IO_LATENCY_harq_sram = 800
+GDR_IO_LATENCY_harq_mgr = 600
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables are constant case statements that Yosys sees as ROMs
-GDR_MEMORY_MAX_BITS_ldpc_core = 40960
+GDR_MEMORY_MAX_BITS_ldpc_fetch = 40960
+GDR_MEMORY_MAX_BITS_bg_rom = 40960
 export SYNTH_MEMORY_MAX_BITS = $(or $(GDR_MEMORY_MAX_BITS_$(GDR_UNIT)),4096)
 
 export CORE_UTILIZATION = $(or $(GDR_UTILIZATION_$(GDR_UNIT)),40)

@@ -1,5 +1,14 @@
 # layout of each unit by the OpenROAD flow
-PNR_UNITS ?= harq_sram regs harq_mgr out_packer llr_pool rate_recovery ldpc_core queue_mgr sched
+# the engine, rate recovery, LLR pool, scheduler, output packer and queue manager
+# are laid out as their submodules (doc/timing.rst, Layout)
+PNR_ENGINE := ldpc_fetch ldpc_sched ldpc_lane_array ldpc_readout
+PNR_FRONT := rr_setup rr_position rr_deinterleave rr_combine rr_stage rr_harq_buf rr_writeback
+PNR_HARQ := harq_sram harq_mgr
+PNR_POOL := pool_store pool_alloc pool_share pool_release
+PNR_SCHED := sched_fetch sched_admit sched_dwrr
+PNR_OUT := out_slots out_deseg out_order out_cpl
+PNR_HOST := regs queue_fetch queue_ring irq_coalesce
+PNR_UNITS ?= $(PNR_HOST) $(PNR_HARQ) $(PNR_POOL) $(PNR_SCHED) $(PNR_OUT) $(PNR_ENGINE) $(PNR_FRONT)
 PNR_CORES ?= 3
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -7,7 +16,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 .PHONY: pnr $(PNR_TARGETS) $(addprefix pnr-synth-,$(PNR_UNITS))
 
-# one unit at a time, smallest first
+# one unit at a time
 pnr:
 	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	  $(PYTHON) syn/pnr/report.py $(PNR_UNITS); exit $$(( $${status:-0} | $$? ))
