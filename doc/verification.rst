@@ -1345,14 +1345,23 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below merge two runs on the shared machine. Both top-level
-suites, every target of ``COVERAGE_TOP_TARGETS``, were built and run as
-``make coverage-top`` does, and the unit tests and proof wrappers as ``make
-coverage-ci`` runs them, with line, branch and cover points only.
-``make coverage`` has not been run in one piece, so no toggle figures are
-given. A Verilator line point is a block of statements, so the counts are
-smaller than the number of source lines. ``gdr_pkg`` and the two tops have no
-coverage points.
+The figures below come from one run of ``make coverage`` on the current RTL,
+on the shared machine under the load of layout and synthesis runs. It took
+5,472 s. The two instrumented top-level models built in parallel in 1,497 s
+(inline) and 1,652 s (look-aside), both top-level suites then ran in about
+9 minutes, and the unit tests and proof wrappers in about 55 minutes, two
+targets at a time. Every target passed except the three listed in
+``dv/known_failures.txt`` (``top-la-head_stuck``, ``top-la-fair`` and
+``top-in-fair``), whose data is merged as well. ``unit-sched-early_stop``
+passed at its default seed. ``make coverage-report`` passed.
+
+A Verilator line point is a block of statements, so the counts are smaller
+than the number of source lines. Toggle points come from the unit builds
+only. The units that no unit test builds (``gdr_apb_slave``,
+``gdr_axil_slave``, ``gdr_core``, ``gdr_regs``, ``gdr_rst_sync``) and
+``gdr_bg_pkg``, which holds functions only, have no toggle figure. The toggle figures are not held against a target. ``gdr_out_packer``
+only connects its submodules and has toggle points alone. ``gdr_pkg`` and the
+two tops have no coverage points.
 
 .. list-table::
    :header-rows: 1
@@ -1360,349 +1369,397 @@ coverage points.
    * - unit
      - lines
      - branches
+     - toggles (unit builds)
      - 90% lines and branches
    * - ``gdr_apb_slave``
      - 5/6 (83.3%)
      - 11/12 (91.7%)
+     - -
      - missed, listed
    * - ``gdr_axi_rd``
      - 25/25 (100.0%)
-     - 26/26 (100.0%)
+     - 28/28 (100.0%)
+     - 2,755/3,378 (81.6%)
      - met
    * - ``gdr_axi_wr``
      - 25/25 (100.0%)
-     - 56/56 (100.0%)
+     - 58/58 (100.0%)
+     - 2,165/2,794 (77.5%)
      - met
    * - ``gdr_axil_slave``
      - 2/2 (100.0%)
      - 26/26 (100.0%)
+     - -
      - met
    * - ``gdr_bg_pkg``
      - 58/58 (100.0%)
      - 5/10 (50.0%)
+     - -
      - missed, listed
    * - ``gdr_bg_rom``
      - 517/517 (100.0%)
      - 2/2 (100.0%)
+     - 497/532 (93.4%)
      - met
    * - ``gdr_circ_shifter``
      - 6/7 (85.7%)
      - 12/12 (100.0%)
+     - 9,998/10,010 (99.9%)
      - missed, listed
    * - ``gdr_core``
      - 4/4 (100.0%)
      - 4/4 (100.0%)
+     - -
      - met
    * - ``gdr_crc``
      - 7/11 (63.6%)
      - 2/4 (50.0%)
+     - 1,308/1,308 (100.0%)
      - missed, listed
    * - ``gdr_fifo``
      - 7/7 (100.0%)
      - 10/10 (100.0%)
+     - 1,598/1,606 (99.5%)
      - met
    * - ``gdr_harq_ahead``
-     - 47/48 (97.9%)
-     - 92/92 (100.0%)
+     - 34/35 (97.1%)
+     - 54/54 (100.0%)
+     - 2,896/3,548 (81.6%)
+     - met
+   * - ``gdr_harq_ahead_buf``
+     - 15/15 (100.0%)
+     - 32/32 (100.0%)
+     - 2,685/2,846 (94.3%)
+     - met
+   * - ``gdr_harq_ahead_pick``
+     - 7/7 (100.0%)
+     - 14/14 (100.0%)
+     - 1,006/1,310 (76.8%)
+     - met
+   * - ``gdr_harq_ahead_share``
+     - 6/6 (100.0%)
+     - 8/8 (100.0%)
+     - 771/1,758 (43.9%)
      - met
    * - ``gdr_harq_alloc``
      - 6/6 (100.0%)
      - 20/20 (100.0%)
+     - 1,037/1,436 (72.2%)
      - met
    * - ``gdr_harq_axi``
-     - 17/17 (100.0%)
-     - 38/38 (100.0%)
+     - 19/19 (100.0%)
+     - 46/46 (100.0%)
+     - 2,804/3,668 (76.4%)
      - met
    * - ``gdr_harq_chain``
-     - 30/31 (96.8%)
-     - 62/62 (100.0%)
+     - 32/33 (97.0%)
+     - 60/60 (100.0%)
+     - 3,182/3,828 (83.1%)
      - met
    * - ``gdr_harq_cols``
      - 8/8 (100.0%)
      - 12/12 (100.0%)
+     - 238/290 (82.1%)
      - met
    * - ``gdr_harq_inflight``
      - 14/14 (100.0%)
      - 30/30 (100.0%)
+     - 3,516/3,702 (95.0%)
      - met
    * - ``gdr_harq_mgr``
-     - 1/1 (100.0%)
-     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+     - 10/10 (100.0%)
+     - 3,721/4,430 (84.0%)
      - met
    * - ``gdr_harq_prefetch``
      - 17/17 (100.0%)
      - 44/44 (100.0%)
+     - 1,938/2,056 (94.3%)
      - met
    * - ``gdr_harq_proc``
-     - 33/33 (100.0%)
-     - 58/58 (100.0%)
+     - 32/32 (100.0%)
+     - 56/56 (100.0%)
+     - 4,107/4,304 (95.4%)
      - met
    * - ``gdr_harq_sram``
-     - 3/3 (100.0%)
-     - 8/8 (100.0%)
+     - 12/12 (100.0%)
+     - 28/28 (100.0%)
+     - 4,628/4,630 (100.0%)
      - met
    * - ``gdr_harq_wb``
      - 4/4 (100.0%)
      - 14/14 (100.0%)
+     - 521/552 (94.4%)
      - met
    * - ``gdr_irq_coalesce``
      - 3/3 (100.0%)
      - 6/6 (100.0%)
+     - 165/224 (73.7%)
      - met
    * - ``gdr_job_parser``
      - 60/60 (100.0%)
      - 58/58 (100.0%)
+     - 477/674 (70.8%)
      - met
    * - ``gdr_ldpc_core``
      - 18/19 (94.7%)
      - 30/32 (93.8%)
+     - 1,383/1,422 (97.3%)
      - met
    * - ``gdr_ldpc_fetch``
      - 29/29 (100.0%)
      - 26/26 (100.0%)
+     - 1,011/1,040 (97.2%)
      - met
    * - ``gdr_ldpc_lane_array``
-     - 27/28 (96.4%)
-     - 53/54 (98.1%)
+     - 29/30 (96.7%)
+     - 57/58 (98.3%)
+     - 2,416/2,416 (100.0%)
      - met
    * - ``gdr_ldpc_readout``
      - 10/10 (100.0%)
      - 10/10 (100.0%)
+     - 1,131/1,158 (97.7%)
      - met
    * - ``gdr_ldpc_sched``
-     - 35/35 (100.0%)
-     - 36/36 (100.0%)
+     - 63/63 (100.0%)
+     - 66/66 (100.0%)
+     - 3,444/3,474 (99.1%)
      - met
    * - ``gdr_llr_fetch``
      - 4/5 (80.0%)
      - 7/8 (87.5%)
+     - 1,629/1,738 (93.7%)
      - missed, listed
    * - ``gdr_llr_pool``
-     - 33/41 (80.5%)
-     - 88/92 (95.7%)
-     - missed (see below)
+     - 42/42 (100.0%)
+     - 104/104 (100.0%)
+     - 2,965/3,494 (84.9%)
+     - met
    * - ``gdr_out_cpl``
      - 3/3 (100.0%)
      - 6/6 (100.0%)
+     - 856/918 (93.2%)
      - met
    * - ``gdr_out_deseg``
      - 31/31 (100.0%)
      - 49/50 (98.0%)
+     - 4,526/4,894 (92.5%)
      - met
    * - ``gdr_out_gather``
      - 12/12 (100.0%)
      - 30/30 (100.0%)
+     - 2,460/2,464 (99.8%)
      - met
    * - ``gdr_out_order``
-     - 17/17 (100.0%)
-     - 38/38 (100.0%)
+     - 28/28 (100.0%)
+     - 48/48 (100.0%)
+     - 3,531/3,918 (90.1%)
+     - met
+   * - ``gdr_out_packer``
+     - -
+     - -
+     - 1,645/1,784 (92.2%)
      - met
    * - ``gdr_out_slots``
      - 5/5 (100.0%)
      - 10/10 (100.0%)
+     - 1,034/1,040 (99.4%)
      - met
    * - ``gdr_pool_alloc``
      - 4/4 (100.0%)
      - 22/22 (100.0%)
+     - 421/430 (97.9%)
      - met
    * - ``gdr_pool_release``
      - 6/6 (100.0%)
      - 18/18 (100.0%)
-     - met
-   * - ``gdr_pool_share``
-     - 9/9 (100.0%)
-     - 14/14 (100.0%)
-     - met
-   * - ``gdr_pool_store``
-     - 6/7 (85.7%)
-     - 22/22 (100.0%)
-     - missed, listed
-   * - ``gdr_queue_fetch``
-     - 19/19 (100.0%)
-     - 46/46 (100.0%)
-     - met
-   * - ``gdr_queue_mgr``
-     - 22/22 (100.0%)
-     - 67/68 (98.5%)
-     - met
-   * - ``gdr_queue_ring``
-     - 20/20 (100.0%)
-     - 32/32 (100.0%)
-     - met
-   * - ``gdr_ram_1p``
-     - 2/2 (100.0%)
-     - 4/4 (100.0%)
-     - met
-   * - ``gdr_ram_1r1w``
-     - 2/2 (100.0%)
-     - 4/4 (100.0%)
-     - met
-   * - ``gdr_rate_recovery``
-     - 11/12 (91.7%)
-     - 19/20 (95.0%)
-     - met
-   * - ``gdr_regs``
-     - 99/102 (97.1%)
-     - 43/44 (97.7%)
-     - met
-   * - ``gdr_rr_combine``
-     - 31/32 (96.9%)
-     - 33/34 (97.1%)
-     - met
-   * - ``gdr_rr_deinterleave``
-     - 10/10 (100.0%)
-     - 26/26 (100.0%)
-     - met
-   * - ``gdr_rr_divider``
-     - 3/3 (100.0%)
-     - 8/8 (100.0%)
-     - met
-   * - ``gdr_rr_gearbox``
-     - 14/14 (100.0%)
-     - 10/10 (100.0%)
-     - met
-   * - ``gdr_rr_harq_buf``
-     - 23/24 (95.8%)
-     - 82/82 (100.0%)
-     - met
-   * - ``gdr_rr_position``
-     - 49/49 (100.0%)
-     - 58/58 (100.0%)
-     - met
-   * - ``gdr_rr_setup``
-     - 21/21 (100.0%)
-     - 40/40 (100.0%)
-     - met
-   * - ``gdr_rr_stage``
-     - 17/17 (100.0%)
-     - 18/18 (100.0%)
-     - met
-   * - ``gdr_rr_writeback``
-     - 14/15 (93.3%)
-     - 46/48 (95.8%)
-     - met
-   * - ``gdr_rst_sync``
-     - 1/1 (100.0%)
-     - 2/2 (100.0%)
-     - met
-   * - ``gdr_sched``
-     - 30/31 (96.8%)
-     - 62/62 (100.0%)
-     - met
-   * - ``gdr_sched_admit``
-     - 76/76 (100.0%)
-     - 96/96 (100.0%)
-     - met
-   * - ``gdr_sched_dwrr``
-     - 16/16 (100.0%)
-     - 26/30 (86.7%)
-     - missed, listed
-   * - ``gdr_sched_fetch``
-     - 12/12 (100.0%)
-     - 32/32 (100.0%)
-     - met
-   * - ``gdr_stream_egress``
-     - 16/16 (100.0%)
-     - 27/28 (96.4%)
-     - met
-   * - ``gdr_stream_ingress``
-     - 12/13 (92.3%)
-     - 8/8 (100.0%)
-     - met
-   * - all units
-     - 1,668/1,697 (98.3%)
-     - 1,848/1,876 (98.5%)
-     -
-
-The target is met in 54 of 62 units. The seven units marked "missed,
-listed" miss it only by the points in the Exclusions table.
-``gdr_llr_pool`` missed 8 line and 4 branch points in that run, before its
-directed cases were added and its RTL was changed (see below). All 72 cover points
-of the job space were hit, among them every corner case of the requirements.
-Of the design's own cover points, 142 of 165 were hit. Not hit were the timer restart of the
-interrupt coalescing on 12 queues and the timer interrupt on 9 queues of the
-queue-manager unit test (the top-level tests hit the timer interrupt of
-every queue), a stalled job in the parser and a fetch waiting for the
-descriptor window.
-
-The directed cases of the LLR pool were added after that run, and the pool's
-RTL was changed since. The pool's eight targets (``unit-llr_pool`` and the
-seven corner cases that run on their own) and ``formal-sim-fifo_d3`` were then
-built and run again with the flags of ``make coverage-ci``, and ``make
-coverage-report`` was run on their data alone. The top-level suites and the
-other unit tests were not run again, so the figures below are what the pool's
-own tests reach on the current RTL. Its point counts differ from the table
-above because the RTL differs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - lines
-     - branches
-     - 90% lines and branches
-   * - ``gdr_llr_pool``
-     - 42/42 (100.0%)
-     - 104/104 (100.0%)
-     - met
-   * - ``gdr_pool_alloc``
-     - 4/4 (100.0%)
-     - 22/22 (100.0%)
-     - met
-   * - ``gdr_pool_release``
-     - 6/6 (100.0%)
-     - 18/18 (100.0%)
+     - 317/390 (81.3%)
      - met
    * - ``gdr_pool_share``
      - 11/11 (100.0%)
      - 14/14 (100.0%)
+     - 998/1,834 (54.4%)
      - met
    * - ``gdr_pool_store``
      - 7/8 (87.5%)
      - 28/28 (100.0%)
+     - 2,412/2,436 (99.0%)
      - missed, listed
+   * - ``gdr_queue_fetch``
+     - 19/19 (100.0%)
+     - 46/46 (100.0%)
+     - 3,892/4,084 (95.3%)
+     - met
+   * - ``gdr_queue_mgr``
+     - 22/22 (100.0%)
+     - 67/68 (98.5%)
+     - 5,050/5,920 (85.3%)
+     - met
+   * - ``gdr_queue_ring``
+     - 20/20 (100.0%)
+     - 32/32 (100.0%)
+     - 1,037/1,062 (97.6%)
+     - met
+   * - ``gdr_ram_1p``
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 1,588/1,588 (100.0%)
+     - met
+   * - ``gdr_ram_1r1w``
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 1,652/1,812 (91.2%)
+     - met
+   * - ``gdr_rate_recovery``
+     - 11/12 (91.7%)
+     - 19/20 (95.0%)
+     - 4,724/4,918 (96.1%)
+     - met
+   * - ``gdr_regs``
+     - 99/102 (97.1%)
+     - 43/44 (97.7%)
+     - -
+     - met
+   * - ``gdr_rr_combine``
+     - 31/32 (96.9%)
+     - 33/34 (97.1%)
+     - 2,235/2,326 (96.1%)
+     - met
+   * - ``gdr_rr_deinterleave``
+     - 10/10 (100.0%)
+     - 26/26 (100.0%)
+     - 1,854/1,854 (100.0%)
+     - met
+   * - ``gdr_rr_divider``
+     - 3/3 (100.0%)
+     - 8/8 (100.0%)
+     - 388/392 (99.0%)
+     - met
+   * - ``gdr_rr_gearbox``
+     - 14/14 (100.0%)
+     - 10/10 (100.0%)
+     - 1,362/1,394 (97.7%)
+     - met
+   * - ``gdr_rr_harq_buf``
+     - 23/24 (95.8%)
+     - 82/82 (100.0%)
+     - 3,108/3,186 (97.6%)
+     - met
+   * - ``gdr_rr_position``
+     - 49/49 (100.0%)
+     - 58/58 (100.0%)
+     - 3,703/3,940 (94.0%)
+     - met
+   * - ``gdr_rr_setup``
+     - 21/21 (100.0%)
+     - 40/40 (100.0%)
+     - 3,272/3,374 (97.0%)
+     - met
+   * - ``gdr_rr_stage``
+     - 17/17 (100.0%)
+     - 18/18 (100.0%)
+     - 1,166/1,182 (98.6%)
+     - met
+   * - ``gdr_rr_writeback``
+     - 14/15 (93.3%)
+     - 46/48 (95.8%)
+     - 1,585/1,720 (92.2%)
+     - met
+   * - ``gdr_rst_sync``
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+     - -
+     - met
+   * - ``gdr_sched``
+     - 32/33 (97.0%)
+     - 74/74 (100.0%)
+     - 2,179/2,722 (80.1%)
+     - met
+   * - ``gdr_sched_admit``
+     - 76/76 (100.0%)
+     - 92/92 (100.0%)
+     - 2,513/3,528 (71.2%)
+     - met
+   * - ``gdr_sched_dwrr``
+     - 18/18 (100.0%)
+     - 30/34 (88.2%)
+     - 473/574 (82.4%)
+     - missed, listed
+   * - ``gdr_sched_fetch``
+     - 17/17 (100.0%)
+     - 38/38 (100.0%)
+     - 2,367/2,976 (79.5%)
+     - met
+   * - ``gdr_stream_egress``
+     - 16/16 (100.0%)
+     - 27/28 (96.4%)
+     - 2,545/2,604 (97.7%)
+     - met
    * - ``gdr_stream_ingress``
      - 12/13 (92.3%)
      - 8/8 (100.0%)
+     - 2,252/2,270 (99.2%)
      - met
-   * - ``gdr_fifo``
-     - 7/7 (100.0%)
-     - 10/10 (100.0%)
-     - met
+   * - all units
+     - 1,758/1,779 (98.8%)
+     - 1,982/2,006 (98.8%)
+     - 133,137/147,160 (90.5%)
+     - 
 
-The report passes on this data. The arms of ``release_state`` assign a result
-variable and are counted as lines. The directed cases reach the overrun of a
-chain at 64 pages with its LLR count saturated at 131,071, a one-beat job in
-both builds, a second release and a flush of a job released before any beat,
-beats of a look-aside job that has no request or is complete, a one-beat job
-released before its beat, the forward register held by the fetch engine, and
-a flush of a look-aside queue with a chain in every state.
+The target is met in 58 of the 65 units that have line and branch points.
+The seven units marked "missed, listed" miss it only by the points in the
+Exclusions table. Every unit changed since the previous, merged run meets
+the target except ``gdr_sched_dwrr``, which misses it by the four listed
+branches of ``saturate`` as before. ``gdr_llr_pool``, ``gdr_axi_rd``,
+``gdr_axi_wr``, ``gdr_harq_axi``, ``gdr_harq_sram``, ``gdr_out_order``,
+``gdr_ldpc_sched``, ``gdr_sched_admit``, ``gdr_pool_share``,
+``gdr_harq_ahead_buf``, ``gdr_harq_ahead_pick`` and ``gdr_harq_ahead_share``
+reach every line and branch. The one other point that the changed units
+miss is the default arm of the state machine of ``gdr_harq_ahead``. The
+machine has six states in three bits and moves only to named states, so no
+test can reach that arm.
 
-Two branches are reached by corner cases alone. A new chain that takes over
-the record of a released chain whose lookup still waits (it cancels the
-lookup) is reached only by ``unit-llr_pool-release_pending`` and
-``unit-llr_pool-release_pending_new``, in which the lookup of a chain
-released one cycle earlier holds back that of the slot's chain. Without their
-data ``gdr_llr_pool`` has 102 of 104 branches. A request taken in the cycle in
-which a beat of its job is taken is reached by
-``unit-llr_pool-fetch_with_beat``, and ``unit-llr_pool`` counts the same
-branch when a request is taken while the idle write port still shows the job,
-which does not decide any beat. The completion that a release in the cycle
-after a chain's last beat suppresses is an expression, not a branch, so the
-figures do not show it. It is reached by ``unit-llr_pool-release_after_last``,
-and a copy of the pool that does not suppress it failed that target alone.
+The directed cases of the LLR pool reach the overrun of a chain at 64 pages
+with its LLR count saturated at 131,071, a one-beat job in both builds, a
+second release and a flush of a job released before any beat, beats of a
+look-aside job that has no request or is complete, a one-beat job released
+before its beat, the forward register held by the fetch engine, and a flush
+of a look-aside queue with a chain in every state. Two branches are reached
+by corner cases alone. A new chain that takes over the record of a released
+chain whose lookup still waits (it cancels the lookup) is reached only by
+``unit-llr_pool-release_pending`` and ``unit-llr_pool-release_pending_new``,
+and a run of the pool's targets without these two reached 102 of its 104
+branches. A request taken in the cycle in which a beat of its job is taken
+is reached by ``unit-llr_pool-fetch_with_beat``, and ``unit-llr_pool``
+counts the same branch when a request is taken while the idle write port
+still shows the job, which does not decide any beat. The completion that a
+release in the cycle after a chain's last beat suppresses is an expression,
+not a branch, so the figures do not show it. It is reached by
+``unit-llr_pool-release_after_last``, and a copy of the pool that does not
+suppress it failed that target alone.
 
-On the pool's data without ``formal-sim-fifo_d3`` the report finds
-``gdr_fifo`` at 6 of 7 lines, because the pool never flushes a FIFO, and fails
-on it.
+All 72 cover points of the job space were hit, among them every corner case
+of the requirements. Of all 169 cover points, 146 were hit. A cover point of
+the design counts once for each scope it is built in. Those missed in one
+scope were hit in the other for every queue: the timer restart of the
+interrupt coalescing (missed on 12 queues at the top level, hit on all 16 in
+``unit-queue_mgr``), the timer interrupt (missed on 9 queues in
+``unit-queue_mgr``, hit on all 16 at the top level) and a stalled job in the
+parser (hit in ``unit-job_parser`` only). The one point missed in every scope
+is ``c_all_held`` of the HARQ page-allocator proof wrapper
+(``formal-sim-harq_alloc_p8``). Its random stimulus never held all eight
+pages at once in its 200,000 cycles, so that run does not show the
+allocator with every page taken.
 
-``make coverage-ci`` has not been timed in one piece. On the shared machine,
-under the load of synthesis and layout runs, the two instrumented top-level
-models took 1,395 s (inline) and 1,703 s (look-aside) to build with three
-compile jobs each, the unit tests and proof wrappers 3,632 s with two jobs,
-and the top-level targets without the flood runs about 1,330 s when run one
-after another. Since the builds alone exceed the 20 minutes that CI can
-spare, ``make coverage-ci`` is not part of ``make ci``.
+``make coverage-ci`` has not been timed in one piece. In an earlier run on
+the shared machine the two instrumented top-level models took 1,395 s
+(inline) and 1,703 s (look-aside) to build with three compile jobs each, the
+unit tests and proof wrappers 3,632 s with two jobs, and the top-level
+targets without the flood runs about 1,330 s when run one after another.
+Since the builds alone exceed the 20 minutes that CI can spare, neither
+``make coverage`` nor ``make coverage-ci`` is part of ``make ci``.
+
 
 Exclusions
 ~~~~~~~~~~

@@ -39,7 +39,7 @@ coverage-tree:
 	  cmp -s $$list.new $$list && rm $$list.new || mv $$list.new $$list; done
 
 # Both instrumented models and the vectors are built before any test runs, so
-# parallel targets never build them twice. A build takes over half an hour.
+# parallel targets never build them twice. A build takes close to half an hour.
 coverage-top: coverage-tree
 	$(COVERAGE_ENV) VERILATOR="$(VERILATOR) $(COVERAGE_TOP_FLAGS)" $(COVERAGE_SUITE) --timeout 5400 \
 	  --make-args "-C $(COVERAGE_DIR)/tree FILELIST_la=cov_la.f FILELIST_in=cov_in.f" \

@@ -152,9 +152,8 @@ build unless stated.
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
 | bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
-| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 54 of 62 units; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons, and in `gdr_llr_pool` (8 line and 4 branch points); all units 98.3% of lines, 98.5% of branches | `make coverage-top`, unit part of `make coverage-ci`, `make coverage-report` (outside CI) |
-| the same for the LLR pool after its directed cases, pool targets alone | 90% of lines and branches in every unit | `gdr_llr_pool` 42/42 lines, 104/104 branches; `gdr_pool_*` met except the listed default arm of `gdr_pool_store` | `unit-llr_pool`, its seven corner-case targets and `formal-sim-fifo_d3` with the `make coverage-ci` flags, `make coverage-report` on their data, which passes (outside CI) |
-| cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 142 of 165 with the design's own cover points | same |
+| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 58 of the 65 units with line points; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons; all units 98.8% of lines, 98.8% of branches, 90.5% of the toggles of the unit builds; per unit in `doc/verification.rst` | `make coverage` (outside CI, 5,472 s) |
+| cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 146 of 169 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_all_held` of `formal-sim-harq_alloc_p8` never hit | same |
 
 ## Known issues
 
@@ -257,17 +256,11 @@ which the test runner reads so they do not fail CI.
     by points listed with their reasons in `doc/verification.rst`
     (elaboration-only functions, arms ending in `return` that Verilator
     5.052 does not count, default arms, and a wait that the APB slave never
-    meets). `gdr_llr_pool` missed it in the full run, which predates its
-    directed cases and its last changes. A run of the pool's own targets on
-    the current RTL reaches every line and branch of it, but the top-level
-    suites were not run again with them. The other units changed since the
-    full run (HARQ storage, host masters, HARQ back end, output order,
-    scheduler, engine write select, HARQ prefetch, now in four modules) have
-    not been measured again. `make coverage` has not been run in
-    one piece (the figures merge the two top-level suites with the unit part
-    of `make coverage-ci`), and `make coverage-ci` is not part of CI because
-    its two top-level builds alone took 23 and 28 minutes on the shared
-    machine.
+    meets). In that run the random stimulus of `formal-sim-harq_alloc_p8`
+    never held every page at once (its cover point `c_all_held`). `make coverage`
+    takes about 90 minutes on the shared machine, of which the two
+    top-level builds took 25 and 28 minutes, so neither it nor
+    `make coverage-ci` is part of CI.
 12. The scheduler makes one dispatch or retirement at a time (at least 7
     cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
     queue whose head has changed is admitted only three cycles later. The
