@@ -80,6 +80,8 @@ module gdr_sched
   gdr_head_t                           head_q             [NUM_QUEUES];
   logic             [     CYCLE_W-1:0] head_estimate_q    [NUM_QUEUES];
   logic             [     CYCLE_W-1:0] head_fe_estimate_q [NUM_QUEUES];
+  logic             [     CYCLE_W-1:0] head_charge        [NUM_QUEUES];
+  logic             [     CYCLE_W-1:0] cur_charge_q;
   logic             [        JOBS-1:0] llr_done_q;
   logic             [  NUM_QUEUES-1:0] eligible_q;
   logic             [  NUM_QUEUES-1:0] retire_q;
@@ -393,7 +395,7 @@ module gdr_sched
       .grant_queue_o     (grant_queue),
       .charge_valid_i    (charge_valid),
       .charge_queue_i    (cur_jid_q.queue),
-      .charge_cycles_i   (cur_job_q.estimate),
+      .charge_cycles_i   (cur_charge_q),
       .charge_fe_cycles_i(cur_job_q.fe_estimate),
       .correct_valid_i   (correct_valid),
       .correct_queue_i   (correct_queue),
@@ -408,7 +410,9 @@ module gdr_sched
       .head_valid_i         (head_valid_q),
       .stored_any_i         (backlog),
       .stored_one_i         (stored_one),
+      .head_estimate_i      (head_estimate_q),
       .head_fe_estimate_i   (head_fe_estimate_q),
+      .head_charge_o        (head_charge),
       .sparse_o             (sparse),
       .admit_ok_o           (admit_ok),
       .admit_engine_o       (admit_engine),
@@ -423,6 +427,7 @@ module gdr_sched
       .reserve_bank_i       (admit_bank[take_queue]),
       .reserve_slot_i       (admit_slot),
       .reserve_estimate_i   (head_estimate_q[take_queue]),
+      .reserve_charge_i     (head_charge[take_queue]),
       .reserve_fe_estimate_i(head_fe_estimate_q[take_queue]),
       .reserve_pages_i      (INLINE ? '0 : beats_to_pages(head_q[take_queue].beats)),
       .reserve_sparse_i     (sparse[take_queue]),
@@ -502,6 +507,7 @@ module gdr_sched
       cur_retire_q <= 1'b0;
       cur_status_q <= ST_OK;
       cur_jid_q <= '0;
+      cur_charge_q <= '0;
       cur_job_q <= '0;
       cur_engine_q <= '0;
       cur_bank_q <= '0;
@@ -533,6 +539,7 @@ module gdr_sched
             cur_retire_q <= retire_any;
             cur_status_q <= retire_status_q[take_queue];
             cur_jid_q <= take_jid;
+            cur_charge_q <= head_charge[take_queue];
             cur_engine_q <= admit_engine[take_queue];
             cur_bank_q <= admit_bank[take_queue];
             cur_slot_q <= admit_slot;

@@ -15,7 +15,9 @@ module gdr_sched_admit
     input  logic [NUM_QUEUES-1:0] head_valid_i,
     input  logic [NUM_QUEUES-1:0] stored_any_i,
     input  logic [NUM_QUEUES-1:0] stored_one_i,
+    input  logic [   CYCLE_W-1:0] head_estimate_i   [NUM_QUEUES],
     input  logic [   CYCLE_W-1:0] head_fe_estimate_i[NUM_QUEUES],
+    output logic [   CYCLE_W-1:0] head_charge_o     [NUM_QUEUES],
     output logic [NUM_QUEUES-1:0] sparse_o,
     output logic [NUM_QUEUES-1:0] admit_ok_o,
     output logic [  ENGINE_W-1:0] admit_engine_o    [NUM_QUEUES],
@@ -34,6 +36,7 @@ module gdr_sched_admit
     input logic [     BANK_W-1:0] reserve_bank_i,
     input logic [ OUT_SLOT_W-1:0] reserve_slot_i,
     input logic [    CYCLE_W-1:0] reserve_estimate_i,
+    input logic [    CYCLE_W-1:0] reserve_charge_i,
     input logic [    CYCLE_W-1:0] reserve_fe_estimate_i,
     input logic [JOB_PAGES_W-1:0] reserve_pages_i,
     input logic                   reserve_sparse_i,
@@ -73,24 +76,50 @@ module gdr_sched_admit
   localparam int unsigned HELD_W = OUT_SLOT_W + 1;
   localparam int unsigned WAIT_W = CYCLE_W + 2;
 
+  // position of the highest set bit, zero for zero
+  function automatic logic [MSB_W-1:0] msb_of(input logic [CYCLE_W-1:0] value);
+    logic [MSB_W-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < CYCLE_W; bit_index++) begin
+      if (value[bit_index]) begin
+        position = MSB_W'(bit_index);
+      end
+    end
+    return position;
+  endfunction
+
   gdr_bank_state_e                    bank_st_q         [NUM_ENGINES] [      BANKS];
   logic            [     QUEUE_W-1:0] bank_owner_q      [NUM_ENGINES] [      BANKS];
   logic            [     CYCLE_W-1:0] bank_estimate_q   [NUM_ENGINES] [      BANKS];
+  logic            [     CYCLE_W-1:0] bank_full_q       [NUM_ENGINES] [      BANKS];
   logic            [     CYCLE_W-1:0] bank_fe_estimate_q[NUM_ENGINES] [      BANKS];
   logic            [ JOB_PAGES_W-1:0] bank_pages_q      [NUM_ENGINES] [      BANKS];
   gdr_eng_job_t                       bank_job_q        [NUM_ENGINES] [      BANKS];
   logic            [       BANKS-1:0] bank_sparse_q     [NUM_ENGINES];
   logic            [       BANKS-1:0] older_q           [NUM_ENGINES] [      BANKS];
   logic            [     CYCLE_W-1:0] remain_q          [NUM_ENGINES];
+  logic            [     CYCLE_W-1:0] scaled_left_q     [NUM_ENGINES];
+  logic            [     CYCLE_W-1:0] full_left_q       [NUM_ENGINES];
+  logic            [     SCALE_W-1:0] scale_q           [ NUM_QUEUES];
+  logic                               learn_valid_q     [NUM_ENGINES];
+  logic            [     QUEUE_W-1:0] learn_queue_q     [NUM_ENGINES];
+  logic            [     CYCLE_W-1:0] learn_estimate_q  [NUM_ENGINES];
+  logic            [     CYCLE_W-1:0] learn_cycles_q    [NUM_ENGINES];
+  logic                               msb_valid_q       [NUM_ENGINES];
+  logic            [     QUEUE_W-1:0] msb_queue_q       [NUM_ENGINES];
+  logic            [       MSB_W-1:0] estimate_msb_q    [NUM_ENGINES];
+  logic            [       MSB_W-1:0] cycles_msb_q      [NUM_ENGINES];
   logic            [      WAIT_W-1:0] wait_all_q        [NUM_ENGINES];
   logic            [      WAIT_W-1:0] wait_sparse_q     [NUM_ENGINES];
   logic            [      WAIT_W-1:0] backlog_q;
   logic            [      WAIT_W-1:0] ready_at_q        [ NUM_QUEUES];
+  logic            [      WAIT_W-1:0] ready_late_q      [ NUM_QUEUES];
   logic            [      WAIT_W-1:0] start_sparse_q    [ NUM_QUEUES] [NUM_ENGINES];
   logic            [      WAIT_W-1:0] start_all_q       [ NUM_QUEUES] [NUM_ENGINES];
   logic            [  NUM_QUEUES-1:0] settle_q          [          3];
   logic            [  NUM_QUEUES-1:0] sooner_q;
   logic            [  NUM_QUEUES-1:0] no_later_q;
+  logic            [  NUM_QUEUES-1:0] near_q            [NUM_ENGINES];
   logic            [  NUM_QUEUES-1:0] tb_sparse_q;
   logic            [  NUM_QUEUES-1:0] holds_job;
 
@@ -217,7 +246,8 @@ module gdr_sched_admit
                   && ((QUEUE_W + 2)'(free_slots) > ((QUEUE_W + 2)'(needy_count) - (QUEUE_W + 2)'(needy[q])));
 
         // The job goes where it would start first. When only the later engine has a bank for
-        // it, the job waits instead, so it is never committed behind a long decode.
+        // it, or it would wait there far beyond its load, the job waits instead, so it is never
+        // committed behind a long decode before the estimates can tell which one is long.
         if (can[0] && can[1]) begin
           engine_pick = ENGINE_W'(sooner_q[q]);
           place_ok = 1'b1;
@@ -228,6 +258,7 @@ module gdr_sched_admit
           engine_pick = ENGINE_W'(0);
           place_ok = !sooner_q[q];
         end
+        place_ok = place_ok && near_q[engine_pick][q];
         sparse_o[q] <= tb_sparse_q[q] || (stored_one_i[q] && !waiting);
         admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
         admit_engine_o[q] <= engine_pick;
@@ -329,6 +360,7 @@ module gdr_sched_admit
           bank_st_q[engine][bank] <= BK_FREE;
           bank_owner_q[engine][bank] <= '0;
           bank_estimate_q[engine][bank] <= '0;
+          bank_full_q[engine][bank] <= '0;
           bank_fe_estimate_q[engine][bank] <= '0;
           bank_pages_q[engine][bank] <= '0;
           bank_job_q[engine][bank] <= '0;
@@ -341,7 +373,8 @@ module gdr_sched_admit
         bank_st_q[reserve_engine_i][reserve_bank_i] <= BK_RESV;
         bank_sparse_q[reserve_engine_i][reserve_bank_i] <= reserve_sparse_i;
         bank_owner_q[reserve_engine_i][reserve_bank_i] <= reserve_queue_i;
-        bank_estimate_q[reserve_engine_i][reserve_bank_i] <= reserve_estimate_i;
+        bank_estimate_q[reserve_engine_i][reserve_bank_i] <= reserve_charge_i;
+        bank_full_q[reserve_engine_i][reserve_bank_i] <= reserve_estimate_i;
         bank_fe_estimate_q[reserve_engine_i][reserve_bank_i] <= reserve_fe_estimate_i;
         bank_pages_q[reserve_engine_i][reserve_bank_i] <= reserve_pages_i;
       end
@@ -372,22 +405,95 @@ module gdr_sched_admit
     end
   end
 
-  // Remaining estimate of the running decode. A done clears it, so an early termination is
-  // seen at once.
+  // Remaining estimate of the running decode. It counts down the scaled estimate, and a decode
+  // that outlasts it is taken to run to its full estimate. A done clears it, so an early
+  // termination is seen at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         remain_q[engine] <= '0;
+        scaled_left_q[engine] <= '0;
+        full_left_q[engine] <= '0;
       end
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        logic [CYCLE_W-1:0] scaled_next;
+        logic [CYCLE_W-1:0] full_next;
+        scaled_next = (scaled_left_q[engine] != '0) ? scaled_left_q[engine] - 1'b1 : '0;
+        full_next   = (full_left_q[engine] != '0) ? full_left_q[engine] - 1'b1 : '0;
         if (start_take[engine]) begin
           remain_q[engine] <= bank_estimate_q[engine][start_bank_q[engine]];
+          scaled_left_q[engine] <= bank_estimate_q[engine][start_bank_q[engine]];
+          full_left_q[engine] <= bank_full_q[engine][start_bank_q[engine]];
         end else if (done_valid_i[engine]) begin
           remain_q[engine] <= '0;
-        end else if (remain_q[engine] != '0) begin
-          remain_q[engine] <= remain_q[engine] - 1'b1;
+          scaled_left_q[engine] <= '0;
+          full_left_q[engine] <= '0;
+        end else begin
+          remain_q[engine] <= (scaled_next != '0) ? scaled_next : full_next;
+          scaled_left_q[engine] <= scaled_next;
+          full_left_q[engine] <= full_next;
         end
+      end
+    end
+  end
+
+  // learned scale of each queue, from the estimate and cycles of its last finished decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        learn_valid_q[engine] <= 1'b0;
+        learn_queue_q[engine] <= '0;
+        learn_estimate_q[engine] <= '0;
+        learn_cycles_q[engine] <= '0;
+        msb_valid_q[engine] <= 1'b0;
+        msb_queue_q[engine] <= '0;
+        estimate_msb_q[engine] <= '0;
+        cycles_msb_q[engine] <= '0;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        scale_q[q] <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        learn_valid_q[engine] <= done_valid_i[engine];
+        if (done_valid_i[engine]) begin
+          learn_queue_q[engine] <= bank_owner_q[engine][done_i[engine].bank];
+          learn_estimate_q[engine] <= bank_full_q[engine][done_i[engine].bank];
+          learn_cycles_q[engine] <= done_i[engine].cycles;
+        end
+        msb_valid_q[engine] <= learn_valid_q[engine];
+        msb_queue_q[engine] <= learn_queue_q[engine];
+        estimate_msb_q[engine] <= msb_of(learn_estimate_q[engine]);
+        cycles_msb_q[engine] <= msb_of(learn_cycles_q[engine]);
+      end
+
+      // engine 1 last, so it wins when both engines finish a decode of one queue together
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (msb_valid_q[engine]) begin
+          logic [MSB_W:0] gap;
+          gap = {1'b0, estimate_msb_q[engine]} - {1'b0, cycles_msb_q[engine]};
+          if (gap[MSB_W] || (estimate_msb_q[engine] == cycles_msb_q[engine])) begin
+            scale_q[msb_queue_q[engine]] <= '0;
+          end else if (gap >= (MSB_W + 1)'((1 << SCALE_W) - 1)) begin
+            scale_q[msb_queue_q[engine]] <= '1;
+          end else begin
+            scale_q[msb_queue_q[engine]] <= SCALE_W'(gap);
+          end
+        end
+      end
+    end
+  end
+
+  // estimate of each head as charged and placed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        head_charge_o[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        head_charge_o[q] <= head_estimate_i[q] >> scale_q[q];
       end
     end
   end
@@ -441,7 +547,8 @@ module gdr_sched_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        ready_at_q[q] <= '0;
+        ready_at_q[q]   <= '0;
+        ready_late_q[q] <= '0;
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           start_sparse_q[q][engine] <= '0;
           start_all_q[q][engine] <= '0;
@@ -449,7 +556,8 @@ module gdr_sched_admit
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        ready_at_q[q] <= backlog_q + WAIT_W'(head_fe_estimate_i[q]);
+        ready_at_q[q]   <= backlog_q + WAIT_W'(head_fe_estimate_i[q]);
+        ready_late_q[q] <= backlog_q + WAIT_W'(head_fe_estimate_i[q]) + WAIT_W'(PLACE_MARGIN);
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           start_sparse_q[q][engine] <= (wait_sparse_q[engine] < ready_at_q[q]) ? wait_all_q[engine]
                                                                                 : wait_sparse_q[engine];
@@ -478,6 +586,9 @@ module gdr_sched_admit
     if (!rst_ni) begin
       sooner_q   <= '0;
       no_later_q <= '0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        near_q[engine] <= '0;
+      end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [WAIT_W-1:0] time0;
@@ -486,6 +597,8 @@ module gdr_sched_admit
         time1 = sparse_o[q] ? start_sparse_q[q][1] : start_all_q[q][1];
         sooner_q[q]   <= (time1 < time0) && (ready_at_q[q] < time0);
         no_later_q[q] <= (time1 <= time0) || (time1 <= ready_at_q[q]);
+        near_q[0][q]  <= time0 <= ready_late_q[q];
+        near_q[1][q]  <= time1 <= ready_late_q[q];
       end
     end
   end

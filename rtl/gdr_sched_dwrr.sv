@@ -44,28 +44,33 @@ module gdr_sched_dwrr
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'({1'b0, {(DEFICIT_W - 1) {1'b1}}});
   localparam logic signed [SUM_W-1:0] SUM_MIN = -SUM_MAX - 1;
+  localparam int unsigned LOG_W = MSB_W + LOG_FRAC_W;
+  localparam int unsigned KEY_W = LOG_W + 1;
+  localparam int unsigned HOLD = 3;
 
-  logic signed [  DEFICIT_W-1:0] engine_q         [NUM_QUEUES];
-  logic signed [  DEFICIT_W-1:0] fe_q             [NUM_QUEUES];
-  logic        [   CREDIT_W-1:0] engine_credit_q  [NUM_QUEUES];
-  logic        [   CREDIT_W-1:0] fe_credit_q      [NUM_QUEUES];
-  logic        [   CREDIT_W-1:0] engine_part_q    [NUM_QUEUES] [2];
-  logic        [   CREDIT_W-1:0] fe_part_q        [NUM_QUEUES] [2];
+  logic signed [  DEFICIT_W-1:0] engine_q        [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] fe_q            [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] engine_credit_q [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] fe_credit_q     [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] engine_part_q   [NUM_QUEUES] [2];
+  logic        [   CREDIT_W-1:0] fe_part_q       [NUM_QUEUES] [2];
   logic        [ NUM_QUEUES-1:0] above_q;
   logic        [ NUM_QUEUES-1:0] entitled;
   logic        [ NUM_QUEUES-1:0] candidates;
-  logic        [ NUM_QUEUES-1:0] candidates_above;
-  logic        [ NUM_QUEUES-1:0] candidates_pool;
   logic        [ NUM_QUEUES-1:0] grant;
+  logic        [      LOG_W-1:0] weight_term_q   [NUM_QUEUES];
+  logic        [      KEY_W-1:0] key_q           [NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0] order_q         [NUM_QUEUES];
+  logic        [       HOLD-1:0] hold_q;
   logic                          pick;
   logic                          round;
   logic                          round_q;
-  logic signed [   ADJUST_W-1:0] adjust_q         [NUM_QUEUES];
-  logic signed [ROUND_ADD_W-1:0] round_add_q      [NUM_QUEUES];
+  logic signed [   ADJUST_W-1:0] adjust_q        [NUM_QUEUES];
+  logic signed [ROUND_ADD_W-1:0] round_add_q     [NUM_QUEUES];
   logic        [ NUM_QUEUES-1:0] fe_charge_q;
   logic signed [      CYCLE_W:0] fe_charge_neg_q;
-  logic signed [  DEFICIT_W-1:0] engine_next      [NUM_QUEUES];
-  logic signed [  DEFICIT_W-1:0] fe_next          [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] engine_next     [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] fe_next         [NUM_QUEUES];
 
   // the sum fits when its top bits agree, otherwise it clips toward its sign
   function automatic logic signed [DEFICIT_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
@@ -89,6 +94,18 @@ module gdr_sched_dwrr
     high_1 = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
     carry = {HIGH_W{low[LOW_W]}};
     return {(high_0 & ~carry) | (high_1 & carry), low[LOW_W-1:0]};
+  endfunction
+
+  // base-2 logarithm, the position of the leading one and the bits below it as the fraction
+  function automatic logic [LOG_W-1:0] log_of(input logic [DEFICIT_W-2:0] value);
+    logic [LOG_W-1:0] result;
+    result = '0;
+    for (int bit_index = 0; bit_index < DEFICIT_W - 1; bit_index++) begin
+      if (value[bit_index]) begin
+        result = {MSB_W'(bit_index), LOG_FRAC_W'(({value, LOG_FRAC_W'(0)}) >> bit_index)};
+      end
+    end
+    return result;
   endfunction
 
   // a queue without a stored job keeps a debt but no credit
@@ -122,9 +139,41 @@ module gdr_sched_dwrr
     end
   end
 
+  // order of the queues by deficit per credit
+  // The quantum is common to all queues, so De / Ce orders as De / w, compared as logarithms.
+  // Key and order take two cycles, so a choice waits three cycles after a charge or a round.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        weight_term_q[q] <= '0;
+        key_q[q] <= '0;
+        order_q[q] <= '0;
+      end
+    end else begin
+      hold_q <= {hold_q[HOLD-2:0], charge_valid_i || round};
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [7:0] weight;
+        logic [KEY_W-1:0] key;
+        weight = (queue_cfg_i[q].weight == '0) ? 8'd1 : queue_cfg_i[q].weight;
+        weight_term_q[q] <= LOG_W'(1 << (LOG_W - 2)) - log_of((DEFICIT_W - 1)'(weight));
+        key = KEY_W'(log_of(engine_q[q][DEFICIT_W-2:0])) + KEY_W'(weight_term_q[q]);
+        key_q[q] <= engine_q[q][DEFICIT_W-1] ? '0 : key;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int other = 0; other < NUM_QUEUES; other++) begin
+          logic first;
+          first = (above_q[q] && !above_q[other]) || ((above_q[q] == above_q[other]) && (q < other));
+          order_q[q][other] <= (key_q[q] > key_q[other]) || ((key_q[q] == key_q[other]) && first);
+        end
+      end
+    end
+  end
+
   // choice among entitled queues
-  // No choice is made while a round is applied, so every choice sees the credit of all rounds.
-  assign pick = pick_i && !round_q;
+  // No choice is made while a round or a charge settles, so every choice sees the credit of
+  // all rounds and the order of the latest deficits.
+  assign pick = pick_i && !round_q && (hold_q == '0);
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -132,11 +181,14 @@ module gdr_sched_dwrr
     end
   end
 
-  // lowest candidate above the last queue served, or else the lowest candidate
+  // the candidate ahead of every other candidate, which the order makes unique
   assign candidates = ready_i & entitled;
-  assign candidates_above = candidates & above_q;
-  assign candidates_pool = (candidates_above != '0) ? candidates_above : candidates;
-  assign grant = candidates_pool & (~candidates_pool + 1'b1);
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      grant[q] = candidates[q] && ((~candidates | order_q[q] | (NUM_QUEUES'(1) << q)) == '1);
+    end
+  end
   assign grant_valid_o = pick && (candidates != '0);
 
   always_comb begin
@@ -236,6 +288,7 @@ module gdr_sched_dwrr
   assign deficit_o = engine_q;
 
   `GDR_ASSERT(grant_one_hot, $onehot0(grant))
+  `GDR_ASSERT(grant_when_candidate, (pick && (candidates != '0)) |-> (grant != '0))
   `GDR_ASSERT(grant_is_ready, grant_valid_o |-> ready_i[grant_queue_o])
   `GDR_ASSERT(grant_is_entitled, grant_valid_o |-> entitled[grant_queue_o])
   `GDR_ASSERT(no_round_with_candidate, round |-> !grant_valid_o)

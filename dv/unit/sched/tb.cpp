@@ -26,6 +26,21 @@ constexpr int kSlots = 32;
 constexpr int kEngines = 2;
 constexpr int kBanks = 3;
 constexpr int kOutSlots = 32;
+constexpr long kPlaceMargin = 4096;  // a job waits rather than start further than this behind its load
+constexpr int kScaleMax = 7;
+
+int msb_of(long value) {
+  int position = 0;
+  for (int b = 0; b < 20; ++b)
+    if (value >> b & 1) position = b;
+  return position;
+}
+
+// the scale a finished decode teaches its queue
+int scale_from(long estimate, long cycles) {
+  int gap = msb_of(estimate) - msb_of(cycles);
+  return std::clamp(gap, 0, kScaleMax);
+}
 
 enum Status {
   kOk = 0,
@@ -91,14 +106,18 @@ struct DwrrReference {
   int next(const std::vector<bool>& eligible, const int weight[kQueues], long quantum, long fe_quantum,
            const std::vector<JobSpec*>& head) {
     for (int guard = 0; guard < 100000; ++guard) {
+      // the entitled queue with the largest engine deficit per credit, round robin on ties
+      int best = -1;
       for (int step = 1; step <= kQueues; ++step) {
         int q = (last + step) % kQueues;
-        if (eligible[q] && engine[q] >= 0 && fe[q] >= 0) {
-          last = q;
-          engine[q] -= head[q]->actual;
-          fe[q] -= head[q]->fe_estimate;
-          return q;
-        }
+        if (!eligible[q] || engine[q] < 0 || fe[q] < 0) continue;
+        if (best < 0 || engine[q] * std::max(1, weight[best]) > engine[best] * std::max(1, weight[q])) best = q;
+      }
+      if (best >= 0) {
+        last = best;
+        engine[best] -= head[best]->actual;
+        fe[best] -= head[best]->fe_estimate;
+        return best;
       }
       // a round credits every queue, waiting or not
       for (int q = 0; q < kQueues; ++q) {
@@ -277,7 +296,9 @@ class Bench {
     int queue = 0;
     int engine = 0;
     int bank = 0;
-    long estimate = 0;
+    long estimate = 0;  // as charged, scaled by the queue's last decode
+    long full = 0;
+    bool scale_open = false;  // a scale change landed next to the decision
     long fe_estimate = 0;
     int sparse = -1;  // expected mark, -1 where the decision cycle leaves it open
     uint64_t take = 0;
@@ -286,6 +307,16 @@ class Bench {
     uint64_t done = kNever;
     uint64_t freed = kNever;
   };
+
+  // scale of queue q seen by a decision in cycle t, -1 when a change lands next to it
+  int scale_at(int q, uint64_t t) const {
+    int scale = 0;
+    for (const auto& [at, value] : scale_log_[q]) {
+      if (at + 1 >= t && at <= t + 1) return -1;
+      if (at <= t) scale = value;
+    }
+    return scale;
+  }
 
   Placed* placed_of(int jid) {
     for (auto it = placed_.rbegin(); it != placed_.rend(); ++it)
@@ -317,17 +348,22 @@ class Bench {
     for (const Placed& p : placed_) {
       if (p.engine != engine || p.start == kNever || c <= p.start) continue;
       if (p.done != kNever && c > p.done) continue;
+      if (p.scale_open) return -1;
       long elapsed = long(c - p.start - 1);
-      return std::max(0L, p.estimate - elapsed);
+      // a decode that outlasts its scaled estimate is taken to run to its full estimate
+      if (p.estimate - elapsed > 0) return p.estimate - elapsed;
+      return std::max(0L, p.full - elapsed);
     }
     return 0;
   }
 
-  // start time of a new job on the engine; -1 when a mark it depends on is open
+  // start time of a new job on the engine; -1 when a mark or an estimate it depends on is open
   long start_time(int engine, uint64_t c, bool sparse) const {
     long total = remain_at(engine, c);
+    if (total < 0) return -1;
     for (const Placed& p : placed_) {
       if (p.engine != engine || !spare_at(p, c)) continue;
+      if (p.scale_open) return -1;
       if (sparse && p.sparse < 0) return -1;
       if (!sparse || p.sparse == 1) total += p.estimate;
     }
@@ -427,12 +463,15 @@ class Bench {
     placed.queue = q;
     placed.engine = record.engine;
     placed.bank = record.bank;
-    placed.estimate = jobs[q][size_t(index)].estimate;
+    int scale = scale_at(q, t);
+    placed.full = jobs[q][size_t(index)].estimate;
+    placed.estimate = placed.full >> std::max(0, scale);
+    placed.scale_open = scale < 0;
     placed.fe_estimate = jobs[q][size_t(index)].fe_estimate;
     placed.take = t;
     placed.sparse = sparse_at(q, size_t(index), t);
     int want = -2;
-    bool open = placed.sparse < 0;
+    bool open = placed.sparse < 0 || scale < 0;
     for (uint64_t c = t - 4; c <= t - 1 && !open; ++c) {
       bool can0 = can_take(q, 0, c);
       bool can1 = can_take(q, 1, c);
@@ -440,11 +479,16 @@ class Bench {
       int pick = -1;
       // a sparse job that misses the next swap waits for the job of another queue loaded there
       long ready = backlog_at(c - 4) + placed.fe_estimate;
+      // the load time may be a cycle younger than the start times it is compared with
+      if (backlog_at(c - 3) != backlog_at(c - 4)) {
+        open = true;
+        break;
+      }
       long time[2];
       for (int e = 0; e < kEngines; ++e) {
         long all = start_time(e, c - 3, false);
         long sparse = start_time(e, c - 3, true);
-        if (sparse < 0) {
+        if (sparse < 0 || all < 0) {
           open = true;
           break;
         }
@@ -460,6 +504,7 @@ class Bench {
       } else if (can0) {
         pick = sooner ? -1 : 0;
       }
+      if (pick >= 0 && time[pick] > ready + kPlaceMargin) pick = -1;
       if (c > t - 4 && want != pick) {
         open = true;
         break;
@@ -470,7 +515,7 @@ class Bench {
       ++model_engines;
       stats.expect(want >= 0, cycle_, "dispatch to the engine where the job starts later", record.engine);
     }
-    if (!open && want >= 0 && record.engine != want && getenv("TB_DEBUG")) {
+    if (!open && (want < 0 || record.engine != want) && getenv("TB_DEBUG")) {
       std::printf("debug jid %d take %llu sparse %d fe %ld\n", record.jid, (unsigned long long)t, placed.sparse,
                   placed.fe_estimate);
       for (uint64_t c = t - 8; c <= t; ++c)
@@ -478,7 +523,7 @@ class Bench {
                     can_take(q, 0, c), can_take(q, 1, c), start_time(0, c, false), start_time(1, c, false),
                     start_time(0, c, true), start_time(1, c, true), backlog_at(c));
       for (const Placed& p : placed_)
-        std::printf("  placed jid %d e %d est %ld take %llu loaded %llu start %llu\n", p.jid, p.engine, p.estimate,
+        std::printf("  placed jid %d e %d est %ld full %ld take %llu loaded %llu start %llu\n", p.jid, p.engine, p.estimate, p.full,
                     (unsigned long long)p.take, (unsigned long long)p.loaded, (unsigned long long)p.start);
     }
     if (!open && want >= 0) {
@@ -658,6 +703,9 @@ class Bench {
         if (--decode_left_[e] == 0) {
           done_at[decode_jid_[e]] = cycle_;
           placed_done(decode_jid_[e], cycle_);
+          // the scale reaches the estimate of a decision four cycles later
+          scale_log_[decode_jid_[e] / kSlots].push_back(
+              {cycle_ + 4, scale_from(job_for(decode_jid_[e]).estimate, decode_cycles_[e])});
           done_valid |= 1u << e;
           done_bank |= uint32_t(decode_bank_[e]) << (2 * e);
           done_cycles[e] = uint32_t(decode_cycles_[e]);
@@ -873,6 +921,7 @@ class Bench {
   std::map<int, Record> dispatched_;
   std::deque<int> pending_dispatch_;
   std::deque<int> early_dispatch_;
+  std::vector<std::pair<uint64_t, int>> scale_log_[kQueues];
   std::deque<int> front_end_;
   bool loading_ = false;
   int load_left_ = 0;
