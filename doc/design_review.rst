@@ -207,9 +207,15 @@ that test has run on the design as it stands and what it showed.
      - ``unit-sched`` measuring engine-cycle shares for these three mixes
        against the testbench's reference; the ``--vectors`` run with weights
        4,1,1,1,1,1,1,1 printing each queue's engine cycles
-     - open: dispatch is still round robin over the entitled queues and a
-       round still replaces a positive balance; ``unit-sched-early_stop``
-       fails (README known issues)
+     - fixed in part: dispatch takes the entitled ready queue with the
+       largest De / Ce, compared as logarithms, and loaded banks start in the
+       order of De. A round still replaces a positive balance, because a cap
+       of one credit plus 16,384 cycles widened the spread of the shares in
+       ``unit-sched-early_stop`` (two of 16 runs outside 0.03 against none).
+       Charges are scaled by each queue's last decode. ``unit-sched`` passes
+       and ``unit-sched-early_stop`` passes at seeds 1 to 8 in both builds.
+       The first case above (jobs of 380 and 10,555 cycles) and the
+       ``--vectors`` run have not been measured with these rules
    * - R3-2
      - A queue within its share that posts a transport block of two code
        blocks never dispatches a sparse job. Both descriptors are parsed
@@ -389,8 +395,8 @@ that test has run on the design as it stands and what it showed.
      - ``registers`` test of the clamp; ``unit-sched`` decision latency at
        the minimum quantum
      - open: the bound is documented in the scheduling chapter, no minimum
-       is enforced. A round now takes two cycles, so the wait at a
-       ``QUANTUM`` of 16 is 1,420 cycles
+       is enforced. A round now takes four cycles, so the wait at a
+       ``QUANTUM`` of 16 is 2,840 cycles
    * - R3-11
      - Two document defects. In the scheduling chapter the table of requests
        that meet ends without a blank line before the heading "HARQ

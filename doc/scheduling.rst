@@ -111,13 +111,16 @@ HARQ decision
 
 The engine is chosen among the engines where the queue may take a free bank.
 When both qualify, the job goes to the engine where it would start first
-under the start choice (see `Start choice`_). For each engine the scheduler
-keeps the remaining estimate of the running decode, which is loaded with the
-job's ``estimate`` when the decode starts, falls by one per cycle to zero, and
-is cleared when the engine reports the job done. The base time of an engine
-is that remaining estimate plus the estimates of its reserved and loaded
-banks that would start ahead of the job: the sparse ones for a sparse job,
-all of them for any other job.
+under the start choice (see `Start choice`_). Every time below is counted in
+scaled estimates (see `Estimate scale`_). For each engine the scheduler keeps
+the remaining estimate of the running decode. It is loaded with the job's
+scaled estimate when the decode starts and falls by one per cycle. A decode
+that is still running when it reaches zero is taken to run to its full
+``estimate``, so the remaining estimate continues from the full estimate less
+the cycles already spent, down to zero. It is cleared when the engine reports
+the job done. The base time of an engine is that remaining estimate plus the
+scaled estimates of its reserved and loaded banks that would start ahead of
+the job: the sparse ones for a sparse job, all of them for any other job.
 
 The job can start only once it is loaded. Its load time is the sum of the
 ``fe_estimate`` of all reserved banks (the loads ahead of it in the front end)
@@ -131,12 +134,18 @@ taken, and engine 0 on a tie.
 When only one engine has a bank the queue may take, the job is placed there
 only if its start time on that engine is no later than on the other engine.
 Otherwise the queue is not ready and its job waits for a bank on the other
-engine. A job is therefore never committed behind a decode that will end
-later than the other engine's work, such as a decode at the iteration cap.
-The remaining estimate assumes that every decode runs to its iteration
-limit. When early termination ends the other engine's decodes far sooner,
-that engine looks busier than it is, and a job can still be placed behind a
-decode at the iteration cap.
+engine. In either case the job is placed only if its start time on the chosen
+engine exceeds its load time by no more than 4,096 cycles. Otherwise the
+queue is not ready, and the choice is made again in the next cycle.
+
+The margin keeps a job out of a bank while the estimates cannot tell which
+decode is long. Before a queue has finished a decode, all of its blocks carry
+estimates at the iteration cap, and a block that will run to the cap looks
+the same as one that will terminate early. A job that waits instead is placed
+once a done has cleared a remaining estimate or a scale has been learned.
+When it is placed, a job held back by the margin still has 4,096 estimated
+cycles of decoding ahead of it beyond its own load, so its engine runs empty
+only where the estimates ahead of it exceed the decodes by more than that.
 
 The start times are formed in registers and reach the admission decision
 four cycles after the bank states they are computed from. A queue whose head
@@ -148,8 +157,27 @@ After the HARQ response the same ``gdr_dispatch_t`` is presented on
 The two handshakes are independent, and the next decision starts only after
 both have completed, so both streams carry the jobs in dispatch order. One
 decision is in progress at a time. A retirement occupies the decision logic
-for at least five cycles and a dispatch for at least seven cycles plus the HARQ
-response latency, which is far below the time the front end spends on a job.
+for at least five cycles and a dispatch for at least eight cycles plus the
+HARQ response latency, which is far below the time the front end spends on a
+job.
+
+Estimate scale
+--------------
+
+Every queue keeps a scale s from 0 to 7, zero after reset. When the engine
+reports a decode of the queue done, s is set to the bit position of the
+highest one in the job's ``estimate`` less that of ``done_i.cycles``, limited
+to the range 0 to 7. The job's scaled estimate is ``estimate`` shifted right
+by the queue's s. It is taken when the job is dispatched, and it is both the
+charge to De and the estimate of the bank for the start times. A decision
+taken four or more cycles after the done uses the new scale. When both
+engines report a decode of one queue in the same cycle, the scale of engine 1
+is kept.
+
+The scale follows early termination without a divider. Within a queue whose
+blocks are alike, the scaled estimate is within a factor of two of the
+decode. The full ``estimate`` is still kept for each bank, so a decode that
+outlasts its scaled estimate is seen as long.
 
 Deficit round robin
 -------------------
@@ -176,25 +204,38 @@ weight and a weight of zero counts as one.
 
 The rules are applied at every decision:
 
-#. When at least one ready queue is entitled, the first such queue after the
-   queue served last is dispatched, counting upward and wrapping from 15 to 0.
+#. When at least one ready queue is entitled, the one with the largest De / Ce
+   is dispatched. Queues with equal ratios are taken in order after the queue
+   served last, counting upward and wrapping from 15 to 0.
 #. When queues are ready but none is entitled, a round is added. Every
    queue, whether it is waiting or not, sets De to min(De, 0) + Ce and Df to
    min(Df, 0) + Cf, so a debt is reduced by one credit and a positive balance
-   is replaced by exactly one credit. A round is applied in the cycle after
-   it is decided, and no queue is chosen in that cycle, so one round is added
-   every second cycle until a ready queue is entitled. The pause keeps the
-   round decision out of the deficit adders.
-#. A dispatch charges the job's ``estimate`` to De and its ``fe_estimate`` to
-   Df. The charge reaches the deficits one cycle after the HARQ response,
-   ahead of the next decision.
-#. When the engine reports the job done, De is corrected by the job's
+   is replaced by exactly one credit.
+#. A dispatch charges the job's scaled estimate (see `Estimate scale`_) to De
+   and its ``fe_estimate`` to Df. The charge reaches the deficits one cycle
+   after the HARQ response, ahead of the next decision.
+#. When the engine reports the job done, De is corrected by the charged
    estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
    used. Loading and readout are not charged. Corrections of both engines in
    one cycle are applied in consecutive cycles, engine 0 first, and each
    reaches the deficit one cycle after it is presented.
 #. A queue that is not waiting has a positive De or Df set to zero. A debt is
    kept and is repaid by the rounds that pass while the queue is idle.
+
+The ratio in rule 1 is compared as a difference of base-2 logarithms, because
+Ce / Cf differ between queues only by the weight. The logarithm of De and of
+w is the position of the highest one followed by the next four bits as the
+fraction, and a negative De counts as zero. Two ratios within about 6% of
+each other can therefore be taken in either order. The keys and their order
+are registered, so the order reflects a deficit two cycles after it changes.
+No queue is chosen in the three cycles after a charge reaches the deficits
+or a round is decided, so every choice sees the latest charge and all rounds.
+One round is added every fourth cycle until a ready queue is entitled.
+
+Serving the largest ratio first lets a heavy queue take several jobs in a row
+where a round robin would give every entitled queue one job per visit. With
+bank and spare limits that hold the heavy queue back, the round robin moved
+the shares toward equal.
 
 A queue that is idle therefore pays off its debt at the pace of a queue that
 is always waiting, and never saves credit for later. A queue that offers no
@@ -203,12 +244,12 @@ while a queue that offers more stays in debt. A queue that floods the shared
 front end with long jobs that decode quickly is held back by Df even while its
 De allows dispatch.
 
-A decision that adds rounds waits two cycles per round, and a queue in debt
+A decision that adds rounds waits four cycles per round, and a queue in debt
 by its largest estimate (11,346 cycles for BG1 at 31 iterations) needs at most
 11,346 / Ce of them. ``quantum_i`` and ``fe_quantum_i`` should therefore be
-1,024 or more, which keeps a decision within 12 rounds (24 cycles). Smaller
+1,024 or more, which keeps a decision within 12 rounds (48 cycles). Smaller
 values are used as written. With a ``quantum_i`` of 16, a weight-1 queue that
-is the only ready queue waits 710 rounds (1,420 cycles) after a job at the
+is the only ready queue waits 710 rounds (2,840 cycles) after a job at the
 iteration cap, and the engines can run empty. No lower limit is enforced,
 because a credit of 1,024 times a weight of 255 is about 90 maximum decodes,
 and shares measured over short windows then follow the weights only
@@ -282,7 +323,10 @@ Measured latency under a flood
 The flood run (``gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks
 2000``) splits the latency of every job at the scheduler's events. The table
 gives the range over the seven weight-1 queues of p50 / p99 of each part, in
-cycles, with the first rules and with the rules above. Arrival to dispatch is
+cycles, with the first rules and with the second rules, which had the sparse
+mark and the engine choice by start time but not the estimate scale, the
+placement margin or the ratio order. The flood run has not been repeated with
+the rules above. Arrival to dispatch is
 split into the time until the job is eligible (posting, descriptor fetch,
 parsing and the LLRs) and the time an eligible job waits for credit. Bank wait
 counts the cycles an eligible job found no bank or output slot, or was held
@@ -293,9 +337,9 @@ for the other engine. Decode is the same in every run (2,386 cycles).
 
    * - part
      - IN, first rules
-     - IN, these rules
+     - IN, second rules
      - LA, first rules
-     - LA, these rules
+     - LA, second rules
    * - arrival to eligible
      - 6,838 to 9,389 / 12,799 to 13,705 (with the credit wait)
      - 784 to 2,573 / 2,629 to 8,538
@@ -334,17 +378,17 @@ for the other engine. Decode is the same in every run (2,386 cycles).
 
 The target is the latency alone (4,198 cycles in IN, 4,213 in LA, at the 99th
 percentile) plus one maximum BG1 decode (2,928 cycles), and it is still
-missed. The waits that the scheduler controls are now short: no eligible
-weight-1 job waits for credit or for a bank, and most wait less than one
-decode from load to start. The remaining tail is in the time until a job is
+missed. With the second rules the waits that the scheduler controls were
+short: no eligible weight-1 job waited for credit or for a bank, and most
+waited less than one decode from load to start. The remaining tail is in the time until a job is
 eligible and in the front-end queue. The weight-1 queues arrive at fixed
 intervals, so queues whose phases are close collide on every arrival, and a
 job whose queue still has an earlier job waiting is not sparse and can be
 passed over for several decodes (the 8,114 and 10,704 cycle waits of queue
 7). With the flooding queue idle (``--no-flood``), the first rules measured a
 p99 of 4,200 to 6,806 cycles in IN and 4,213 to 8,171 in LA, where collisions
-among the weight-1 queues alone exceeded the target, and these rules measure
-4,197 to 6,502 in IN and 4,210 to 7,139 in LA, within the target. Every
+among the weight-1 queues alone exceeded the target, and the second rules
+measured 4,197 to 6,502 in IN and 4,210 to 7,139 in LA, within the target. Every
 weight-1 queue got its weighted share of engine cycles in every run (0.994 to
 1.000 of the demand).
 
@@ -374,12 +418,16 @@ Requests that meet
    * - ``llr_done`` before the job is parsed
      - kept and used when the job becomes the head
    * - several queues ready at one decision
-     - round robin after the queue served last
+     - the largest De / Ce (see `Deficit round robin`_)
    * - ``done`` on both engines in one cycle
      - both banks enter readout, both remaining estimates are cleared, and
        the charge corrections are applied engine 0 first, one per cycle
    * - equal start times on both engines
      - engine 0
+   * - ``done`` of one queue on both engines in one cycle
+     - the scale from engine 1 is kept
+   * - equal De / Ce for several entitled ready queues
+     - the first after the queue served last
    * - a sparse and an older job loaded on one engine at a swap
      - the sparse job starts
    * - a first block parsed in the cycle its queue's last stored job is

@@ -1389,7 +1389,7 @@ int main(int argc, char** argv) {
   }
   Stats total;
   if (early_stop_shares) {
-    // shares with decodes far below their estimates, a known deviation kept as its own target
+    // shares with decodes far below their estimates
     test_weights(seed + 6, total, Mix::kEarlyStop);
     std::printf("unit-sched early-stop shares%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
                 (unsigned long long)total.checks, (unsigned long long)total.mismatches);

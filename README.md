@@ -132,7 +132,7 @@ build unless stated.
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
 | unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_llr_pool` (-24.8 ps setup, -0.26 ps hold after global routing, detailed routing out of memory) and `gdr_harq_mgr` (-420 ps setup, -600 ps hold at its ports after clock-tree synthesis); `gdr_ldpc_core` (LANES=8) and `gdr_out_packer` (LANES=32) without negative slack after clock-tree synthesis, not routed; rate recovery, queue manager and scheduler not laid out (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
-| fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
+| fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds, measured before the ratio order, estimate scale and placement margin of the scheduler and not repeated | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
 | same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
@@ -161,12 +161,14 @@ build unless stated.
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which the test runner reads so they do not fail CI.
 
-1. `top-la-head_stuck` fails (`top-in-head_stuck` passes). A job goes to the
-   engine where it would start first, from the remaining estimate of the
-   running decode. Queue 0's other blocks also carry estimates at the
-   iteration cap but terminate early, so engine 1 looks busier than it is,
-   and one of queue 1's blocks is placed behind the capped decode on engine
-   0. No queue hangs.
+1. The engine choice trusts estimates scaled by each queue's last finished
+   decode (`doc/scheduling.rst`, Estimate scale). A queue whose blocks
+   alternate between early termination and the iteration cap changes its
+   scale with every decode, so its estimates can be off by more than the
+   4,096-cycle placement margin. A job held back by the margin can then
+   reach its bank after the engine has run empty, for at most its own load.
+   No test measures this case. The flood run and `make throughput` were not
+   repeated after the margin was added.
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
    99th-percentile latency target: 8,672 to 19,807 cycles (IN) and 6,956 to
    21,707 (LA) against about 7,130, down from 19,325 to 22,676 before the
@@ -176,18 +178,16 @@ which the test runner reads so they do not fail CI.
    their queue still waits (`doc/scheduling.rst`). With the flooding queue
    idle (`--no-flood`) every queue meets the target. Two design attempts
    were made in this round; the LA figure after the second (transport-block
-   sparse mark) was not measured again.
-3. `unit-sched-early_stop` fails on most seeds. When decodes end far below
-   their estimates, the charge at dispatch keeps a heavy queue in debt until
-   its decodes finish, and the engine shares drift from the weights. At the
-   default seed the weight-4 queue gets 0.248 in IN and 0.268 in LA against
-   0.274 of the reference, inside the 0.03 tolerance, and at seeds 2 to 5 it
-   gets 0.233 to 0.274 against 0.271 to 0.276, failing in five of eight
-   runs. The
-   third design review (R3-1) shows by a cycle model that dispatch round
-   robin over the entitled queues, one spare bank per queue and engine, and
-   rounds that replace a positive balance keep the weights from setting the
-   shares of backlogged queues with unequal jobs; its fix is not built.
+   sparse mark) was not measured again. These figures predate the ratio
+   order, the estimate scale and the placement margin, and the flood run was
+   not repeated with them.
+3. The fix of the third review's R3-1 is built in part. Dispatch takes the
+   entitled queue with the largest De / Ce, compared as base-2 logarithms
+   with four fraction bits, so ratios within about 6% of each other can be
+   served in either order. A round still replaces a positive balance, because
+   the cap of one credit plus the largest estimate widened the spread of the
+   shares in `unit-sched-early_stop`. The first case of R3-1 (two weight-1
+   queues with jobs of 380 and 10,555 cycles) has no test.
 4. The BLER target is missed for BG1 rate 1/3 (gap -0.317 dB) and BG1 rate
    1/2 (-0.262 dB) at 20,000 blocks per point, and met in the other five
    configurations. The fixed-point model reaches 10% BLER at a lower SNR
@@ -268,7 +268,7 @@ which the test runner reads so they do not fail CI.
     of `make coverage-ci`), and `make coverage-ci` is not part of CI because
     its two top-level builds alone took 23 and 28 minutes on the shared
     machine.
-12. The scheduler makes one dispatch or retirement at a time (at least 7
+12. The scheduler makes one dispatch or retirement at a time (at least 8
     cycles plus the HARQ reservation per dispatch, 5 per retirement), and a
     queue whose head has changed is admitted only three cycles later. The
     HARQ manager serializes its table operations. A burst of malformed
