@@ -143,7 +143,7 @@ build unless stated.
 | whole LA netlist at two lanes (488,146 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 19) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist under one top-level test (`retx_qm_e`) | passes | not met: the Verilator build of the netlist was stopped after 26 minutes at 12.8 GB, before the test could run (known issue 19) | `make gatesim-top-la-test` (outside CI) |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.577 / 1.3% | `make throughput` |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1%, eight mixed queues 1.598 / 1.579 / 1.2% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
@@ -167,8 +167,10 @@ which the test runner reads so they do not fail CI.
    scale with every decode, so its estimates can be off by more than the
    4,096-cycle placement margin. A job held back by the margin can then
    reach its bank after the engine has run empty, for at most its own load.
-   No test measures this case. The flood run and `make throughput` were not
-   repeated after the margin was added.
+   No test measures this case, and the flood run was not repeated after the
+   margin was added. `make throughput` was, and the rate-1/3 mix fell from
+   1.838 to 1.829 code blocks per 1,000 cycles (IN) and from 1.841 to 1.827
+   (LA).
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
    99th-percentile latency target: 8,672 to 19,807 cycles (IN) and 6,956 to
    21,707 (LA) against about 7,130, down from 19,325 to 22,676 before the
