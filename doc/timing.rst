@@ -311,14 +311,14 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 99,901
-     - 331
-     - ``u_dwrr.fe_charge_neg_q``
-     - ``u_dwrr.fe_q``
+     - 117,627
+     - 317
+     - ``u_dwrr.engine_q``
+     - ``u_dwrr.engine_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 122,173
-     - 237
+     - 138,680
+     - 212
      - ``g_fetch.u_fetch.pages_q``
      - ``g_fetch.u_fetch.fetch_req_o``
    * - ``gdr_llr_pool``
