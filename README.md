@@ -181,8 +181,11 @@ which the test runner reads so they do not fail CI.
    idle (`--no-flood`) every queue meets the target. Two design attempts
    were made in this round; the LA figure after the second (transport-block
    sparse mark) was not measured again. These figures predate the ratio
-   order, the estimate scale and the placement margin, and the flood run was
-   not repeated with them.
+   order, the estimate scale and the placement margin, and the 2,000-block
+   flood run was not repeated with them. With them `top-in-fair` gives a
+   weight-1 p99 of 6,750 to 10,111 cycles and `top-la-fair` 6,919 to 10,668,
+   as before within one cycle, and every weight-1 queue gets all of its
+   demand.
 3. The fix of the third review's R3-1 is built in part. Dispatch takes the
    entitled queue with the largest De / Ce, compared as base-2 logarithms
    with four fraction bits, so ratios within about 6% of each other can be
