@@ -41,7 +41,8 @@ that test has run on the design as it stands and what it showed.
        entry.
      - ``unit-sched`` (slot limit and reserve rule), ``unit-queue_mgr``
        (completion ring full)
-     - passes; ``top-*-head_stuck`` fails (README known issues)
+     - passes; ``top-*-head_stuck`` passes in both builds since jobs are
+       held back rather than placed far behind their load
    * - DR-3
      - BG1 Zc 384: rv0 writes pages 0 to 3, rv3 writes pages 8 and 9; pages 4
        to 7 were allocated but never written and the next rv2 combined them.
