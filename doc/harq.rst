@@ -32,9 +32,9 @@ second AXI4 master in the LA build (``gdr_harq_axi``).
    * - ``gdr_harq_ahead``
      - prefetch ahead of dispatch (LA): entries and their steps
    * - ``gdr_harq_ahead_pick``
-     - job table and round-robin pick of the prefetch ahead
-   * - ``gdr_harq_ahead_share``
-     - per-queue share of the prefetch buffer
+     - job table and pick in expected dispatch order
+   * - ``gdr_harq_ahead_order``
+     - pick order of the entries and the choice of the next entry to stage
    * - ``gdr_harq_ahead_buf``
      - prefetch buffer pages, their occupancy and their stream to the front
        end
@@ -230,7 +230,7 @@ issued, which is longer than the front end needs for a short retransmission.
 The manager therefore reads the stored soft bits of the next jobs of each busy
 queue before they are dispatched, into an on-chip prefetch buffer
 (``gdr_harq_ahead``, with the job order in ``gdr_harq_ahead_pick``, the
-per-queue share in ``gdr_harq_ahead_share`` and the buffer pages and their
+entry order in ``gdr_harq_ahead_order`` and the buffer pages and their
 stream in ``gdr_harq_ahead_buf``). When such a job is dispatched, its prefetch data is sent
 to the front end from the buffer instead of from the card memory. The
 ``pf_*`` channel, its header and its order are the same in both cases. The IN
@@ -245,8 +245,31 @@ flush may skip the ring slots of descriptors the flush dropped. The queue has
 no job in the table then, and its order restarts at that job's slot, as in
 the scheduler. The manager keeps the requests of the jobs
 still in the scheduler in a table indexed by job identity, so none is lost
-while the buffer is full, and picks jobs from it round robin over queues, the
-oldest job of a queue first.
+while the buffer is full, and picks jobs from it in the order in which the
+deficit rules are expected to dispatch them, the oldest job of a queue first.
+
+The scheduler presents the engine deficit De of every queue on
+``ahead_deficit_i`` (:doc:`scheduling`, Deficit round robin), and every job
+is reported on ``ahead_*`` and ``gone_*`` with its ``estimate``. For each
+queue q the manager keeps X(q), the sum of the estimates of the jobs of q that
+have been picked and are still in the scheduler. A job's estimate is added
+when the job is picked and subtracted when it is reported on ``gone_*``,
+close to the cycle in which the scheduler charges it to De, so De(q) - X(q)
+barely moves when a picked job is dispatched. The next job is picked from the
+queue with the largest De(q) - X(q) among the queues that have a job not yet
+picked, fewer than ``AHEAD_PER_QUEUE`` entries and ``flush_active_i`` low.
+Equal values go to the first such queue after the queue picked last, counting
+upward and wrapping from 15 to 0. With every queue backlogged the picks then
+follow the weights in the same proportion as dispatch. The deficit rules
+serve the entitled queues round robin, so a queue that has just repaid its
+debt can be dispatched before a queue with a larger De. Its job is then picked
+late and may read the card memory at dispatch.
+
+The values are registered and their largest is found in two register
+stages, so a pick uses deficits up to four cycles old and is made at most
+once in five cycles. Jobs are dispatched hundreds of cycles apart, so this
+does not limit the lookahead. A job without ``harq_en`` is picked as any
+other, because its estimate is charged at dispatch.
 
 A picked job gets an entry when an entry is free and its queue holds fewer
 than ``AHEAD_PER_QUEUE`` entries. A job without ``harq_en`` gets none, and
@@ -262,30 +285,24 @@ these steps, one entry at a time in pick order:
    geometry match, the code block k is below S and at least one of its pages
    is written. The chain is walked to block k as for a reservation, and the
    page numbers and written flags are recorded.
-3. When the buffer has a free page for every written page of the block and
-   the queue's share allows them (see below), those pages are taken and one
-   read of 64 words is issued for each, in page-slot order. The reads share
+3. When the buffer has a free page for every written page of the block,
+   those pages are taken and one read of 64 words is issued for each, in
+   page-slot order. The reads share
    the back end with the reads of dispatched jobs, which go first.
 
-Dispatch follows the queue weights and the picks do not, so the pages a
-queue may hold in the buffer are limited to its weight's share. Queue q,
-holding H pages, may take P more only when H is zero or
-(H + P) W <= 24 w(q), where w(q) is its weight and W the sum of the weights
-of the busy queues (a weight of zero counts as one). A queue is busy while it
-has jobs in the scheduler not yet picked, entries, or buffer pages. A queue
-that holds no pages may therefore always read one job ahead. Pages of bound
-entries count until they are sent. With weights 4 and 1 and two busy queues,
-the weight-4 queue may hold 19 pages and the weight-1 queue 4.
+The buffer pages are not divided among the queues. Picks follow dispatch,
+so the pages go to the next jobs to be dispatched, whatever their queues.
 
-An entry that must wait in step 1, or finds too few free pages or too small a
-share in step 3, is put back behind the entries picked after it and tries
-again in its new turn. An entry put back in step 1 has made no lookup yet and
-starts again at step 1. One put back in step 3 keeps its lookup result and
-tries step 3 again. A retransmission posted before the previous one has
-completed, or a large block, therefore never stops the entries behind it. An
-entry stays in the order only while another entry is waiting, and otherwise
-waits in place. Only the lookup of step 2, a few cycles long, holds back the
-entries picked after it.
+An entry that must wait in step 1, or finds too few free pages in step 3, is
+set aside, and the entry next in pick order is staged. Whenever buffer pages
+are freed, and whenever every staged entry has been set aside, staging starts
+again from the entry earliest in pick order. Freed pages therefore go to the
+earliest entry in pick order whose block fits. An entry set aside in step 1
+has made no lookup yet and starts again at step 1. One set aside in step 3
+keeps its lookup result and tries step 3 again. A retransmission posted before
+the previous one has completed, or a large block, therefore never stops the
+entries behind it. Only the lookup of step 2, a few cycles long, holds back
+the entries picked after it.
 
 When the scheduler reserves the job, the entry is bound to the job's context
 if it is still valid, has taken its pages and issued every read, and the
@@ -366,9 +383,10 @@ dispatch plus the job whose pages are being sent.
      - 24 (pages of the job being sent are freed as it is sent)
 
 ``PREFETCH_PAGES`` is 24 (1,536 words of 252 bits), with 8 entries
-(``AHEAD_ENTRIES``) and at most 4 per queue (``AHEAD_PER_QUEUE``). Two busy
-queues of equal weight can each keep the three jobs of the first row ahead,
-and unequal weights divide the pages by the share rule above.
+(``AHEAD_ENTRIES``) and at most 4 unbound entries per queue
+(``AHEAD_PER_QUEUE``). In pick order the buffer holds the job being sent and
+the jobs dispatched after it, five of the first row or two of the second,
+except that a single busy queue keeps at most four jobs ahead.
 
 Observing a prefetch
 ~~~~~~~~~~~~~~~~~~~~
@@ -592,8 +610,8 @@ Manager limits
      - 16,383 pages (the 14-bit ``Q_HARQ_QUOTA``); at or above the usable
        page count, only the free pages limit the queue
    * - prefetch buffer (LA)
-     - 24 pages of 64 words, 8 entries, at most 4 per queue and a
-       queue's weight share of the pages
+     - 24 pages of 64 words, 8 entries, at most 4 unbound entries per
+       queue
 
 Storage back end
 ----------------
@@ -735,24 +753,29 @@ its job and then raises ``flush_active_i`` of its queue. The header must carry
 a zero mask while the 4 pages stay held, the next entry must take 4 other
 pages and be served from the buffer with correct data, and the buffer must
 return to zero pages once the reads of the dropped entry are back. A third
-directed case gives queue 11 weight 8 and queue 10 weight 1, holds the
-reservations and posts four 4-page retransmissions on each. The buffer must
-reach 20 pages (16 for queue 11, one job for queue 10, whose share is 2.7
-pages) and stay at 20 for 2,000 cycles, where round-robin picks alone fill all
-24. A fourth directed case withholds the write-back of rv2 of a 4-page block of
-queue 4 after its reservation, holds the reservations, and posts rv3 of the
-same block and then four 4-page retransmissions on queue 12. rv3 waits in step
-1, and the buffer must still reach 12 pages (queue 12's share with two busy
-queues of equal weight) within 3,000 cycles. Once the write-back and the
-reservations resume, at least three of queue 12's jobs must be served from the
-buffer, counted on ``ahead_hit_o`` by the job whose header was sent last.
-Read errors are not injected in this part, because the testbench cannot
+directed case sets the deficits of queues 9, 10 and 11 to 8,000, -500 and
+-2,800, gives every job an estimate of 1,000, holds the reservations and posts
+four retransmissions on each queue, of 1, 2 and 4 pages. By the pick rule
+queue 9 takes four entries, queue 10 three and queue 11 one, so the buffer
+must reach 14 pages and stay there for 2,000 cycles (round-robin picks would
+hold 17), every queue must have an entry with reads issued, and at least 8
+jobs must be served from the buffer once reservations resume. A fourth
+directed case withholds the write-back of rv2 of a 4-page block of queue 4
+after its reservation, holds the reservations, and posts rv3 of the same block
+and then four 4-page retransmissions on queue 12. rv3 waits in step 1, and the
+buffer must still reach 16 pages (queue 12's four entries) within 3,000
+cycles. Once the write-back and the reservations resume, all four of queue
+12's jobs must be served from the buffer, counted on ``ahead_hit_o`` by the
+job whose header was sent last. The random traffic of this part moves the
+deficits of its queues every 500 cycles on average, and the estimates of its
+jobs differ. Read errors are not injected in this part, because the testbench cannot
 tell which job a read ahead of dispatch belongs to. Assertions in
 ``gdr_harq_ahead`` and its units check that every buffer page is free or held
 by exactly one entry, that returned words land only in pages held by an entry
 with reads outstanding, that a page is sent only after all its words have returned, that
-the pages counted per queue for the shares match the pages its entries hold,
-and the stability of the data channel under backpressure.
+the entries counted per queue match the entries held, that the picked
+estimates of a queue never fall below zero, and the stability of the data
+channel under backpressure.
 
 ``make unit-harq_backend`` runs the SRAM back end at 128 and 1,024 pages and
 the AXI back end against a C++ AXI slave with latency up to 400 cycles,

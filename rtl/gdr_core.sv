@@ -166,6 +166,7 @@ module gdr_core
   // harq prefetch ahead of dispatch; the status nets have no reader in the design and are
   // probed by the top-level tests
   gdr_harq_req_t                  harq_ahead;
+  logic signed [gdr_sched_pkg::DEFICIT_W-1:0] sched_deficit[NUM_QUEUES];
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0]          harq_prefetch_pending;
   logic [HARQ_PAGE_W:0]           harq_prefetch_pages;
@@ -415,7 +416,8 @@ module gdr_core
     .bank_free_valid_i  (bank_free_valid),
     .bank_free_i        (bank_free),
     .slot_free_valid_i  (slot_free_valid),
-    .slot_free_i        (slot_free)
+    .slot_free_i        (slot_free),
+    .deficit_o          (sched_deficit)
   );
 
   // llr pool
@@ -523,8 +525,11 @@ module gdr_core
     .free_pages_o      (free_pages),
     .ahead_valid_i     (job_valid && job_ready),
     .ahead_i           (harq_ahead),
+    .ahead_estimate_i  (job.estimate),
     .gone_valid_i      (register_valid && register_ready),
     .gone_jid_i        (register_job.job.jid),
+    .gone_estimate_i   (register_job.job.estimate),
+    .ahead_deficit_i   (sched_deficit),
     .ahead_pending_o   (harq_prefetch_pending),
     .ahead_pages_o     (harq_prefetch_pages),
     .ahead_hit_o       (harq_prefetch_hit),

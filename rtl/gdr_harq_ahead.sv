@@ -2,6 +2,7 @@
 
 module gdr_harq_ahead
   import gdr_pkg::*;
+  import gdr_sched_pkg::DEFICIT_W;
 #(
     parameter  int unsigned NUM_CTX   = 16,
     parameter  int unsigned PAGES     = 24,
@@ -10,19 +11,21 @@ module gdr_harq_ahead
     localparam int unsigned CTX_W     = $clog2(NUM_CTX),
     localparam int unsigned BUF_W     = $clog2(PAGES)
 ) (
-    input logic                       clk_i,
+    input logic                         clk_i,
     // the assertion macros sample rst_ni in disable iff, which verilator counts as a sync use
     /* verilator lint_off SYNCASYNCNET */
-    input logic                       rst_ni,
+    input logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic [NUM_QUEUES-1:0]      flush_active_i,
-    input logic [NUM_QUEUES-1:0][7:0] weight_i,
+    input logic        [NUM_QUEUES-1:0] flush_active_i,
+    input logic signed [ DEFICIT_W-1:0] deficit_i     [NUM_QUEUES],
 
     // jobs entering and leaving the scheduler, in ring order per queue
-    input logic          accept_valid_i,
-    input gdr_harq_req_t accept_i,
-    input logic          gone_valid_i,
-    input gdr_jid_t      gone_jid_i,
+    input logic                        accept_valid_i,
+    input gdr_harq_req_t               accept_i,
+    input logic          [CYCLE_W-1:0] accept_estimate_i,
+    input logic                        gone_valid_i,
+    input gdr_jid_t                    gone_jid_i,
+    input logic          [CYCLE_W-1:0] gone_estimate_i,
 
     // no job in flight writes the code block of the staged entry
     output logic [QUEUE_W-1:0] wait_queue_o,
@@ -110,27 +113,17 @@ module gdr_harq_ahead
   logic [ENT_W-1:0] open_ent;
   logic alloc;
   gdr_harq_req_t hint;
-  logic [NUM_QUEUES-1:0] queue_busy;
   logic [NUM_QUEUES-1:0][ENT_W:0] queue_count;
   logic [ENT_W:0] queue_entries[NUM_QUEUES];
   logic [ENTRIES-1:0] bound_now;
   logic free_unbound;
 
   // order of staging
-  logic order_push_ready;
   logic order_valid;
   logic order_pop;
   logic [ENT_W-1:0] order_ent;
-  logic order_push;
-  logic [ENT_W-1:0] order_push_ent;
   logic pass;
-
-  // share of the buffer
-  logic [QUEUE_W-1:0] stage_queue;
-  logic share_decided;
-  logic share_ok;
   logic fits;
-  logic [NUM_QUEUES-1:0][BUF_W:0] queue_held;
 
   // page reads
   logic [CB_PAGE_W-1:0] issue_slot;
@@ -145,7 +138,6 @@ module gdr_harq_ahead
   logic [ENTRIES-1:0] done_map;
   logic release_valid;
   logic [ENT_W-1:0] release_ent;
-  logic [CB_PAGE_W:0] release_pages;
   logic [PAGES-1:0] held[ENTRIES];
 
   // bound entry of the job at the head of the prefetch order
@@ -175,41 +167,39 @@ module gdr_harq_ahead
       .ENTRIES  (ENTRIES),
       .PER_QUEUE(PER_QUEUE)
   ) u_pick (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_active_i(flush_active_i),
-      .accept_valid_i(accept_valid_i),
-      .accept_i      (accept_i),
-      .gone_valid_i  (gone_valid_i),
-      .gone_jid_i    (gone_jid_i),
-      .room_i        (open_valid && order_push_ready),
-      .bind_valid_i  (bound_now != '0),
-      .bind_queue_i  (res_i.jid.queue),
-      .free_valid_i  (free_unbound),
-      .free_queue_i  (req_q[release_ent].jid.queue),
-      .alloc_o       (alloc),
-      .hint_o        (hint),
-      .busy_o        (queue_busy),
-      .count_o       (queue_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_active_i   (flush_active_i),
+      .deficit_i        (deficit_i),
+      .accept_valid_i   (accept_valid_i),
+      .accept_i         (accept_i),
+      .accept_estimate_i(accept_estimate_i),
+      .gone_valid_i     (gone_valid_i),
+      .gone_jid_i       (gone_jid_i),
+      .gone_estimate_i  (gone_estimate_i),
+      .room_i           (open_valid),
+      .bind_valid_i     (bound_now != '0),
+      .bind_queue_i     (res_i.jid.queue),
+      .free_valid_i     (free_unbound),
+      .free_queue_i     (req_q[release_ent].jid.queue),
+      .alloc_o          (alloc),
+      .hint_o           (hint),
+      .count_o          (queue_count)
   );
 
-  gdr_fifo #(
-      .WIDTH(ENT_W),
-      .DEPTH(ENTRIES)
+  gdr_harq_ahead_order #(
+      .ENTRIES(ENTRIES)
   ) u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(order_push),
-      .push_ready_o(order_push_ready),
-      .push_data_i (order_push_ent),
-      .pop_valid_o (order_valid),
-      .pop_ready_i (order_pop),
-      .pop_data_o  (order_ent),
-      // occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_i    (alloc),
+      .alloc_ent_i(open_ent),
+      .pass_i     (pass),
+      .pass_ent_i (stage_q),
+      .restart_i  (page_sent || release_valid),
+      .valid_o    (order_valid),
+      .pop_i      (order_pop),
+      .ent_o      (order_ent)
   );
 
   // lowest written page not yet issued
@@ -226,39 +216,13 @@ module gdr_harq_ahead
     end
   end
 
-  assign stage_queue = req_q[stage_q].jid.queue;
+  assign fits = free_count >= (BUF_W + 1)'(need);
 
-  gdr_harq_ahead_share #(
-      .PAGES(PAGES)
-  ) u_share (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .weight_i       (weight_i),
-      .busy_i         (queue_busy),
-      .alloc_i        (state_q == ST_ALLOC),
-      .stage_queue_i  (stage_queue),
-      .need_i         (need),
-      .take_i         (issue),
-      .sent_valid_i   (page_sent),
-      .sent_queue_i   (req_q[stream_ent].jid.queue),
-      .release_valid_i(release_valid),
-      .release_queue_i(req_q[release_ent].jid.queue),
-      .release_pages_i(release_pages),
-      .held_i         (queue_held),
-      .decided_o      (share_decided),
-      .share_ok_o     (share_ok)
-  );
-
-  assign fits = share_decided && share_ok && (free_count >= (BUF_W + 1)'(need));
-
-  // An entry that waits for an earlier write-back of its block, or for buffer pages, goes behind
-  // the entries picked after it, so it never holds them back. One passed in the allocation step
-  // keeps its lookup and is not peeked again.
-  assign pass = !discard_q[stage_q] && order_valid && !alloc
-             && (((state_q == ST_WAIT) && wait_i)
-                 || ((state_q == ST_ALLOC) && share_decided && !fits));
-  assign order_push = alloc || pass;
-  assign order_push_ent = alloc ? open_ent : stage_q;
+  // An entry that waits for an earlier write-back of its block, or for buffer pages, is set aside
+  // while another entry is queued, so it never holds back the entries picked after it. One set
+  // aside in the allocation step keeps its lookup and is not peeked again.
+  assign pass = !discard_q[stage_q] && order_valid
+             && (((state_q == ST_WAIT) && wait_i) || ((state_q == ST_ALLOC) && !fits));
   assign order_pop = (state_q == ST_IDLE) && order_valid;
   assign wait_queue_o = req_q[stage_q].jid.queue;
   assign wait_proc_o = req_q[stage_q].proc;
@@ -459,7 +423,6 @@ module gdr_harq_ahead
       .free_count_o   (free_count),
       .release_valid_i(release_valid),
       .release_ent_i  (release_ent),
-      .release_pages_o(release_pages),
       .ret_valid_i    (ret_valid_i),
       .ret_buf_i      (ret_buf_i),
       .ret_data_i     (ret_data_i),
@@ -493,20 +456,14 @@ module gdr_harq_ahead
     end
   end
 
-  // unbound entries and held pages per queue, as the counts in the pick and share units see them
+  // unbound entries per queue, as the count in the pick unit sees them
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queue_entries[queue] = '0;
-      queue_held[queue] = '0;
     end
     for (int ent = 0; ent < ENTRIES; ent++) begin
       if (valid_q[ent] && !bound_q[ent]) begin
         queue_entries[req_q[ent].jid.queue] = queue_entries[req_q[ent].jid.queue] + 1'b1;
-      end
-      for (int page = 0; page < PAGES; page++) begin
-        if (held[ent][page]) begin
-          queue_held[req_q[ent].jid.queue] = queue_held[req_q[ent].jid.queue] + 1'b1;
-        end
       end
     end
   end
@@ -522,7 +479,6 @@ module gdr_harq_ahead
   `GDR_ASSERT(take_on_bound, take_i |-> job_bound_o)
   `GDR_ASSERT(one_bound_per_job, $countones(job_map) <= 1)
   `GDR_ASSERT(peek_result_staged, peek_done_i |-> (state_q == ST_PEEK))
-  `GDR_ASSERT(pass_has_room, pass |-> order_push_ready)
   `GDR_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
 
 endmodule

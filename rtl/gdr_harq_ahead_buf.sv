@@ -19,9 +19,8 @@ module gdr_harq_ahead_buf
     output logic [      BUF_W:0] free_count_o,
 
     // entry freed with the pages it still holds
-    input  logic               release_valid_i,
-    input  logic [  ENT_W-1:0] release_ent_i,
-    output logic [CB_PAGE_W:0] release_pages_o,
+    input logic             release_valid_i,
+    input logic [ENT_W-1:0] release_ent_i,
 
     // words returned by the back end
     input  logic              ret_valid_i,
@@ -90,10 +89,6 @@ module gdr_harq_ahead_buf
         free_page_o = BUF_W'(page);
       end
       free_count_o = free_count_o + (BUF_W + 1)'(free_map_q[page]);
-    end
-    release_pages_o = '0;
-    for (int page = 0; page < PAGES; page++) begin
-      release_pages_o = release_pages_o + (CB_PAGE_W + 1)'(held_q[release_ent_i][page]);
     end
   end
 

@@ -2,6 +2,7 @@
 
 module gdr_harq_mgr
   import gdr_pkg::*;
+  import gdr_sched_pkg::DEFICIT_W;
 #(
     parameter int unsigned PAGE_COUNT = 1024,
     parameter int unsigned NUM_CTX = 16,
@@ -23,11 +24,14 @@ module gdr_harq_mgr
     output logic           [NUM_QUEUES-1:0] harq_idle_o,
     output logic           [ HARQ_PAGE_W:0] free_pages_o,
 
-    // jobs entering and leaving the scheduler
+    // jobs entering and leaving the scheduler, and its engine deficits
     input  logic                           ahead_valid_i,
     input  gdr_harq_req_t                  ahead_i,
+    input  logic          [   CYCLE_W-1:0] ahead_estimate_i,
     input  logic                           gone_valid_i,
     input  gdr_jid_t                       gone_jid_i,
+    input  logic          [   CYCLE_W-1:0] gone_estimate_i,
+    input  logic signed   [ DEFICIT_W-1:0] ahead_deficit_i [NUM_QUEUES],
     output logic          [NUM_QUEUES-1:0] ahead_pending_o,
     output logic          [ HARQ_PAGE_W:0] ahead_pages_o,
     output logic                           ahead_hit_o,
@@ -80,7 +84,6 @@ module gdr_harq_mgr
   localparam int unsigned BUF_W = (PREFETCH_PAGES > 1) ? $clog2(PREFETCH_PAGES) : 1;
 
   logic [HARQ_PAGE_W:0] quota[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0][7:0] weight;
 
   // job table
   logic [NUM_CTX-1:0] ctx_valid;
@@ -195,8 +198,7 @@ module gdr_harq_mgr
   logic ack_error;
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_quota
-    assign quota[queue]  = queue_cfg_i[queue].harq_quota;
-    assign weight[queue] = queue_cfg_i[queue].weight;
+    assign quota[queue] = queue_cfg_i[queue].harq_quota;
   end
 
   gdr_harq_alloc #(
@@ -507,11 +509,13 @@ module gdr_harq_mgr
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .flush_active_i   (flush_active_i),
-        .weight_i         (weight),
+        .deficit_i        (ahead_deficit_i),
         .accept_valid_i   (ahead_valid_i),
         .accept_i         (ahead_i),
+        .accept_estimate_i(ahead_estimate_i),
         .gone_valid_i     (gone_valid_i),
         .gone_jid_i       (gone_jid_i),
+        .gone_estimate_i  (gone_estimate_i),
         .wait_queue_o     (ahead_wait_queue),
         .wait_proc_o      (ahead_wait_proc),
         .wait_cb_o        (ahead_wait_cb),
@@ -558,8 +562,14 @@ module gdr_harq_mgr
     end
   end else begin : g_no_ahead
     logic unused_ahead;
+    logic [NUM_QUEUES-1:0] unused_deficit;
 
-    assign unused_ahead = ^{ahead_valid_i, ahead_i, gone_valid_i, gone_jid_i, ahead_wait, detach, weight,
+    for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_unused_deficit
+      assign unused_deficit[queue] = ^ahead_deficit_i[queue];
+    end
+
+    assign unused_ahead = ^{ahead_valid_i, ahead_i, ahead_estimate_i, gone_valid_i, gone_jid_i,
+                            gone_estimate_i, ahead_wait, detach,
                             peek_ready, peek_page_valid, peek_done, peek_written,
                             ahead_rd_ready, ahead_ret_valid, ahead_ret_buf, ahead_take,
                             ahead_drop, ahead_data_ready};

@@ -16,7 +16,7 @@ rtl/gdr_fifo.sv
 rtl/gdr_harq_ahead.sv
 rtl/gdr_harq_ahead_buf.sv
 rtl/gdr_harq_ahead_pick.sv
-rtl/gdr_harq_ahead_share.sv
+rtl/gdr_harq_ahead_order.sv
 rtl/gdr_harq_alloc.sv
 rtl/gdr_harq_chain.sv
 rtl/gdr_harq_cols.sv

@@ -62,7 +62,10 @@ module gdr_sched
     input  logic                           bank_free_valid_i[NUM_ENGINES],
     input  logic          [    BANK_W-1:0] bank_free_i      [NUM_ENGINES],
     input  logic                           slot_free_valid_i,
-    input  logic          [OUT_SLOT_W-1:0] slot_free_i
+    input  logic          [OUT_SLOT_W-1:0] slot_free_i,
+
+    // engine deficits, for the HARQ prefetch ahead of dispatch
+    output logic signed [DEFICIT_W-1:0] deficit_o[NUM_QUEUES]
 );
 
   localparam int unsigned JOBS = NUM_QUEUES * RING_SLOTS;
@@ -400,6 +403,8 @@ module gdr_sched
       .correct_cycles_i  (correct_cycles),
       .deficit_o         (deficit)
   );
+
+  assign deficit_o = deficit;
 
   gdr_sched_admit u_admit (
       .clk_i                (clk_i),

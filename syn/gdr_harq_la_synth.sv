@@ -2,6 +2,7 @@
 // the look-aside top, so the paths between them are timed
 module gdr_harq_la_synth
   import gdr_pkg::*;
+  import gdr_sched_pkg::DEFICIT_W;
 #(
     parameter int unsigned PAGE_COUNT = 8192,
     parameter int unsigned PREFETCH_PAGES = 24
@@ -19,8 +20,11 @@ module gdr_harq_la_synth
 
     input  logic                           ahead_valid_i,
     input  gdr_harq_req_t                  ahead_i,
+    input  logic          [   CYCLE_W-1:0] ahead_estimate_i,
     input  logic                           gone_valid_i,
     input  gdr_jid_t                       gone_jid_i,
+    input  logic          [   CYCLE_W-1:0] gone_estimate_i,
+    input  logic signed   [ DEFICIT_W-1:0] ahead_deficit_i [NUM_QUEUES],
     output logic          [NUM_QUEUES-1:0] ahead_pending_o,
     output logic          [ HARQ_PAGE_W:0] ahead_pages_o,
     output logic                           ahead_hit_o,
@@ -114,8 +118,11 @@ module gdr_harq_la_synth
       .free_pages_o      (free_pages_o),
       .ahead_valid_i     (ahead_valid_i),
       .ahead_i           (ahead_i),
+      .ahead_estimate_i  (ahead_estimate_i),
       .gone_valid_i      (gone_valid_i),
       .gone_jid_i        (gone_jid_i),
+      .gone_estimate_i   (gone_estimate_i),
+      .ahead_deficit_i   (ahead_deficit_i),
       .ahead_pending_o   (ahead_pending_o),
       .ahead_pages_o     (ahead_pages_o),
       .ahead_hit_o       (ahead_hit_o),

@@ -214,7 +214,12 @@ class Bench {
   uint64_t ahead_hits(int queue) const { return ahead_queue_hits_[queue]; }
 
   void set_quota(int queue, int pages) { quota_[queue] = pages; }
-  void set_weight(int queue, int weight) { weight_[queue] = weight; }
+  // the scheduler's engine deficit of a queue, and one estimate for every job (0: by job)
+  void set_deficit(int queue, int32_t deficit) { deficit_[queue] = deficit; }
+  void clear_deficits() {
+    for (int q = 0; q < kQueues; ++q) deficit_[q] = 0;
+  }
+  void set_estimate(int estimate) { fixed_estimate_ = estimate; }
   // the scheduler makes no reservation while held; jobs are still reported as they enter it
   void hold_reservations(bool on) { hold_res_ = on; }
   // a queue flush in progress; jobs already reserved on the queue store nothing
@@ -233,6 +238,7 @@ class Bench {
     return jobs_[id].hdr_seen;
   }
   uint64_t ahead_pages() const { return top_->ahead_pages_o; }
+  uint32_t ahead_pending() const { return top_->ahead_pending_o; }
   bool wait_ahead_pages(uint64_t pages, int limit) {
     int guard = 0;
     while (top_->ahead_pages_o != pages && guard++ < limit) step();
@@ -425,7 +431,8 @@ class Bench {
   Knobs knobs_;
   uint64_t cycle_ = 0;
   int quota_[kQueues] = {};
-  int weight_[kQueues] = {};
+  int32_t deficit_[kQueues] = {};
+  int fixed_estimate_ = 0;
 
   std::vector<Job> jobs_;
   std::vector<Tx> txs_;
@@ -476,6 +483,8 @@ class Bench {
   uint64_t walk_detach_meetings_ = 0, charge_release_meetings_ = 0, last_slot_meetings_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  // the decode estimate a job carries on ahead_* and gone_*
+  int estimate_of(const Job& j) const { return fixed_estimate_ ? fixed_estimate_ : 600 + 40 * j.pages + 10 * (j.slot % 4); }
   int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
 
   void clear_state() {
@@ -565,7 +574,7 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) {
       for (int w = 0; w < 7; ++w) top_->queue_cfg_i[q][w] = 0;
       set_bits(top_->queue_cfg_i[q], 183, 13, quota_[q]);
-      set_bits(top_->queue_cfg_i[q], 197, 8, weight_[q]);
+      top_->ahead_deficit_i[q] = static_cast<uint32_t>(deficit_[q]);
     }
   }
 
@@ -654,6 +663,8 @@ class Bench {
   // stimulus
   void drive_stimulus() {
     if (!knobs_.random_traffic) return;
+    // the scheduler's deficits move, so the pick order changes under the traffic
+    if (ahead_ && chance(0.002)) deficit_[pick(0, knobs_.queues - 1)] = pick(-40000, 40000);
     for (int q = 0; q < knobs_.queues; ++q) {
       for (int p = 0; p < knobs_.procs; ++p) {
         Driver& d = drivers_[q][p];
@@ -774,11 +785,13 @@ class Bench {
       Req r{j.queue, j.slot, j.proc, j.cb, j.ndi, j.harq_en, j.bg, j.zc, j.ncb, j.pages};
       top_->ahead_valid_i = 1;
       top_->ahead_i = r.pack();
+      top_->ahead_estimate_i = estimate_of(j);
     }
     if (!gone_fifo_.empty()) {
       const Job& j = jobs_[gone_fifo_.front()];
       top_->gone_valid_i = 1;
       top_->gone_jid_i = (j.queue << 5) | j.slot;
+      top_->gone_estimate_i = estimate_of(j);
     }
 
     // front end
@@ -1610,54 +1623,66 @@ int main(int argc, char** argv) {
   }
   bench.flush_all();
 
-  // Each queue holds at most its weight's share of the buffer pages, but always one job. With
-  // weights 8 and 1 and both queues busy, queue 11 (weight 8) takes four 4-page jobs (16 pages,
-  // below its share of 21) and queue 10 (weight 1, a share of 2.7 pages) one job, so the buffer
-  // holds 20 pages where round-robin picks alone filled all 24.
+  // Picks go to the queue with the largest deficit less the estimates of its picked jobs, ties
+  // round robin. Queues 9, 10 and 11 have deficits of 8,000, -500 and -2,800, every estimate is
+  // 1,000, and each queue posts four retransmissions, of 1, 2 and 4 pages, while reservations are
+  // held. Queue 9 is picked four times (8,000 down to 5,000) up to its limit of four entries, queue
+  // 10 three times (-500, -1,500 and -2,500, each above -2,800) and queue 11 once (-2,800 above
+  // -3,500), which fills the eight entries with 4 + 6 + 4 = 14 pages. Round-robin picks would read
+  // three, three and two jobs (17 pages).
   {
     Knobs directed = calm;
     directed.random_traffic = false;
     bench.run(0, directed);
-    bench.set_weight(10, 1);
-    bench.set_weight(11, 8);
-    int ncb = 4 * kPageLlrs;
+    bench.clear_deficits();
+    const int sizes[3] = {1, 2, 4};
     std::vector<int> first;
-    for (int proc = 1; proc <= 4; ++proc) {
-      first.push_back(bench.post_tx(10, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
-      first.push_back(bench.post_tx(11, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    for (int k = 0; k < 3; ++k) {
+      std::vector<int> slots;
+      for (int s = 0; s < sizes[k]; ++s) slots.push_back(s);
+      for (int proc = 1; proc <= 4; ++proc)
+        first.push_back(bench.post_tx(9 + k, proc, 1, 384, sizes[k] * kPageLlrs, {slots}, {}, false));
     }
     for (int t : first) bench.wait_tx(t, 40000);
     bench.run(200, directed);
     bench.hold_reservations(true);
+    bench.set_estimate(1000);
+    bench.set_deficit(9, 8000);
+    bench.set_deficit(10, -500);
+    bench.set_deficit(11, -2800);
+    bench.run(10, directed);
     uint64_t hits = bench.ahead_hits();
     std::vector<int> retx;
-    for (int queue : {11, 10}) {
+    for (int k = 0; k < 3; ++k) {
+      std::vector<int> slots;
+      for (int s = 0; s < sizes[k]; ++s) slots.push_back(s);
       for (int proc = 1; proc <= 4; ++proc)
-        retx.push_back(bench.post_tx(queue, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+        retx.push_back(bench.post_tx(9 + k, proc, 1, 384, sizes[k] * kPageLlrs, {slots}, {}, false));
     }
-    bench.stats.expect(bench.wait_ahead_pages(20, 3000), "weighted shares read ahead", bench.cycle(),
+    bench.stats.expect(bench.wait_ahead_pages(14, 3000), "picks in deficit order read ahead", bench.cycle(),
                        static_cast<long>(bench.ahead_pages()));
     uint64_t most = 0;
     for (int i = 0; i < 2000; ++i) {
       bench.run(1, directed);
       most = std::max<uint64_t>(most, bench.ahead_pages());
     }
-    bench.stats.expect(most == 20, "buffer pages held within the weighted shares", bench.cycle(),
-                       static_cast<long>(most));
+    bench.stats.expect(most == 14, "entries filled in deficit order", bench.cycle(), static_cast<long>(most));
+    bench.stats.expect(bench.ahead_pending() == 0xe00, "every queue of the case reads ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pending()));
     bench.hold_reservations(false);
     for (int t : retx) bench.wait_tx(t, 40000);
-    bench.stats.expect(bench.ahead_hits() >= hits + 5, "weighted read-ahead served from the buffer", bench.cycle(),
-                       static_cast<long>(bench.ahead_hits() - hits));
-    bench.set_weight(10, 0);
-    bench.set_weight(11, 0);
+    bench.stats.expect(bench.ahead_hits() >= hits + 8, "deficit-order read-ahead served from the buffer",
+                       bench.cycle(), static_cast<long>(bench.ahead_hits() - hits));
+    bench.clear_deficits();
+    bench.set_estimate(0);
   }
   bench.flush_all();
 
-  // An entry that waits for an earlier write-back of its block goes behind the entries picked after
-  // it. rv2 of queue 4 is reserved and its write-back withheld, so rv3 of the same block, picked
-  // next, waits in step 1. Queue 12's four 4-page retransmissions, picked after it, must still be
-  // read ahead: with both queues busy at equal weights queue 12 may hold 12 pages, three jobs. Once
-  // the write-back and the reservations resume, those three are served from the buffer.
+  // An entry that waits for an earlier write-back of its block is set aside for the entries picked
+  // after it. rv2 of queue 4 is reserved and its write-back withheld, so rv3 of the same block,
+  // picked next, waits in step 1. Queue 12's four 4-page retransmissions, picked after it, must
+  // still be read ahead into four entries (16 pages). Once the write-back and the reservations
+  // resume, all four are served from the buffer.
   {
     Knobs directed = calm;
     directed.random_traffic = false;
@@ -1683,11 +1708,11 @@ int main(int argc, char** argv) {
     for (int proc = 1; proc <= 4; ++proc)
       retx.push_back(bench.post_tx(12, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
     uint64_t most = 0;
-    for (int i = 0; i < 3000 && most < 12; ++i) {
+    for (int i = 0; i < 3000 && most < 16; ++i) {
       bench.run(1, directed);
       most = std::max<uint64_t>(most, bench.ahead_pages());
     }
-    bench.stats.expect(most >= 12, "entries behind a write-back wait are read ahead", bench.cycle(),
+    bench.stats.expect(most >= 16, "entries behind a write-back wait are read ahead", bench.cycle(),
                        static_cast<long>(most));
     bench.stats.expect(!bench.job(rv2_job).done, "write-back still withheld", bench.cycle());
     bench.release_write_back();
@@ -1695,7 +1720,7 @@ int main(int argc, char** argv) {
     bench.wait_tx(rv2, 40000);
     bench.wait_tx(rv3, 40000);
     for (int t : retx) bench.wait_tx(t, 40000);
-    bench.stats.expect(bench.ahead_hits(12) >= hits + 3, "jobs behind a write-back wait served from the buffer",
+    bench.stats.expect(bench.ahead_hits(12) >= hits + 4, "jobs behind a write-back wait served from the buffer",
                        bench.cycle(), static_cast<long>(bench.ahead_hits(12) - hits));
     std::printf("harq_mgr %d pages: %llu of 4 jobs behind a write-back wait served from the buffer\n", kPages,
                 (unsigned long long)(bench.ahead_hits(12) - hits));

@@ -1,8 +1,8 @@
 VERILATOR ?= verilator
 HARQ_MGR_BUILD ?= build/unit/harq_mgr
 HARQ_MGR_OPT ?= -O2
-HARQ_MGR_RTL := rtl/gdr_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1r1w.sv rtl/gdr_harq_ahead.sv \
-  rtl/gdr_harq_ahead_buf.sv rtl/gdr_harq_ahead_pick.sv rtl/gdr_harq_ahead_share.sv \
+HARQ_MGR_RTL := rtl/gdr_pkg.sv rtl/gdr_sched_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1r1w.sv rtl/gdr_harq_ahead.sv \
+  rtl/gdr_harq_ahead_buf.sv rtl/gdr_harq_ahead_pick.sv rtl/gdr_harq_ahead_order.sv \
   rtl/gdr_harq_alloc.sv rtl/gdr_harq_inflight.sv rtl/gdr_harq_chain.sv rtl/gdr_harq_cols.sv \
   rtl/gdr_harq_proc.sv rtl/gdr_harq_prefetch.sv rtl/gdr_harq_wb.sv rtl/gdr_harq_mgr.sv
 HARQ_MGR_TB := dv/unit/harq_mgr/tb.cpp

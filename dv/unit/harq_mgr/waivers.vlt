@@ -3,6 +3,7 @@
 // the package serves every unit, so a single-unit build leaves most of it unused
 lint_off -rule UNUSEDPARAM -file "*gdr_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*gdr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*gdr_sched_pkg.sv"
 
 // struct fields named queue are renamed in the generated C++, which is harmless here
 lint_off -rule SYMRSVDWORD -file "*gdr_pkg.sv"
