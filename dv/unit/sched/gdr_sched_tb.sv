@@ -184,7 +184,10 @@ module gdr_sched_tb
       .bank_free_valid_i(bank_free_valid),
       .bank_free_i      (bank_free),
       .slot_free_valid_i(slot_free_valid_i),
-      .slot_free_i      (slot_free_i)
+      .slot_free_i      (slot_free_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .deficit_o        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign fetch_jid_o = fetch_req.tag;
