@@ -339,13 +339,11 @@ that test has run on the design as it stands and what it showed.
      - LA-versus-IN throughput run at latency 400 with weights 4 and 1 on
        these jobs, and the customer's 8-queue ``--vectors`` command with
        weights 4,1,1,1,1,1,1,1
-     - partly fixed: a queue takes buffer pages only up to its weight's share
-       of the 24 pages among the busy queues, and always one job;
-       ``unit-harq_mgr`` case with weights 8 and 1 passes (20 pages held,
-       24 before). Picks are still round robin (see R4-3). The 8-queue
-       ``--vectors`` command at latency 400 takes 7.2% longer on LA than on
-       IN. The throughput run with weights 4 and 1 on these jobs was not
-       made
+     - fix built, not verified in full: picks follow the expected dispatch
+       order and the weight share is gone (see R4-3). The 8-queue
+       ``--vectors`` command at latency 400 still takes 7.2% longer on LA
+       than on IN. The throughput run with weights 4 and 1 on these jobs was
+       not made, because ``--throughput`` takes no weights
    * - R3-8
      - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
        reported on ``ahead_*``, and only a job without ``harq_en`` is
@@ -557,24 +555,27 @@ review and the model is not kept in the project.
        and 1, each with 4-page and 10-page retransmissions, LA within 5%
        of IN; ``unit-harq_mgr`` weights 255 and 1 checking that the
        weight-1 job is read no earlier than its predicted dispatch allows
-     - open: picks are still round robin and the share rule is kept.
-       ``make throughput`` (weights of its three mixes, not the weights of
-       this finding) gives LA within 5% of IN in every mix (0.1%, -0.2% and
-       1.3%), the same figures before and after the step-1 change of R4-4.
-       The customer's ``--vectors`` command (``bg1_z384_qm8_rv0rv2.bin``,
-       8 queues, weights 4,1,1,1,1,1,1,1) at latency 400 takes 29,276
-       cycles on LA and 27,307 on IN, so LA takes 7.2% longer, and the same
-       file on 2 queues with weights 255 and 1 takes 34,104 and 29,616
-       cycles (15.2% longer). Both LA figures are the same before the R4-4
-       change. The file holds 4 transport blocks of 3 code blocks, each
-       sent as rv0 and then rv2 once rv0 has completed, so these runs
-       measure latency more than a backlogged rate. A copy of the design
-       with the share rule switched off gives the same two vector figures
-       and the same ``make throughput`` figures except the mixed one (1.583
-       code blocks per 1,000 cycles on LA against 1.577, a shortfall of
-       1.0%), so the vector-file gap does not come from the share. The
-       backlogged runs with 4-page and 10-page retransmissions at these
-       weights and the unit case with weights 255 and 1 were not made
+     - fix built, not verified in full: a job is picked from the queue with
+       the largest De less the estimates of its picked jobs still in the
+       scheduler, ties round robin, and an entry that must wait is set aside
+       so that staging restarts from the entry earliest in pick order
+       whenever buffer pages are freed. The weight share and its exemption
+       are removed and ``AHEAD_PER_QUEUE`` is kept. ``unit-harq_mgr`` sets
+       deficits of 8,000, -500 and -2,800 on three queues and requires the
+       4, 3 and 1 entries of the rule (14 pages, 17 with round-robin picks),
+       and passes at 64, 1,024 and 8,192 pages. ``make throughput`` gives
+       LA shortfalls of 0.1%, -0.2% and 1.0% (retx89, rate13, mixed)
+       against 0.1%, -0.2% and 1.3% before. The customer's ``--vectors``
+       command at latency 400 takes 29,276 cycles on LA against 27,307 on IN
+       with weights 4,1,1,1,1,1,1,1 (LA/IN 0.933) and 34,105 against 29,618
+       with 255 and 1 on two queues (0.868), the same before and after. The
+       file posts each rv2 only after its rv0 has completed, so these runs
+       are set by the latency of each job through host and card memory and
+       not by the pick order. The backlogged runs with 4-page and 10-page
+       retransmissions at these weights were not made, because
+       ``--throughput`` takes no weights. The unit case is written on
+       deficits rather than weights 255 and 1, because the pick reads the
+       scheduler's deficits and never the weights
 
    * - R4-4
      - An entry waiting in step 1 stops the lookahead of every queue. The

@@ -227,8 +227,8 @@ Prefetch ahead of dispatch
 
 In the LA build the card memory answers a read about 400 cycles after it is
 issued, which is longer than the front end needs for a short retransmission.
-The manager therefore reads the stored soft bits of the next jobs of each busy
-queue before they are dispatched, into an on-chip prefetch buffer
+The manager therefore reads the stored soft bits of the jobs expected to be
+dispatched next before they are dispatched, into an on-chip prefetch buffer
 (``gdr_harq_ahead``, with the job order in ``gdr_harq_ahead_pick``, the
 entry order in ``gdr_harq_ahead_order`` and the buffer pages and their
 stream in ``gdr_harq_ahead_buf``). When such a job is dispatched, its prefetch data is sent
@@ -266,7 +266,7 @@ debt can be dispatched before a queue with a larger De. Its job is then picked
 late and may read the card memory at dispatch.
 
 The values are registered and their largest is found in two register
-stages, so a pick uses deficits up to four cycles old and is made at most
+stages, so a pick uses deficits three cycles old and is made at most
 once in five cycles. Jobs are dispatched hundreds of cycles apart, so this
 does not limit the lookahead. A job without ``harq_en`` is picked as any
 other, because its estimate is charged at dispatch.

@@ -353,9 +353,9 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_la_synth``
      - PAGE_COUNT=8192, PREFETCH_PAGES=24
-     - 95,992
-     - 154
-     - ``u_harq_mgr.u_proc.op_proc_q``
+     - 103,898
+     - 175
+     - ``u_harq_mgr.u_proc.op_queue_q``
      - ``u_harq_mgr.u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128

@@ -143,7 +143,7 @@ build unless stated.
 | whole LA netlist at two lanes (488,146 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 19) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist under one top-level test (`retx_qm_e`) | passes | not met: the Verilator build of the netlist was stopped after 26 minutes at 12.8 GB, before the test could run (known issue 19) | `make gatesim-top-la-test` (outside CI) |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.577 / 1.3% | `make throughput` |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.583 / 1.0% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
@@ -197,16 +197,17 @@ which the test runner reads so they do not fail CI.
    decodes 72% of the time, and the two front-end prefetch slots set the
    rate: the soft bits of job n+2 wait for the write-back of job n. A third
    slot (about 152 kbit more slot RAM) would move the limit to phase A.
-6. The HARQ prefetch ahead of dispatch picks jobs round robin over queues,
-   not in the order the weights dispatch them (third review, R3-7, and
-   fourth review, R4-3). Each queue holds at most its weight's share of the
-   buffer pages (at least one job), which leaves the dominant queue of
-   weights 255 and 1 short of the pages the sizing needs. The dispatch-order
-   pick of R4-3 is not built. The customer's `--vectors` command at latency
-   400 takes 7.2% longer on LA than on IN, and 15.2% longer on two queues
-   with weights 255 and 1. That file is short and each rv2 waits for its
-   rv0, so the backlogged runs at these weights that R4-3 asks for remain
-   to be made.
+6. The HARQ prefetch ahead of dispatch picks jobs in the order the deficit
+   rules are expected to dispatch them and no longer divides its buffer by
+   weight (third review R3-7, fourth review R4-3), but the backlogged runs
+   that R4-3 asks for (weights 4,1,...,1 and 255,1 with 4-page and 10-page
+   retransmissions) have not been made, because `--throughput` takes no
+   weights. The customer's `--vectors` command at latency 400 still takes
+   7.2% longer on LA than on IN, and 15.2% longer on two queues with weights
+   255 and 1, the same as before the change. That file posts each rv2 only
+   after its rv0 has completed, so the run is set by the latency of each job
+   through host and card memory rather than by a backlogged rate, and the
+   pick order does not change it.
    A parked chain is freed beside the other work of the HARQ manager
    (R3-3), but work that would detach a chain waits while all 17
    parked-chain slots are in use, and the scheduler dispatches nothing
