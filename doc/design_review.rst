@@ -342,8 +342,9 @@ that test has run on the design as it stands and what it showed.
      - fix built, not verified in full: picks follow the expected dispatch
        order and the weight share is gone (see R4-3). The 8-queue
        ``--vectors`` command at latency 400 still takes 7.2% longer on LA
-       than on IN. The throughput run with weights 4 and 1 on these jobs was
-       not made, because ``--throughput`` takes no weights
+       than on IN. The throughput run with weights 4 and 1 on these jobs
+       cannot be made in the project, because ``--throughput`` takes no
+       weights
    * - R3-8
      - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
        reported on ``ahead_*``, and only a job without ``harq_en`` is
@@ -555,9 +556,9 @@ review and the model is not kept in the project.
        and 1, each with 4-page and 10-page retransmissions, LA within 5%
        of IN; ``unit-harq_mgr`` weights 255 and 1 checking that the
        weight-1 job is read no earlier than its predicted dispatch allows
-     - fix built, not verified in full: a job is picked from the queue with
-       the largest De less the estimates of its picked jobs still in the
-       scheduler, ties round robin, and an entry that must wait is set aside
+     - open, fix built and target still missed: a job is picked from the
+       queue with the largest De less the estimates of its picked jobs still
+       in the scheduler, ties round robin, and an entry that must wait is set aside
        so that staging restarts from the entry earliest in pick order
        whenever buffer pages are freed. The weight share and its exemption
        are removed and ``AHEAD_PER_QUEUE`` is kept. ``unit-harq_mgr`` sets
@@ -571,11 +572,17 @@ review and the model is not kept in the project.
        with 255 and 1 on two queues (0.868), the same before and after. The
        file posts each rv2 only after its rv0 has completed, so these runs
        are set by the latency of each job through host and card memory and
-       not by the pick order. The backlogged runs with 4-page and 10-page
-       retransmissions at these weights were not made, because
-       ``--throughput`` takes no weights. The unit case is written on
-       deficits rather than weights 255 and 1, because the pick reads the
-       scheduler's deficits and never the weights
+       not by the pick order. The backlogged runs cannot be made in the
+       project, because ``--throughput`` takes no weights. A local copy of
+       the harness with weights added (not committed) measured 10-page
+       rate-1/3 retransmissions at LA 8.9% below IN with weights
+       4,1,...,1 (12.4% before) and 6.2% below with 255 and 1 (12.8%
+       before), so the target is still missed, and 4-page ones at 255 and 1
+       equal to IN before and after. Its 4-page run at 4,1,...,1 did not
+       combine every retransmission, probably for the mix's HARQ quota, and
+       gave no figure. The unit case is written on deficits rather than
+       weights 255 and 1, because the pick reads the scheduler's deficits
+       and never the weights
 
    * - R4-4
      - An entry waiting in step 1 stops the lookahead of every queue. The

@@ -199,10 +199,17 @@ which the test runner reads so they do not fail CI.
    slot (about 152 kbit more slot RAM) would move the limit to phase A.
 6. The HARQ prefetch ahead of dispatch picks jobs in the order the deficit
    rules are expected to dispatch them and no longer divides its buffer by
-   weight (third review R3-7, fourth review R4-3), but the backlogged runs
-   that R4-3 asks for (weights 4,1,...,1 and 255,1 with 4-page and 10-page
-   retransmissions) have not been made, because `--throughput` takes no
-   weights. The customer's `--vectors` command at latency 400 still takes
+   weight (third review R3-7, fourth review R4-3), but LA still misses the
+   5% target on backlogged 10-page retransmissions at unequal weights. The
+   runs that R4-3 asks for cannot be made in the project, because
+   `--throughput` takes no weights. A local copy of the harness with weights
+   added (not committed) measured BG1 rate-1/3 rv0 retransmissions of 10
+   pages at LA 8.9% below IN with weights 4,1,...,1 (12.4% before the
+   change) and 6.2% below with 255,1 (12.8% before), and 4-page rate-8/9
+   ones at 255,1 equal to IN before and after. Its 4-page run at
+   4,1,...,1 did not combine every retransmission, probably because 16
+   processes of 10 allocated pages exceed the mix's 128-page quota, and
+   gave no figure. The customer's `--vectors` command at latency 400 still takes
    7.2% longer on LA than on IN, and 15.2% longer on two queues with weights
    255 and 1, the same as before the change. That file posts each rv2 only
    after its rv0 has completed, so the run is set by the latency of each job
