@@ -142,14 +142,18 @@ endef
 $(eval $(call GATESIM_FLATTEN,top_la,gdr_top_la))
 $(eval $(call GATESIM_FLATTEN,crc,$(GATESIM_TOP_crc)))
 
+# the flip-flop instances written out as processes (dv/gatesim/inline_flops.py),
+# so Verilator reads one module without cell instances
+$(GATESIM_BUILD)/%/netlist_inline.v: $(GATESIM_BUILD)/%/netlist_flat.v dv/gatesim/inline_flops.py
+	$(PYTHON) dv/gatesim/inline_flops.py $< $@
+
 # the CRC netlist, flattened the same way, under the CRC unit test
 .PHONY: gatesim-crc-flat
-$(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_flat.v \
-    dv/gatesim/gdr_seq_cells.v $(GATESIM_TB_crc)
+$(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_inline.v $(GATESIM_TB_crc)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module $(GATESIM_TOP_crc) -CFLAGS $(GATESIM_OPT) --Mdir $(@D)/obj -o ../$(@F) \
-	  $< dv/gatesim/gdr_seq_cells.v $(abspath $(GATESIM_TB_crc)) > $(@D)/verilator.log
+	  $< $(abspath $(GATESIM_TB_crc)) > $(@D)/verilator.log
 
 gatesim-crc-flat: $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc)
 	$< +verilator+rand+reset+2
@@ -158,13 +162,13 @@ gatesim-crc-flat: $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc)
 GATESIM_HARNESS_CFLAGS = $(GATESIM_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) \
   -I$(abspath sw) -DGDR_LANES=$(GATESIM_TOP_LANES)
 
-$(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist_flat.v dv/gatesim/gdr_seq_cells.v \
+$(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist_inline.v \
     $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
 	@start=$$(date +%s); \
 	  $(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --stats \
 	  --top-module gdr_top_la -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread \
-	  --Mdir $(GATESIM_TOP_DIR)/obj -o ../gdr_harness $< dv/gatesim/gdr_seq_cells.v \
+	  --Mdir $(GATESIM_TOP_DIR)/obj -o ../gdr_harness $< \
 	  $(abspath $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_MODEL_SRCS)) \
 	  > $(GATESIM_TOP_DIR)/verilator.log || exit 1; \
 	  echo "gatesim-top: Verilator build of the netlist took $$(( $$(date +%s) - start )) s"
