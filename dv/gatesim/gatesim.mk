@@ -88,7 +88,7 @@ GATESIM_TOP_PARAMS_in := LANES=$(GATESIM_TOP_LANES) HARQ_BYTES=$(GATESIM_TOP_HAR
 
 .PHONY: gatesim-top gatesim-top-la-xcheck gatesim-top-la-test gatesim-top-in-xcheck
 
-gatesim-top: gatesim-top-la-xcheck gatesim-top-la-test gatesim-top-in-xcheck
+gatesim-top: gatesim-top-la-xcheck gatesim-cells gatesim-top-la-test gatesim-top-in-xcheck
 
 define GATESIM_TOP
 $(GATESIM_BUILD)/top_$(1)/netlist.v: $(wildcard rtl/*.sv rtl/*.svh) $(FILELIST_$(1)) dv/gatesim/synth_top.tcl
@@ -117,37 +117,28 @@ gatesim-top-$(1)-xcheck: $(GATESIM_BUILD)/top_$(1)/xcheck.vvp
 endef
 $(foreach variant,la in,$(eval $(call GATESIM_TOP,$(variant))))
 
-# the netlist with its combinational cells flattened in, for Verilator
-# (dv/gatesim/flatten_cells.tcl); the models lose their specify blocks and
-# UDPs, which Yosys cannot read and no mapped cell uses
-GATESIM_FLAT_CELL_DIR := $(GATESIM_BUILD)/cells
-GATESIM_FLAT_CELLS = $(addprefix $(GATESIM_FLAT_CELL_DIR)/,$(notdir $(foreach file, \
-  $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v),$(if $(findstring _SEQ_,$(file)),,$(file)))))
-
-$(GATESIM_FLAT_CELL_DIR)/%.v: $(GATESIM_CELL_DIR)/%.v
-	@mkdir -p $(@D)
-	sed -e '/^[[:space:]]*specify[[:space:]]*$$/,/^[[:space:]]*endspecify/d' \
-	  -e '/^[[:space:]]*primitive /,/^[[:space:]]*endprimitive/d' $< > $@
-
-# netlist directory and top
-define GATESIM_FLATTEN
-$(GATESIM_BUILD)/$(1)/netlist_flat.v: $(GATESIM_BUILD)/$(1)/netlist.v $(GATESIM_FLAT_CELLS) \
-    $(GATESIM_CELL_DIR)/empty.v dv/gatesim/gdr_seq_cells.v dv/gatesim/flatten_cells.tcl
-	@start=$$$$(date +%s); \
-	  GDR_TOP=$(2) GDR_NETLIST=$$< GDR_CELLS="$(GATESIM_FLAT_CELLS) $(GATESIM_CELL_DIR)/empty.v" \
-	  GDR_SEQ_CELLS=dv/gatesim/gdr_seq_cells.v GDR_OUT=$$@ \
-	  $$(YOSYS) -q -l $$(@D)/flatten.log -c dv/gatesim/flatten_cells.tcl || exit 1; \
-	  echo "gatesim: cells of $(2) flattened in $$$$(( $$$$(date +%s) - start )) s"
-endef
-$(eval $(call GATESIM_FLATTEN,top_la,gdr_top_la))
-$(eval $(call GATESIM_FLATTEN,crc,$(GATESIM_TOP_crc)))
-
-# the flip-flop instances written out as processes (dv/gatesim/inline_flops.py),
+# every cell instance written as assigns and processes (dv/gatesim/inline_cells.py),
 # so Verilator reads one module without cell instances
-$(GATESIM_BUILD)/%/netlist_inline.v: $(GATESIM_BUILD)/%/netlist_flat.v dv/gatesim/inline_flops.py
-	$(PYTHON) dv/gatesim/inline_flops.py $< $@
+GATESIM_MODEL_CELLS = $(foreach file,$(wildcard $(GATESIM_CELL_DIR)/*RVT*.v),$(if $(findstring _SEQ_,$(file)),,$(file)))
 
-# the CRC netlist, flattened the same way, under the CRC unit test
+$(GATESIM_BUILD)/%/netlist_inline.v: $(GATESIM_BUILD)/%/netlist.v dv/gatesim/inline_cells.py \
+    $(GATESIM_MODEL_CELLS)
+	@start=$$(date +%s); \
+	  $(PYTHON) dv/gatesim/inline_cells.py $< $@ $(GATESIM_MODEL_CELLS) || exit 1; \
+	  echo "gatesim: cells of $< written inline in $$(( $$(date +%s) - start )) s"
+
+# every model against its expression in Icarus, over all input combinations
+.PHONY: gatesim-cells
+gatesim-cells: dv/gatesim/inline_cells.py $(GATESIM_MODEL_CELLS)
+	@mkdir -p $(GATESIM_BUILD)/cells
+	$(PYTHON) dv/gatesim/inline_cells.py --bench $(GATESIM_BUILD)/cells/bench.v $(GATESIM_MODEL_CELLS)
+	iverilog -g2012 -o $(GATESIM_BUILD)/cells/bench.vvp -s gdr_cell_check \
+	  $(GATESIM_BUILD)/cells/bench.v $(GATESIM_MODEL_CELLS)
+	@vvp -n $(GATESIM_BUILD)/cells/bench.vvp > $(GATESIM_BUILD)/cells/bench.log; \
+	  grep '^gdr_cell_check: [0-9]' $(GATESIM_BUILD)/cells/bench.log; \
+	  grep -q '^gdr_cell_check: pass' $(GATESIM_BUILD)/cells/bench.log
+
+# the CRC netlist, written inline the same way, under the CRC unit test
 .PHONY: gatesim-crc-flat
 $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_inline.v $(GATESIM_TB_crc)
 	@mkdir -p $(@D)
@@ -158,20 +149,26 @@ $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc): $(GATESIM_BUILD)/crc/netlist_inli
 gatesim-crc-flat: $(GATESIM_BUILD)/crc/flat/V$(GATESIM_TOP_crc)
 	$< +verilator+rand+reset+2
 
-# the harness built from the netlist, with a wrapper that reads no internal net
+# the harness built from the netlist, with a wrapper that reads no internal net;
+# the C++ is compiled once Verilator has exited, so the two never hold memory together
+# and one .cpp file per compiler keeps each compiler small
 GATESIM_HARNESS_CFLAGS = $(GATESIM_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) \
   -I$(abspath sw) -DGDR_LANES=$(GATESIM_TOP_LANES)
 
 $(GATESIM_TOP_DIR)/gdr_harness: $(GATESIM_TOP_DIR)/netlist_inline.v \
     $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS)
 	@start=$$(date +%s); \
-	  $(VERILATOR) --cc --exe --build -j $(GATESIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique --stats \
-	  --top-module gdr_top_la -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" -LDFLAGS -pthread \
-	  --Mdir $(GATESIM_TOP_DIR)/obj -o ../gdr_harness $< \
+	  $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+	  --stats --output-groups 0 --top-module gdr_top_la -CFLAGS "$(GATESIM_HARNESS_CFLAGS)" \
+	  -LDFLAGS -pthread --Mdir $(GATESIM_TOP_DIR)/obj -o ../gdr_harness $< \
 	  $(abspath $(HARNESS_SRCS) dv/gatesim/gdr_dut_la_gate.cpp $(HARNESS_MODEL_SRCS)) \
-	  > $(GATESIM_TOP_DIR)/verilator.log || exit 1; \
-	  echo "gatesim-top: Verilator build of the netlist took $$(( $$(date +%s) - start )) s"
+	  > $(GATESIM_TOP_DIR)/verilator.log 2>&1 || { tail -5 $(GATESIM_TOP_DIR)/verilator.log; exit 1; }; \
+	  echo "gatesim-top: Verilator took $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); \
+	  $(MAKE) -C $(GATESIM_TOP_DIR)/obj -f Vgdr_top_la.mk -j $(GATESIM_JOBS) \
+	  OPT_FAST=$(GATESIM_OPT) OPT_SLOW=$(GATESIM_OPT) > $(GATESIM_TOP_DIR)/compile.log 2>&1 \
+	  || { tail -5 $(GATESIM_TOP_DIR)/compile.log; exit 1; }; \
+	  echo "gatesim-top: C++ build of the netlist took $$(( $$(date +%s) - start )) s"
 
 gatesim-top-la-test: $(GATESIM_TOP_DIR)/gdr_harness
 	$(GATESIM_TOP_DIR)/gdr_harness --test $(GATESIM_TOP_TEST) --seed 1 +verilator+rand+reset+2
