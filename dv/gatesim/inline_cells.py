@@ -120,8 +120,11 @@ def render(term, nets):
 
 
 def expand_gate(model, instance, pins):
-    if set(pins) != set(model) | {pin for term in model.values() for pin in pins_of(term)}:
+    inputs = set().union(*(pins_of(term) for term in model.values()))
+    if set(pins) != set(model) | inputs:
         raise NetlistError(f"{instance.strip()}: pins {sorted(pins)} do not match the model")
+    if not all(pins[pin] for pin in inputs):
+        raise NetlistError(f"{instance.strip()}: an input pin is not connected")
     return [f"  assign {pins[out]} = {render(term, pins)};" for out, term in model.items() if pins[out]]
 
 
@@ -215,10 +218,7 @@ def write_bench(path, models):
     for number, cell in enumerate(sorted(models)):
         model = models[cell]
         inputs = sorted(set().union(*(pins_of(term) for term in model.values())))
-        if not inputs:
-            inputs_bits = "[0:0]"
-        else:
-            inputs_bits = f"[{len(inputs) - 1}:0]"
+        inputs_bits = f"[{max(len(inputs) - 1, 0)}:0]"
         stimulus = f"in_{number}"
         nets = {pin: f"{stimulus}[{index}]" for index, pin in enumerate(inputs)}
         lines.append(f"  reg {inputs_bits} {stimulus};")
