@@ -979,10 +979,10 @@ width and a smaller value does not elaborate.
      - flip-flops
      - Yosys wall-clock time and peak memory
    * - ``gdr_top_la``, ``LANES=2``
-     - 488,146
+     - 491,106
      - 139
-     - 61,342
-     - 1,628 s, 4.6 GB, on a machine shared with other builds
+     - 62,785
+     - 1,359 s, 4.7 GB, on a machine shared with other builds
    * - ``gdr_top_in``, ``LANES=2``, ``HARQ_BYTES=4096``
      - not synthesized
      -
@@ -1056,22 +1056,43 @@ passes ``retx_qm_e`` in the same 6,876 cycles as the harness's own wrapper.
 Verilator 5.052 does not finish this netlist when the cells are modules. Its
 module-inlining pass counts every instance of a module once for each of its
 instances, which is quadratic in the instances of one cell type (about
-1.6 x 10^10 steps here, with 76,662 ``AO21x1`` cells alone). Two builds were
-stopped after 18 and 12 minutes, both inside that count, which was found by
-sampling the process. The combinational cells are therefore flattened into
-the netlist by Yosys first (``dv/gatesim/flatten_cells.tcl``). The step reads the platform's RVT models
-with their ``specify`` blocks and UDP definitions removed by ``sed``, because
-Yosys cannot parse them and they hold timing and latch tables that no mapped
-cell uses. It runs ``proc``, ``memory_collect``, ``flatten`` and
-``opt_clean`` and no pass that rewrites logic. The flip-flops stay instances
-of the behavioural models of the unit runs (``dv/gatesim/gdr_seq_cells.v``).
-Flattening took 14 min 41 s and 8.2 GB. The harness is then compiled at
-``-O0`` (``GATESIM_OPT``) with two jobs.
+1.6 x 10^10 steps, with 75,838 ``AO21x1`` cells alone). Flattening the
+combinational cells with Yosys first removed most instances but left a
+netlist of 2.5 million wires and assigns, and Verilator ran out of a 10 GB
+limit within two minutes of reading it. ``dv/gatesim/inline_cells.py`` therefore writes every cell instance
+of the netlist as plain Verilog before Verilator reads it, and the build
+target compiles that file (``netlist_inline.v``) alone.
 
-``make gatesim-crc-flat`` runs the CRC netlist, flattened the same way, under
-the CRC unit test and passes its 244,181 checks with no mismatch. Run by hand
-with the first XOR2 cell turned into an XNOR2 before flattening, as in
-``make gatesim-fault``, the same test reports 47,520 mismatches.
+* A combinational cell becomes one assign per output. Its expression is the
+  network of ``and``, ``or``, ``not`` and ``buf`` primitives of the cell's
+  model in the platform's ``*RVT*.v`` files (the ``SEQ`` file excluded),
+  composed into one expression over the nets on the cell's pins.
+* A flip-flop becomes a reg, an always block and an assign to the net on its
+  output pin, with the function of its model in
+  ``dv/gatesim/gdr_seq_cells.v``. An asynchronous pin tied to ``1'h1``
+  cannot act and is left out of the sensitivity list.
+* Every pin keeps its net, and every other line of the netlist, the
+  behavioural arrays included, is copied unchanged. An instance of a cell
+  without a model, a model that uses anything but gate primitives, a pin
+  that does not match the model and an unparsed pin line stop the script.
+
+``make gatesim-cells`` writes a testbench with the same script that drives
+every input combination into each of the 169 combinational models and into
+its expression, and runs it in Icarus, where the models' own primitives are
+evaluated. It compares 7,876 vectors with no mismatch, and with ``|`` turned
+into ``^`` in the script it reports 1,893 mismatches.
+
+``make gatesim-crc-flat`` runs the CRC netlist, written inline the same way,
+under the CRC unit test and passes its 244,181 checks with no mismatch. With
+one flip-flop's ``~D`` changed to ``D`` by hand, the same test reports
+47,521 mismatches. The circulant shifter netlist (3,878 ``DFFHQx4`` cells,
+the non-inverting flip-flop) was also run inline by hand under its unit test
+and passed its 2,818 checks.
+
+Verilator runs on its own and the C++ is compiled afterwards, one generated
+file per compiler (``--output-groups 0``) at ``-O0`` (``GATESIM_OPT``) with
+two jobs, because Verilator's default grouping put a quarter of the 264 MB
+of generated C++ into each compiler.
 
 The test is ``retx_qm_e`` (``GATESIM_TOP_TEST``), a BG1 transport block sent
 as rv0, rv2 and rv3 with Qm 6, 2 and 8 and three values of E, combined
@@ -1092,30 +1113,26 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
      - passes: 4,980 checks over 8 reset cycles and 269 later cycles, every
        control output known from the first sample in reset, the quiet rule
        met, ``ID`` and ``CAPS`` read back as specified. 764 of 982 payload
-       bits are still X at the end. Icarus took 8 min 52 s (compile and
-       run) and 6.1 GB.
+       bits are still X at the end. Icarus took 5 min 43 s (compile and
+       run) and 6.2 GB.
    * - ``make gatesim-top-in-xcheck``
      - not run, because the inline netlist was not synthesized
    * - ``make gatesim-top-la-test``
-     - not completed, so the test did not run. The Verilator build of the
-       flattened netlist spent about 10 minutes reading and elaborating it,
-       12 minutes in the module-inlining count over the 61,342 flip-flop
-       instances (40,257 of one cell type) and 4 minutes in later passes. It
-       was stopped after 26 minutes at 12.8 GB, before any C++ was written,
-       when the shared machine's free memory fell to 1.5 GB.
+     - passes: ``retx_qm_e`` at seed 1 on the 491,106-cell netlist, three
+       completions, three transport blocks compared with the model, no
+       error, in 6,876 cycles as on the RTL. The script took 15 s, Verilator
+       575 s and 3.7 GB, the C++ build 626 s, and the test 46.9 s
+       (147 cycles per second), 21 minutes in all, on a shared machine.
 
 An earlier look-aside netlist failed the reset check with
 ``m1_axi_rready_o`` unknown from the third cycle after release, because
 ``gdr_harq_prefetch`` drove it from the head entry of an empty, unreset FIFO.
-The netlist above was synthesized after the RTL fix.
-
-The count over the flip-flop instances can be avoided by flattening them as
-well. Yosys turns each flip-flop with asynchronous set and reset into a
-process triggered by derived signals, which was not tried.
+The look-aside results above are for the netlist of the synthesis table,
+which was synthesized after the RTL fix.
 
 ``make gatesim-top`` is not part of CI. The look-aside synthesis alone takes
-over 25 minutes and the flattening 15 more, and the Verilator build needs
-more than 12.8 GB. It belongs with ``make pnr`` among the release checks.
+over 20 minutes, and the Icarus run needs 6.2 GB. It belongs with
+``make pnr`` among the release checks.
 
 
 Formal proofs

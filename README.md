@@ -140,9 +140,9 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| whole LA netlist at two lanes (488,146 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified | `make gatesim-top-la-xcheck` (outside CI) |
+| whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 19) | `make gatesim-top-in-xcheck` (outside CI) |
-| the LA netlist under one top-level test (`retx_qm_e`) | passes | not met: the Verilator build of the netlist was stopped after 26 minutes at 12.8 GB, before the test could run (known issue 19) | `make gatesim-top-la-test` (outside CI) |
+| the LA netlist at two lanes (491,106 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,876 cycles as on the RTL (build 21 minutes, 3.7 GB) | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.838 / 1.841 / -0.2%, eight mixed queues 1.598 / 1.577 / 1.3% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
@@ -246,9 +246,10 @@ which the test runner reads so they do not fail CI.
    memory the run is started with.
 9. The gate-level check covers three unit netlists (`make gatesim`), with
     behavioural flip-flop models because Verilator evaluates the platform's
-    flip-flop tables out of order, and the reset of the whole LA netlist at
-    two lanes (`make gatesim-top-la-xcheck`). No netlist has passed a
-    top-level test (known issue 19).
+    flip-flop tables out of order, the reset of the whole LA netlist at two
+    lanes (`make gatesim-top-la-xcheck`) and one top-level test on that
+    netlist (`make gatesim-top-la-test`). The IN netlist has not been
+    checked (known issue 19).
 10. The proofs of the HARQ and LLR-pool page allocators and of the output
     order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
     and two queues). The per-queue share of the LLR pool and the page
@@ -294,14 +295,6 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-19. `gatesim-top-la-test` fails: the Verilator build of the LA netlist has
-    not finished. Verilator 5.052 decides module inlining with a count over
-    every instance of a module for each of its instances, which is quadratic
-    in the instances of one cell type. The combinational cells are now
-    flattened into the netlist by Yosys before Verilator reads it, but the
-    61,342 flip-flop instances still kept the build in that count for 12
-    minutes. The build was stopped after 26 minutes at 12.8 GB, before any
-    C++ was written, when the shared machine's free memory fell to 1.5 GB.
-    The inline netlist (`gatesim-top-in-xcheck`) was not checked, because
+19. The IN netlist (`gatesim-top-in-xcheck`) was not checked, because
     its synthesis was stopped in its last step when the free memory fell to
-    3 GB.
+    3 GB. The LA netlist runs a single top-level test, at two lanes.
