@@ -1130,6 +1130,12 @@ An earlier look-aside netlist failed the reset check with
 The look-aside results above are for the netlist of the synthesis table,
 which was synthesized after the RTL fix.
 
+The same harness was built by hand from a copy of the written netlist in
+which one flip-flop of the transport-block CRC16 register
+(``u_out_packer.u_deseg.u_tb_crc16.crc_q[5]``) takes ``D`` in place of
+``~D``. ``retx_qm_e`` then fails at cycle 6,404, because the third
+completion reports both CRC checks failed where the model passes them.
+
 ``make gatesim-top`` is not part of CI. The look-aside synthesis alone takes
 over 20 minutes, and the Icarus run needs 6.2 GB. It belongs with
 ``make pnr`` among the release checks.
