@@ -933,16 +933,24 @@ Flow settings
 * Port delays are given against a virtual clock whose source latency is
   ``GDR_IO_LATENCY``. In the chip the flops at both ends of a port path are on
   one balanced tree, so the ports should see the unit's own insertion delay.
-  It is 0 ps for every unit except ``gdr_harq_sram`` (800 ps), whose first
-  layout showed an insertion delay of 811 to 843 ps at the flops and up to
-  1,226 ps at the macros. Its ports reach flops only, so the flop figure
-  applies. The tree of ``gdr_regs``, laid out at 0 ps, has 273 to 316 ps.
-* The core is 40% utilized, except ``gdr_regs`` at 30%, whose 6,818 ports need
-  the longer edge, ``gdr_llr_pool`` at 25% and ``gdr_harq_mgr`` at 20%,
-  because at 40% their 36 and 56 macros with their halos left the macro placer
-  no legal solution (MPL-0040). Pins may sit one track apart.
+  It is 0 ps for every unit except ``gdr_harq_sram`` (800 ps) and
+  ``gdr_harq_mgr`` (420 ps). The first layout of ``gdr_harq_sram`` showed an
+  insertion delay of 811 to 843 ps at the flops and up to 1,226 ps at the
+  macros, and its ports reach flops only, so the flop figure applies. The
+  HARQ manager's second layout, run at 0 ps, had 422 ps at the flops behind
+  its inputs and needed about 330 ps of hold buffers on every input path,
+  which then lay on the longest setup path. The tree of ``gdr_regs``, laid
+  out at 0 ps, has 273 to 316 ps.
+* The core is 40% utilized, except where ports or macros set the die. The
+  register file (6,818 ports) is at 30%. The HARQ manager (24 macros), the
+  queue ring store (56) and the front end's HARQ buffer (24) are at 20%,
+  because at 40% the macros with their halos left the macro placer no legal
+  solution (MPL-0040 and MPL-0065). The queue fetch buffer (7 macros beside
+  1,939 cells), the output slot store (6 macros beside 413 cells) and the
+  LLR pool's share check (3,727 ports) are at 15%. Pins may sit one track
+  apart.
 * The flow stops when Yosys infers a memory above ``SYNTH_MEMORY_MAX_BITS``
-  (4,096 bits). For ``gdr_ldpc_core`` the limit is 40,960 bits, because the
+  (4,096 bits). For ``gdr_ldpc_fetch`` the limit is 40,960 bits, because the
   base-graph tables (512 by 75 and 256 by 70 bits) are constant case
   statements that Yosys first sees as ROMs and then maps to logic. Macros have a 6 um halo,
   because with 2 um the power grid could not repair a narrow channel beside

@@ -62,9 +62,9 @@ GDR_UTILIZATION_queue_fetch = 15
 GDR_UTILIZATION_out_slots = 15
 # 3,727 ports
 GDR_UTILIZATION_pool_share = 15
-# clock insertion delay of the port flops, from the unit's first layout
+# clock insertion delay of the port flops, from an earlier layout of the unit
 GDR_IO_LATENCY_harq_sram = 800
-GDR_IO_LATENCY_harq_mgr = 600
+GDR_IO_LATENCY_harq_mgr = 420
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables are constant case statements that Yosys sees as ROMs
