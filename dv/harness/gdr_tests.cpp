@@ -1541,6 +1541,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : spec_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : sched_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

@@ -58,6 +58,8 @@ std::vector<TestCase>& test_registry();
 void add_cover_tests(std::vector<TestCase>& tests);
 // tests written from the interface chapter, in gdr_tests_spec.cpp
 std::vector<TestCase> spec_tests();
+// tests of the dispatch order, estimate scale and placement margin, in gdr_tests_sched.cpp
+std::vector<TestCase> sched_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -132,9 +132,9 @@ build unless stated.
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
 | unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_llr_pool` (-24.8 ps setup, -0.26 ps hold after global routing, detailed routing out of memory) and `gdr_harq_mgr` (-420 ps setup, -600 ps hold at its ports after clock-tree synthesis); `gdr_ldpc_core` (LANES=8) and `gdr_out_packer` (LANES=32) without negative slack after clock-tree synthesis, not routed; rate recovery, queue manager and scheduler not laid out (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
-| fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: 100% in both builds, measured before the ratio order, estimate scale and placement margin of the scheduler and not repeated | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
-| same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,198 IN, 4,213 LA) | missed: 8,672 to 19,807 cycles (IN), 6,956 to 21,707 (LA); split per part in `doc/scheduling.rst` | same command |
-| same run, soft bits of other queues lost | none | none; all 1,638 completions matched the model | same command |
+| fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: every weight-1 queue served 100% of its demand (0.117 of the engine cycles each) in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
+| same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,207 IN, 4,230 LA) | missed: 6,886 to 9,171 cycles (IN, five of seven queues above 7,135), 6,773 to 10,693 (LA, four above 7,158); the run prints the split per part | same command |
+| same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (20,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations (BG1 rate 3/4 -0.114 dB, BG2 rate 1/3 -0.230, BG2 rate 3/4 -0.065, BG1 rate 3/4 rv0+rv2 -0.232, BG2 rate 3/4 rv0+rv2 -0.086); missed for BG1 rate 1/3 (model -0.769 dB, reference -0.452 dB Es/N0, gap -0.317 dB) and BG1 rate 1/2 (1.488, 1.750, -0.262 dB), the model being better; per configuration in `doc/verification.rst` | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 20000` (the first two configurations; the other five one per process with `--bg`, `--rate`, `--harq` and `--search`) |
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
@@ -161,37 +161,53 @@ Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which the test runner reads so they do not fail CI.
 
 1. The engine choice trusts estimates scaled by each queue's last finished
-   decode (`doc/scheduling.rst`, Estimate scale). A queue whose blocks
-   alternate between early termination and the iteration cap changes its
-   scale with every decode, so its estimates can be off by more than the
-   4,096-cycle placement margin. A job held back by the margin can then
-   reach its bank after the engine has run empty, for at most its own load.
-   No test measures this case, and the flood run was not repeated after the
-   margin was added. `make throughput` was, and the rate-1/3 mix fell from
+   decode (`doc/scheduling.rst`, Estimate scale), and a job held back by the
+   placement margin should leave its engine empty for at most its own load.
+   `top-la-sched_scale_swing` and `top-in-sched_scale_swing` fail this. A
+   queue whose BG1 Zc 384 blocks alternate between early termination and
+   the cap of 31 iterations runs against a queue of steady 8-iteration
+   blocks, both weight 1 and backlogged. The steady queue gets 39.9% (LA)
+   and 44.2% (IN) of the engine cycles against at least 47.5%. Engine 1 runs
+   empty 8 (LA) and 7 (IN) times for 988 to 1,418 cycles before a job of the
+   alternating queue whose load is 792 cycles. `make throughput` fell from
    1.838 to 1.829 code blocks per 1,000 cycles (IN) and from 1.841 to 1.827
-   (LA).
+   (LA) in the rate-1/3 mix when the margin was added.
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
-   99th-percentile latency target: 8,672 to 19,807 cycles (IN) and 6,956 to
-   21,707 (LA) against about 7,130, down from 19,325 to 22,676 before the
-   scheduler's idle credit, sparse-first start and engine choice by start
-   time. The tail is in the time until a job is eligible, in the front-end
-   queue, and in weight-1 jobs that are not sparse because an earlier job of
-   their queue still waits (`doc/scheduling.rst`). With the flooding queue
-   idle (`--no-flood`) every queue meets the target. Two design attempts
-   were made in this round; the LA figure after the second (transport-block
-   sparse mark) was not measured again. These figures predate the ratio
-   order, the estimate scale and the placement margin, and the 2,000-block
-   flood run was not repeated with them. With them `top-in-fair` gives a
-   weight-1 p99 of 6,750 to 10,111 cycles and `top-la-fair` 6,919 to 10,668,
-   as before within one cycle, and every weight-1 queue gets all of its
-   demand.
+   99th-percentile latency target. The flood run with the ratio order,
+   estimate scale and placement margin
+   (`./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000`,
+   and the same on `build/la`) gives a weight-1 p99 of 6,886 to 9,171 cycles
+   in IN against 7,135 (4,207 alone plus 2,928) and 6,773 to 10,693 in LA
+   against 7,158 (4,230 plus 2,928). Queues 1, 2, 3, 4 and 7 miss in IN and
+   queues 2, 3, 4 and 6 in LA. Every weight-1 queue gets all of its demand
+   (0.117 of the engine cycles each in both builds). The same run measured
+   8,672 to 19,807 (IN) and 6,956 to 21,707 (LA) before these rules, and
+   19,325 to 22,676 before the idle credit, sparse-first start and engine
+   choice by start time. The tail is in the time until a job is eligible
+   (p99 up to 4,325 cycles in IN and 5,805 in LA), in the front-end queue,
+   and from load to start (p99 up to 2,902 and 2,751), where weight-1 jobs
+   that are not sparse because an earlier job of their queue still waits are
+   passed over (`doc/scheduling.rst`). With the flooding queue idle
+   (`--no-flood`) every queue met the target under the earlier rules, which
+   was not repeated with these. `top-in-fair` (240 blocks) gives 6,750 to
+   10,111 cycles and `top-la-fair` 6,919 to 10,668.
 3. The fix of the third review's R3-1 is built in part. Dispatch takes the
    entitled queue with the largest De / Ce, compared as base-2 logarithms
    with four fraction bits, so ratios within about 6% of each other can be
    served in either order. A round still replaces a positive balance, because
    the cap of one credit plus the largest estimate widened the spread of the
-   shares in `unit-sched-early_stop`. The first case of R3-1 (two weight-1
-   queues with jobs of 380 and 10,555 cycles) has no test.
+   shares in `unit-sched-early_stop`. The first case of R3-1 fails in
+   `top-la-sched_short_long` and `top-in-sched_short_long`: two backlogged
+   weight-1 queues with decodes of 377 and 10,057 cycles, where the short
+   queue gets none of the engine cycles over 210,000 cycles against at
+   least 47.5%. Its eligible head waits about 249,000 cycles for dispatch
+   with no bank wait counted. By the rules of `doc/scheduling.rst` the
+   placement margin holds it back: each engine holds a long decode and a
+   loaded spare of the long queue, so the short job would start more than
+   4,096 cycles after its load. When a spare starts, the long queue's load
+   of 975 cycles lets it meet the margin several hundred cycles before the
+   short queue's load of 108 does, and as the only ready queue it is given
+   rounds until it dispatches. This reading has not been traced in the RTL.
 4. The BLER target is missed for BG1 rate 1/3 (gap -0.317 dB) and BG1 rate
    1/2 (-0.262 dB) at 20,000 blocks per point, and met in the other five
    configurations. The fixed-point model reaches 10% BLER at a lower SNR
