@@ -134,18 +134,7 @@ taken, and engine 0 on a tie.
 When only one engine has a bank the queue may take, the job is placed there
 only if its start time on that engine is no later than on the other engine.
 Otherwise the queue is not ready and its job waits for a bank on the other
-engine. In either case the job is placed only if its start time on the chosen
-engine exceeds its load time by no more than 4,096 cycles. Otherwise the
-queue is not ready, and the choice is made again in the next cycle.
-
-The margin keeps a job out of a bank while the estimates cannot tell which
-decode is long. Before a queue has finished a decode, all of its blocks carry
-estimates at the iteration cap, and a block that will run to the cap looks
-the same as one that will terminate early. A job that waits instead is placed
-once a done has cleared a remaining estimate or a scale has been learned.
-When it is placed, a job held back by the margin still has 4,096 estimated
-cycles of decoding ahead of it beyond its own load, so its engine runs empty
-only where the estimates ahead of it exceed the decodes by more than that.
+engine.
 
 The start times are formed in registers and reach the admission decision
 four cycles after the bank states they are computed from. A queue whose head
@@ -325,8 +314,7 @@ The flood run (``gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks
 gives the range over the seven weight-1 queues of p50 / p99 of each part, in
 cycles, with the first rules and with the second rules, which had the sparse
 mark and the engine choice by start time but not the estimate scale, the
-placement margin or the ratio order. The flood run has not been repeated with
-the rules above. Arrival to dispatch is
+ratio order. The flood run has not been repeated with the rules above. Arrival to dispatch is
 split into the time until the job is eligible (posting, descriptor fetch,
 parsing and the LLRs) and the time an eligible job waits for credit. Bank wait
 counts the cycles an eligible job found no bank or output slot, or was held

@@ -113,13 +113,11 @@ module gdr_sched_admit
   logic            [      WAIT_W-1:0] wait_sparse_q     [NUM_ENGINES];
   logic            [      WAIT_W-1:0] backlog_q;
   logic            [      WAIT_W-1:0] ready_at_q        [ NUM_QUEUES];
-  logic            [      WAIT_W-1:0] ready_late_q      [ NUM_QUEUES];
   logic            [      WAIT_W-1:0] start_sparse_q    [ NUM_QUEUES] [NUM_ENGINES];
   logic            [      WAIT_W-1:0] start_all_q       [ NUM_QUEUES] [NUM_ENGINES];
   logic            [  NUM_QUEUES-1:0] settle_q          [          3];
   logic            [  NUM_QUEUES-1:0] sooner_q;
   logic            [  NUM_QUEUES-1:0] no_later_q;
-  logic            [  NUM_QUEUES-1:0] near_q            [NUM_ENGINES];
   logic            [  NUM_QUEUES-1:0] tb_sparse_q;
   logic            [  NUM_QUEUES-1:0] holds_job;
 
@@ -246,8 +244,7 @@ module gdr_sched_admit
                   && ((QUEUE_W + 2)'(free_slots) > ((QUEUE_W + 2)'(needy_count) - (QUEUE_W + 2)'(needy[q])));
 
         // The job goes where it would start first. When only the later engine has a bank for
-        // it, or it would wait there far beyond its load, the job waits instead, so it is never
-        // committed behind a long decode before the estimates can tell which one is long.
+        // it, the job waits instead.
         if (can[0] && can[1]) begin
           engine_pick = ENGINE_W'(sooner_q[q]);
           place_ok = 1'b1;
@@ -258,7 +255,6 @@ module gdr_sched_admit
           engine_pick = ENGINE_W'(0);
           place_ok = !sooner_q[q];
         end
-        place_ok = place_ok && near_q[engine_pick][q];
         sparse_o[q] <= tb_sparse_q[q] || (stored_one_i[q] && !waiting);
         admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
         admit_engine_o[q] <= engine_pick;
@@ -548,7 +544,6 @@ module gdr_sched_admit
     if (!rst_ni) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         ready_at_q[q]   <= '0;
-        ready_late_q[q] <= '0;
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           start_sparse_q[q][engine] <= '0;
           start_all_q[q][engine] <= '0;
@@ -557,7 +552,6 @@ module gdr_sched_admit
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         ready_at_q[q]   <= backlog_q + WAIT_W'(head_fe_estimate_i[q]);
-        ready_late_q[q] <= backlog_q + WAIT_W'(head_fe_estimate_i[q]) + WAIT_W'(PLACE_MARGIN);
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           start_sparse_q[q][engine] <= (wait_sparse_q[engine] < ready_at_q[q]) ? wait_all_q[engine]
                                                                                 : wait_sparse_q[engine];
@@ -586,9 +580,6 @@ module gdr_sched_admit
     if (!rst_ni) begin
       sooner_q   <= '0;
       no_later_q <= '0;
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        near_q[engine] <= '0;
-      end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [WAIT_W-1:0] time0;
@@ -597,8 +588,6 @@ module gdr_sched_admit
         time1 = sparse_o[q] ? start_sparse_q[q][1] : start_all_q[q][1];
         sooner_q[q]   <= (time1 < time0) && (ready_at_q[q] < time0);
         no_later_q[q] <= (time1 <= time0) || (time1 <= ready_at_q[q]);
-        near_q[0][q]  <= time0 <= ready_late_q[q];
-        near_q[1][q]  <= time1 <= ready_late_q[q];
       end
     end
   end

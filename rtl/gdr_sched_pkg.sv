@@ -8,9 +8,6 @@ package gdr_sched_pkg;
   localparam int unsigned LA_PAGES_W = POOL_PAGE_W + 1;
   localparam int unsigned JOB_PAGES_W = 7;
 
-  // a job waits rather than be placed further than this behind its own load
-  localparam int unsigned PLACE_MARGIN = 4096;
-
   // estimates are scaled down by at most 2^7 from a queue's last finished decode
   localparam int unsigned SCALE_W = 3;
   localparam int unsigned MSB_W = 5;

@@ -26,7 +26,6 @@ constexpr int kSlots = 32;
 constexpr int kEngines = 2;
 constexpr int kBanks = 3;
 constexpr int kOutSlots = 32;
-constexpr long kPlaceMargin = 4096;  // a job waits rather than start further than this behind its load
 constexpr int kScaleMax = 7;
 
 int msb_of(long value) {
@@ -504,7 +503,6 @@ class Bench {
       } else if (can0) {
         pick = sooner ? -1 : 0;
       }
-      if (pick >= 0 && time[pick] > ready + kPlaceMargin) pick = -1;
       if (c > t - 4 && want != pick) {
         open = true;
         break;
