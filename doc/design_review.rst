@@ -41,8 +41,9 @@ that test has run on the design as it stands and what it showed.
        entry.
      - ``unit-sched`` (slot limit and reserve rule), ``unit-queue_mgr``
        (completion ring full)
-     - passes; ``top-*-head_stuck`` passes in both builds since jobs are
-       held back rather than placed far behind their load
+     - passes in IN; ``top-la-head_stuck`` fails and is listed (a placement
+       margin that made it pass starved a queue of short decodes and was
+       removed)
    * - DR-3
      - BG1 Zc 384: rv0 writes pages 0 to 3, rv3 writes pages 8 and 9; pages 4
        to 7 were allocated but never written and the next rv2 combined them.
@@ -215,8 +216,11 @@ that test has run on the design as it stands and what it showed.
        ``unit-sched-early_stop`` (two of 16 runs outside 0.03 against none).
        Charges are scaled by each queue's last decode. ``unit-sched`` passes
        and ``unit-sched-early_stop`` passes at seeds 1 to 8 in both builds.
-       The first case above (jobs of 380 and 10,555 cycles) and the
-       ``--vectors`` run have not been measured with these rules
+       The first case above fails in ``top-*-sched_short_long`` (377- and
+       10,057-cycle decodes): the short queue gets 33.0% of the engine
+       cycles in IN, as under the earlier rules. A placement margin of
+       4,096 cycles, added for ``head_stuck``, brought it to 0% and was
+       removed. The ``--vectors`` run has not been measured with these rules
    * - R3-2
      - A queue within its share that posts a transport block of two code
        blocks never dispatches a sparse job. Both descriptors are parsed

@@ -943,7 +943,8 @@ Flow settings
   out at 0 ps, has 273 to 316 ps.
 * The core is 40% utilized, except where ports or macros set the die. The
   register file (6,818 ports) is at 30%. The HARQ manager (24 macros), the
-  queue ring store (56) and the front end's HARQ buffer (24) are at 20%,
+  queue ring store (56), the front end's HARQ buffer (24) and the LLR pool's
+  beat store (24) are at 20%,
   because at 40% the macros with their halos left the macro placer no legal
   solution (MPL-0040 and MPL-0065). The queue fetch buffer (7 macros beside
   1,939 cells), the output slot store (6 macros beside 413 cells) and the
@@ -959,68 +960,144 @@ Flow settings
 Sizes
 -----
 
-The requirements allow a reduced size for a unit of more than 40,000 cells.
-The machine used for layout has 24 GiB, 60,000 cells take about 18 GB, and
-about 30,000 cells route in an hour, so a larger unit was reduced to a size
-estimated from its ``make synth`` count to come near 30,000 cells. The table
-gives the counts of the flow's own synthesis at the reduced sizes, which are
-larger than those of ``make synth`` for the same RTL, and every reduced unit
-is still above 58,000 cells.
+The requirements allow a unit of more than 40,000 cells to be laid out at a
+reduced size or as its parts. Most units keep their size whatever their
+parameters (the output packer is 88,607 cells at LANES=8, the LLR pool 58,038
+at 8 pages), so the engine, the front end, the LLR pool, the scheduler, the
+output packer and the queue manager are laid out as their submodules. The
+logic of the parent module itself (the registers and glue between its
+submodules) is not laid out, and the paths between submodules are timed only
+by the whole-top runs of ``make synth-top-la`` and ``make synth-top-in``.
+``make pnr`` runs the modules of the table in its order, which is the order
+of ``PNR_UNITS`` in ``syn/pnr/pnr.mk``. Cells are the flow's own synthesis
+count, and the figures come from ``make pnr-synth-<module>``.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - requested size
-     - laid-out parameters
+     - laid-out module
+     - parameters
      - cells (macros)
-     - reason
-   * - ``gdr_harq_sram``
-     - 256 KiB
-     - PAGE_COUNT=128
-     - 33,286 (32)
-     - as requested
-   * - ``gdr_regs``
-     - LANES=96
+   * - host side
+     - ``gdr_regs``
      - LANES=96
      - 27,826 (0)
-     - as requested
-   * - ``gdr_harq_mgr``
-     - 256 KiB
-     - PAGE_COUNT=128 NUM_CTX=4
-     - 67,999 (56)
-     - four job contexts instead of 16
-   * - ``gdr_out_packer``
-     - LANES=96
-     - LANES=32
-     - 89,828 (18)
-     - the datapath is LANES wide
-   * - ``gdr_llr_pool``
-     - PAGE_COUNT=512 INLINE=1
-     - PAGE_COUNT=16 INLINE=1
-     - 58,953 (36)
-     - the beat RAM at 512 pages is 1,024 register-file macros and a
-       256-to-1 read select
-   * - ``gdr_rate_recovery``
-     - LANES=96
-     - LANES=16
-     - 181,676
-     - the datapath is LANES wide
-   * - ``gdr_ldpc_core``
-     - LANES=96
+   * -
+     - ``gdr_queue_fetch``
+     - INLINE=1
+     - 1,939 (7)
+   * -
+     - ``gdr_queue_ring``
+     -
+     - 32,569 (56)
+   * -
+     - ``gdr_irq_coalesce``
+     -
+     - 365 (0)
+   * - HARQ storage
+     - ``gdr_harq_sram``
+     - PAGE_COUNT=128 (256 KiB, as requested)
+     - 33,286 (32)
+   * - HARQ manager
+     - ``gdr_harq_mgr``
+     - PAGE_COUNT=64 NUM_CTX=2 PREFETCH_PAGES=8 AHEAD_ENTRIES=4
+       AHEAD_PER_QUEUE=2
+     - 39,754 (24)
+   * - LLR pool
+     - ``gdr_pool_store``
+     - PAGE_COUNT=16
+     - 7,981 (24)
+   * -
+     - ``gdr_pool_alloc``
+     - PAGE_COUNT=16
+     - 2,392 (0)
+   * -
+     - ``gdr_pool_share``
+     - INLINE=1
+     - 3,120 (0)
+   * -
+     - ``gdr_pool_release``
+     -
+     - 537 (0)
+   * - scheduler
+     - ``gdr_sched_fetch``
+     -
+     - 19,347 (8)
+   * -
+     - ``gdr_sched_admit``
+     -
+     - 25,788 (0)
+   * -
+     - ``gdr_sched_dwrr``
+     -
+     - 62,376 (0), no size parameter
+   * - output packer
+     - ``gdr_out_slots``
      - LANES=8
-     - 72,966 (12)
-     - the datapath is LANES wide
-   * - ``gdr_queue_mgr``
-     - INLINE=1
-     - INLINE=1
-     - 60,549 (63)
-     - no size parameter, so it cannot be reduced
-   * - ``gdr_sched``
-     - INLINE=1
-     - INLINE=1
-     - 81,598 in ``make synth``
-     - no size parameter, so it cannot be reduced
+     - 413 (6)
+   * -
+     - ``gdr_out_deseg``
+     - LANES=8
+     - 50,644 (0), not set by LANES
+   * -
+     - ``gdr_out_order``
+     -
+     - 30,578 (12)
+   * -
+     - ``gdr_out_cpl``
+     -
+     - 10,244 (0)
+   * - engine
+     - ``gdr_ldpc_fetch``
+     -
+     - 9,349 (0)
+   * -
+     - ``gdr_ldpc_sched``
+     -
+     - 32,909 (0)
+   * -
+     - ``gdr_ldpc_lane_array``
+     - LANES=16
+     - 30,690 (15)
+   * -
+     - ``gdr_ldpc_readout``
+     - LANES=16
+     - 1,924 (0)
+   * - front end
+     - ``gdr_rr_setup``
+     -
+     - 9,279 (0)
+   * -
+     - ``gdr_rr_position``
+     -
+     - 34,702 (0)
+   * -
+     - ``gdr_rr_deinterleave``
+     -
+     - 17,807 (0)
+   * -
+     - ``gdr_rr_combine``
+     - LANES=16
+     - 12,940 (0)
+   * -
+     - ``gdr_rr_stage``
+     - LANES=16
+     - 51,117 (128)
+   * -
+     - ``gdr_rr_harq_buf``
+     - LANES=16
+     - 34,817 (24)
+   * -
+     - ``gdr_rr_writeback``
+     -
+     - 27,026 (0)
+
+Three modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
+state and sums of all 16 queues, ``gdr_out_deseg`` the desegmentation
+buffers and the transport-block CRCs, and ``gdr_rr_stage`` the staging
+store of 128 register-file macros. None of them has a size parameter that
+reduces it.
 
 First layout of the HARQ storage
 --------------------------------
@@ -1056,96 +1133,114 @@ the virtual clock with 1,000 ps of latency.
 Layout results
 --------------
 
-One unit, ``gdr_regs``, has finished its layout and met its target. For the
-others the table gives the stage each run reached and the last figures the
-flow printed. Figures after clock-tree synthesis and global routing use
-estimated parasitics and are the worse of the two corners. They are not
-sign-off figures, and the target of every unit (all nets routed, no router
-DRC or antenna violation, no negative setup or hold slack at either corner)
-is open until ``syn/pnr/report.py`` prints ``met`` for it. Cells are counted
-after the flow's own synthesis.
+The table gives the state each module's run reached and its figures. A
+routed module is given by ``syn/pnr/report.py`` (``make pnr-<module>``), with
+setup and hold at WC / BC. Figures after clock-tree synthesis or global
+routing use estimated parasitics and are the worse of the two corners. They
+are not sign-off figures, and the target of a module (all nets routed, no
+router DRC or antenna violation, no negative setup or hold slack at either
+corner) is open until the report script prints ``met`` for it.
+
+The submodule runs were made on the RTL before the scheduler's ratio order
+and estimate scale and the prefetch's dispatch-order pick (``doc/scheduling.rst``,
+``doc/harq.rst``). Of the laid-out modules, ``gdr_sched_admit`` and
+``gdr_harq_mgr`` changed since. Detailed routing of 26,000 to 33,000 cells
+took 7.2 to 8.7 GB with two threads. On the shared machine the kernel killed
+two such runs for lack of memory (``gdr_ldpc_sched`` at 50% of the first
+pass, ``gdr_sched_admit`` after 103 minutes with one violation left), and the
+other large modules were stopped at the start of detailed routing to keep the
+small ones going.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - command
+   * - module
      - state
-     - last figures
+     - figures
    * - ``gdr_regs``
-     - ``make pnr-regs``
-     - Finished and met. The first run was stopped at 60% of the first
-       detailed-routing pass. The second was killed by the kernel for lack
-       of memory in detailed routing (6.9 GB at its peak, beside a whole-top
-       synthesis), resumed from global routing, and routed clean after 26
-       detailed-routing passes.
-     - setup +444.5 ps (WC) and +863.9 ps (BC), hold +73.9 ps (WC) and
-       +39.3 ps (BC), no negative slack, 4,249.6 um2 of cells, 37.3%
-       utilization, 0 DRC and 0 antenna violations, 7.13 mW
-   * - ``gdr_harq_sram``
-     - ``make pnr-harq_sram``
-     - Three runs. The first (port latency 0) stopped in global routing, the
-       second (port latency 1,000 ps) after 75 minutes of global routing at
-       iteration 13 of 30. The third, on the registered ports and 33,286
-       cells, was still removing overflow in global routing (iteration 23
-       of 30 after about 110 minutes) when the results were taken.
-     - third run after clock-tree synthesis: setup -214 ps (WC), total
-       -0.52 ns, hold +0.04 ps (BC), every port path met; second run -819 ps,
-       first run -984 ps
-   * - ``gdr_llr_pool``
-     - ``make pnr-llr_pool``
-     - 58,953 cells, 36 macros, on the RTL before the read-end and release
-       changes of the pool. The first run at 40% utilization stopped in
-       macro placement (MPL-0040). The second, at 25%, finished global
-       routing and was killed by the kernel for lack of memory in the first
-       detailed-routing pass (15.8 GB at its peak, at 10% of the pass).
-     - after global routing: setup -24.8 ps (WC, ``free_valid_i`` to a
-       chain-copy macro), total -0.11 ns, hold -0.26 ps (BC, ``wr_data_i``
-       to ``u_store.beat_data_q``)
+     - routed, met (earlier run, resumed once after the kernel killed its
+       detailed routing at 6.9 GB)
+     - setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps, 0 DRC, 0 antenna,
+       37.3% utilization, 7.13 mW
+   * - ``gdr_irq_coalesce``
+     - routed, met
+     - setup +988.3 / +1,266.8 ps, hold +19.1 / +52.6 ps, 0 DRC, 0 antenna,
+       47.6%, 0.066 mW
+   * - ``gdr_pool_alloc``
+     - routed, met
+     - setup +608.5 / +1,061.8 ps, hold +7.4 / +45.2 ps, 0 DRC, 0 antenna,
+       42.0%, 1.58 mW
+   * - ``gdr_pool_release``
+     - routed, met
+     - setup +911.4 / +1,031.0 ps, hold +13.6 / +39.8 ps, 0 DRC, 0 antenna,
+       48.6%, 0.39 mW
+   * - ``gdr_out_slots``
+     - routed, met
+     - setup +839.0 / +1,006.1 ps, hold +18.2 / +7.9 ps, 0 DRC, 0 antenna,
+       16.2%, 18.5 mW
+   * - ``gdr_ldpc_readout``
+     - routed, met
+     - setup +797.5 / +1,169.8 ps, hold +14.2 / +22.3 ps, 0 DRC, 0 antenna,
+       43.6%, 1.93 mW
+   * - ``gdr_rr_setup``
+     - routed, met
+     - setup +164.7 / +863.8 ps, hold +23.1 / +30.5 ps, 0 DRC, 0 antenna,
+       42.9%, 7.18 mW
+   * - ``gdr_pool_share``
+     - routed, missed: two router DRC violations left
+     - setup +654.6 / +907.4 ps, hold +30.0 / +52.8 ps, 2 DRC, 0 antenna,
+       16.6%, 2.11 mW
+   * - ``gdr_ldpc_fetch``, ``gdr_out_cpl``
+     - in detailed routing when the results were taken
+     - after global routing: setup +121.0 and +362.3 ps, hold +24.1 and
+       +11.5 ps
    * - ``gdr_harq_mgr``
-     - ``make pnr-harq_mgr``
-     - 67,999 cells, 56 macros, on the RTL before the prefetch split. The
-       first run at 40% stopped in macro placement (MPL-0040). The second,
-       at 20%, was in global routing when the results were taken.
-     - after clock-tree synthesis: setup -420 ps (WC, prefetch buffer macro
-       to ``pf_data_o``), total -415 ns, hold -600 ps (WC, ``flush_free_i``
-       to ``u_proc.flush_pend_q``), because the ports are timed with a port
-       latency of 0 against a clock tree of several hundred picoseconds
-   * - ``gdr_ldpc_core``
-     - ``make pnr-ldpc_core``
-     - 72,966 cells and 12 macros at LANES=8. The first run stopped in
-       synthesis, because the base-graph tables exceeded
-       ``SYNTH_MEMORY_MAX_BITS``. The second, on the current RTL, was in
-       global routing when the results were taken.
-     - after clock-tree synthesis: setup +187 ps (WC), hold +0.05 ps (BC),
-       no negative slack
-   * - ``gdr_out_packer``
-     - ``make pnr-out_packer``
-     - 89,828 cells and 18 macros at LANES=32. The first run was stopped
-       in macro placement to leave memory to ``gdr_regs``. The second, on
-       the current RTL, was in global routing when the results were taken.
-     - after clock-tree synthesis: setup +44 ps (WC, completion queue to
-       ``cpl_o``), hold +0.04 ps (BC), no negative slack
-   * - ``gdr_rate_recovery``
-     - ``make pnr-rate_recovery``
-     - stopped after synthesis at 181,676 cells at LANES=16, beyond the
-       memory of the layout machine. ``make synth`` gives 179,522 cells at
-       LANES=96, so LANES does not set the unit's size. Which parts do was
-       not analysed.
+     - second run, after global routing; detailed routing stopped for memory
+     - setup -52.3 ps, total -268.5 ps, hold +0.45 ps. The run had a port
+       latency of 0 ps. The failing path runs from ``flush_active_i`` to the
+       write-back request registers and carries about 500 ps of hold buffers,
+       inserted because every input reached flops 422 ps down the tree. The
+       port latency is now 420 ps, which was not run. The first run was at
+       -420 ps setup and -600 ps hold after clock-tree synthesis.
+   * - ``gdr_ldpc_lane_array``
+     - after global routing; detailed routing stopped for memory
+     - setup +474.3 ps, hold +0.05 ps
+   * - ``gdr_ldpc_sched``
+     - after global routing; detailed routing killed by the kernel
+     - setup +124.8 ps, hold +35.7 ps
+   * - ``gdr_sched_admit``
+     - after global routing; detailed routing killed by the kernel with
+       one violation left
+     - setup +221.9 ps, hold +20.6 ps
+   * - ``gdr_sched_fetch``
+     - after global routing; detailed routing stopped for memory
+     - setup +169.8 ps, hold +23.1 ps
+   * - ``gdr_out_order``
+     - after global routing; detailed routing stopped for memory
+     - setup +213.1 ps, hold +39.2 ps
+   * - ``gdr_queue_ring``
+     - after global routing; detailed routing stopped for memory
+     - setup -202.7 ps, total -6,798.6 ps (``win_req_addr_i`` to a word
+       macro across the die), hold +10.9 ps
+   * - ``gdr_rr_position``
+     - after global routing; detailed routing stopped for memory
+     - setup -1.1 ps, total -2.0 ps (segment FIFO read pointer to
+       ``row_q``), hold +32.5 ps
+   * - ``gdr_rr_harq_buf``, ``gdr_pool_store``
+     - clock-tree synthesis stopped at the hold-buffer limit
+     - 3,517 and 1,246 endpoints with hold violations at a port latency of
+       0 ps, against trees that reach 24 macros each; their own port
+       latency was not measured
+   * - ``gdr_harq_sram``
+     - three runs, none routed (see below)
+     - third run after clock-tree synthesis: setup -214 ps, hold +0.04 ps
+   * - ``gdr_queue_fetch``, ``gdr_rr_writeback``
+     - in placement when the results were taken
      - none
-   * - ``gdr_queue_mgr``, ``gdr_sched``
-     - ``make pnr-queue_mgr``, ``make pnr-sched``
+   * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage``,
+       ``gdr_out_deseg``, ``gdr_sched_dwrr``
      - not run
-     - 60,549 and about 82,000 cells at full size, beyond the memory of the
-       layout machine
-
-Detailed routing takes far more memory than the stages before it. The LLR
-pool at 58,953 cells reached 15.8 GB at 10% of its first pass with two
-threads, and ``gdr_regs`` at 27,826 cells 6.9 GB. No unit above about 30,000
-cells can therefore be routed on this machine beside other work, and the
-units at reduced sizes are still above that. Reducing them further needs
-size parameters that do not exist yet (rate recovery, the scheduler and the
-queue manager).
+     - none
 
 The first two layouts of the HARQ storage missed setup at its ports. The
 worst path ran from ``wr_i`` to the write-data pins of a bank on the far side

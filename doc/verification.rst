@@ -295,6 +295,18 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``head_stuck``
      - a queue head at 31 iterations while another queue posts short jobs
      - the short jobs complete before the stuck head
+   * - ``sched_short_long``
+     - two backlogged weight-1 queues, one of BG2 Zc 64 decodes of 377
+       cycles and one of BG1 Zc 384 decodes of 10,057 cycles (31 iterations,
+       no early termination), for 240,000 cycles
+     - each queue gets at least 95% of its weighted share of the engine
+       cycles from cycle 30,000 to the end of posting
+   * - ``sched_scale_swing``
+     - a weight-1 queue whose BG1 Zc 384 blocks alternate between early
+       termination and the cap of 31 iterations, against a weight-1 queue of
+       steady 8-iteration blocks, both backlogged
+     - the same share rule, and an engine runs empty for at most the load of
+       the job that starts next
    * - ``fe_flood``
      - queue 0 keeps four BG2 Zc 64 jobs with E of 16 times N in flight (about
        1,650 front-end cycles, one iteration), while seven weight-1 queues post
@@ -1368,8 +1380,9 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` on the current RTL,
-on the shared machine under the load of layout and synthesis runs. It took
+The figures below come from one run of ``make coverage`` on the RTL before
+the scheduler's ratio order and estimate scale and the prefetch's
+dispatch-order pick, on the shared machine under the load of layout and synthesis runs. It took
 5,472 s. The two instrumented top-level models built in parallel in 1,497 s
 (inline) and 1,652 s (look-aside), both top-level suites then ran in about
 9 minutes, and the unit tests and proof wrappers in about 55 minutes, two

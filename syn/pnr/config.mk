@@ -53,11 +53,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the register file has 6,818 ports, so its die is sized by the pins
 GDR_UTILIZATION_regs = 30
 # at 40% the macros and their halos left the macro placer no solution
-GDR_UTILIZATION_llr_pool = 25
 GDR_UTILIZATION_harq_mgr = 20
 GDR_UTILIZATION_queue_ring = 20
 GDR_UTILIZATION_rr_harq_buf = 20
-# seven macros beside 1,939 cells
+GDR_UTILIZATION_pool_store = 20
+# few cells beside their macros
 GDR_UTILIZATION_queue_fetch = 15
 GDR_UTILIZATION_out_slots = 15
 # 3,727 ports

@@ -101,13 +101,15 @@ make coverage                # merged line, branch, toggle and cover-point cover
 make coverage-ci             # the same without toggles and flood runs, three targets at a time
 ```
 
-`make pnr` lays out one unit at a time from one configuration
-(`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ
-storage is laid out at 256 KiB as asked, but the engine could not be laid
-out at 96 lanes on the layout machine and runs at LANES=8. Rate recovery
-(LANES=16), the output packer (LANES=32), the LLR pool (16 pages) and the
-HARQ manager (four contexts) are reduced as well, and the sizes and their
-reasons are listed in `doc/timing.rst` (Layout).
+`make pnr` lays out one module at a time from one configuration
+(`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The register
+file, the HARQ storage (256 KiB, as asked) and the HARQ manager (two job
+contexts, 64 pages) are laid out whole. The engine, the front end, the LLR
+pool, the scheduler, the output packer and the queue manager keep most of
+their size whatever their parameters, so they are laid out as their
+submodules, some at LANES=8 or 16 or at 16 pages, and the glue of the parent
+modules is not laid out. The modules, sizes and reasons are listed in
+`doc/timing.rst` (Layout).
 
 The harness commands:
 
@@ -131,7 +133,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
-| unit layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for `gdr_regs` (setup +444.5 / +863.9 ps, hold +73.9 / +39.3 ps at WC / BC, 0 DRC, 0 antenna, 37.3% utilization, 7.13 mW); not met for `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_llr_pool` (-24.8 ps setup, -0.26 ps hold after global routing, detailed routing out of memory) and `gdr_harq_mgr` (-420 ps setup, -600 ps hold at its ports after clock-tree synthesis); `gdr_ldpc_core` (LANES=8) and `gdr_out_packer` (LANES=32) without negative slack after clock-tree synthesis, not routed; rate recovery, queue manager and scheduler not laid out (`doc/timing.rst`) | `make pnr-<unit>`, `make pnr` |
+| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for seven modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; seven more modules without negative slack after global routing, two of them still in detailed routing and five stopped for lack of memory; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: every weight-1 queue served 100% of its demand (0.117 of the engine cycles each) in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,207 IN, 4,230 LA) | missed: 6,886 to 9,171 cycles (IN, five of seven queues above 7,135), 6,773 to 10,693 (LA, four above 7,158); the run prints the split per part | same command |
 | same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
@@ -140,9 +142,9 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified | `make gatesim-top-la-xcheck` (outside CI) |
+| whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified, on the RTL before this round's scheduler and prefetch changes (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 19) | `make gatesim-top-in-xcheck` (outside CI) |
-| the LA netlist at two lanes (491,106 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,876 cycles as on the RTL (build 21 minutes, 3.7 GB) | `make gatesim-top-la-test` (outside CI) |
+| the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,892 cycles, on the current RTL except for the later removal of the scheduler's placement margin (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1%, eight mixed queues 1.598 / 1.579 / 1.2% | `make throughput` |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
@@ -160,21 +162,25 @@ build unless stated.
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which the test runner reads so they do not fail CI.
 
-1. The engine choice trusts estimates scaled by each queue's last finished
-   decode (`doc/scheduling.rst`, Estimate scale), and a job held back by the
-   placement margin should leave its engine empty for at most its own load.
-   `top-la-sched_scale_swing` and `top-in-sched_scale_swing` fail this. A
-   queue whose BG1 Zc 384 blocks alternate between early termination and
-   the cap of 31 iterations runs against a queue of steady 8-iteration
-   blocks, both weight 1 and backlogged. The steady queue gets 39.9% (LA)
-   and 44.2% (IN) of the engine cycles against at least 47.5%. Engine 1 runs
-   empty 8 (LA) and 7 (IN) times for 988 to 1,418 cycles before a job of the
-   alternating queue whose load is 792 cycles. `make throughput` fell from
-   1.838 to 1.829 code blocks per 1,000 cycles (IN) and from 1.841 to 1.827
-   (LA) in the rate-1/3 mix when the margin was added.
+1. `top-la-head_stuck` fails (`top-in-head_stuck` passes). A job goes to the
+   engine where it would start first, from the remaining estimates of the
+   decodes ahead of it, scaled by each queue's last finished decode
+   (`doc/scheduling.rst`, Estimate scale). Before queue 0 has finished a
+   decode its blocks carry estimates at the iteration cap, so a block that
+   terminates early looks like the capped one, and one of queue 1's blocks
+   is placed behind the capped decode. A placement margin (a job waits
+   rather than start more than 4,096 cycles after its load) made the test
+   pass on both builds, but starved a queue of short decodes completely
+   (issue 3), so it was removed. No queue hangs.
+   `top-*-sched_scale_swing` fails as well: against a weight-1 queue whose
+   BG1 Zc 384 blocks alternate between early termination and the cap of 31
+   iterations, so its scale changes with every decode, a weight-1 queue of
+   steady 8-iteration blocks gets 33.7% of the engine cycles in IN against
+   at least 47.5% (44.2% in IN and 39.9% in LA with the margin; LA was not
+   run without it).
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
    99th-percentile latency target. The flood run with the ratio order,
-   estimate scale and placement margin
+   estimate scale and the placement margin since removed
    (`./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000`,
    and the same on `build/la`) gives a weight-1 p99 of 6,886 to 9,171 cycles
    in IN against 7,135 (4,207 alone plus 2,928) and 6,773 to 10,693 in LA
@@ -189,25 +195,24 @@ which the test runner reads so they do not fail CI.
    that are not sparse because an earlier job of their queue still waits are
    passed over (`doc/scheduling.rst`). With the flooding queue idle
    (`--no-flood`) every queue met the target under the earlier rules, which
-   was not repeated with these. `top-in-fair` (240 blocks) gives 6,750 to
-   10,111 cycles and `top-la-fair` 6,919 to 10,668.
+   was not repeated with these. With the margin `top-in-fair` (240 blocks)
+   gave 6,750 to 10,111 cycles and `top-la-fair` 6,919 to 10,668.
 3. The fix of the third review's R3-1 is built in part. Dispatch takes the
    entitled queue with the largest De / Ce, compared as base-2 logarithms
    with four fraction bits, so ratios within about 6% of each other can be
-   served in either order. A round still replaces a positive balance, because
-   the cap of one credit plus the largest estimate widened the spread of the
-   shares in `unit-sched-early_stop`. The first case of R3-1 fails in
-   `top-la-sched_short_long` and `top-in-sched_short_long`: two backlogged
-   weight-1 queues with decodes of 377 and 10,057 cycles, where the short
-   queue gets none of the engine cycles over 210,000 cycles against at
-   least 47.5%. Its eligible head waits about 249,000 cycles for dispatch
-   with no bank wait counted. By the rules of `doc/scheduling.rst` the
-   placement margin holds it back: each engine holds a long decode and a
-   loaded spare of the long queue, so the short job would start more than
-   4,096 cycles after its load. When a spare starts, the long queue's load
-   of 975 cycles lets it meet the margin several hundred cycles before the
-   short queue's load of 108 does, and as the only ready queue it is given
-   rounds until it dispatches. This reading has not been traced in the RTL.
+   served in either order, and charges are scaled by each queue's last
+   decode, so `unit-sched-early_stop` now passes at seeds 1 to 8. A round
+   still replaces a positive balance, because the cap of one credit plus
+   the largest estimate widened the spread of the shares in
+   `unit-sched-early_stop`. The first case of R3-1 fails in
+   `top-la-sched_short_long` and `top-in-sched_short_long`: of two
+   backlogged weight-1 queues with decodes of 377 and 10,057 cycles, the
+   short one gets 33.0% of the engine cycles in IN against at least 47.5%,
+   as under the earlier rules (LA was not run after the margin's removal).
+   With the placement margin it got none, because each engine held a long
+   decode and a loaded spare of the long queue, the long queue's larger
+   load let it meet the margin first whenever a bank freed, and as the only
+   ready queue it was given rounds until it dispatched.
 4. The BLER target is missed for BG1 rate 1/3 (gap -0.317 dB) and BG1 rate
    1/2 (-0.262 dB) at 20,000 blocks per point, and met in the other five
    configurations. The fixed-point model reaches 10% BLER at a lower SNR
@@ -244,21 +249,27 @@ which the test runner reads so they do not fail CI.
    queue whose own chain is being walked is refused until enough of its
    pages have been walked (R4-1), so the outcome depends on walk progress
    that no port shows.
-7. `make pnr` does not pass. Only `gdr_regs` has finished its layout, and
-   it meets its target (`make pnr-regs`). The 256 KiB HARQ storage missed
-   setup in three layouts: -984 ps and -819 ps at its ports, then, with
-   every port registered, -214 ps inside the unit from a bank macro's read
-   data to its group read register (after clock-tree synthesis; global
-   routing did not converge in any of the three). The LLR pool (16 pages)
-   was at -24.8 ps setup and -0.26 ps hold after global routing, and its
-   detailed routing was killed for lack of memory at 15.8 GB. The HARQ
-   manager (four contexts) is at -420 ps setup and -600 ps hold after
-   clock-tree synthesis, at its ports. The engine (LANES=8) and the output
-   packer (LANES=32) meet setup and hold after clock-tree synthesis and
-   were in global routing. Rate recovery (181,676 cells at LANES=16), the
-   queue manager and the scheduler were not laid out. Every unit at its
-   reduced size is still above 58,000 cells, and detailed routing of such
-   a unit needs more memory than the layout machine has
+7. `make pnr` does not pass. Of the 28 modules of the layout list, seven
+   are routed and meet their target (`make pnr-<module>`), and `gdr_pool_share`
+   is routed with its timing met and two DRC violations left. Seven more
+   (`gdr_ldpc_lane_array`, `gdr_ldpc_sched`, `gdr_sched_admit`,
+   `gdr_sched_fetch`, `gdr_out_order`, and `gdr_ldpc_fetch` and `gdr_out_cpl`
+   still in detailed routing) have no negative slack after global routing,
+   but detailed routing of 26,000 to 33,000 cells takes 7.2 to 8.7 GB, and
+   on the shared machine the kernel killed two such runs and the others were
+   stopped. The HARQ manager's second run is at -52.3 ps after global
+   routing, on a path loaded with hold buffers because its port latency was
+   0 ps; the latency is now set to its flops' 422 ps and was not run. The
+   queue ring store is at -202.7 ps and the front end's position unit at
+   -1.1 ps after global routing. Clock-tree synthesis of the front end's
+   HARQ buffer and the LLR pool's beat store stopped at the hold-buffer
+   limit with a port latency of 0 ps. The 256 KiB HARQ storage missed setup
+   in three layouts (-984 ps and -819 ps at its ports, then -214 ps inside
+   the unit from a bank macro's read data to its group read register). Five
+   modules were not run, three of which (`gdr_sched_dwrr`, `gdr_out_deseg`,
+   `gdr_rr_stage`) are above 40,000 cells without a size parameter. The
+   parent modules' own logic is not laid out, and the submodule runs were
+   made on the RTL before this round's scheduler and prefetch changes
    (`doc/timing.rst`, Layout results).
 8. Both tops miss timing before placement. The LA top on the current RTL
    is at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
@@ -288,8 +299,8 @@ which the test runner reads so they do not fail CI.
     5.052 does not count, default arms, and a wait that the APB slave never
     meets). In that run the random stimulus of `formal-sim-harq_alloc_p8`
     never held every page at once (its cover point `c_all_held`). The
-    scheduler rules changed after that run (ratio order, estimate scale,
-    placement margin), and `gdr_sched`, `gdr_sched_dwrr` and
+    scheduler rules changed after that run (ratio order, estimate scale),
+    and `gdr_sched`, `gdr_sched_dwrr` and
     `gdr_sched_admit` were not measured again. `make coverage`
     takes about 90 minutes on the shared machine, of which the two
     top-level builds took 25 and 28 minutes, so neither it nor
