@@ -1226,16 +1226,16 @@ small ones going.
      - after global routing; detailed routing stopped for memory
      - setup -1.1 ps, total -2.0 ps (segment FIFO read pointer to
        ``row_q``), hold +32.5 ps
-   * - ``gdr_rr_harq_buf``, ``gdr_pool_store``
+   * - ``gdr_rr_harq_buf``, ``gdr_pool_store``, ``gdr_queue_fetch``
      - clock-tree synthesis stopped at the hold-buffer limit
-     - 3,517 and 1,246 endpoints with hold violations at a port latency of
-       0 ps, against trees that reach 24 macros each; their own port
-       latency was not measured
+     - 3,517, 1,246 and 439 endpoints with hold violations at a port
+       latency of 0 ps, against trees that reach 24, 24 and 7 macros; their
+       own port latency was not measured
    * - ``gdr_harq_sram``
      - three runs, none routed (see below)
      - third run after clock-tree synthesis: setup -214 ps, hold +0.04 ps
-   * - ``gdr_queue_fetch``, ``gdr_rr_writeback``
-     - in placement when the results were taken
+   * - ``gdr_rr_writeback``
+     - stopped in placement to leave the machine to the test run
      - none
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage``,
        ``gdr_out_deseg``, ``gdr_sched_dwrr``

@@ -262,12 +262,12 @@ which the test runner reads so they do not fail CI.
    0 ps; the latency is now set to its flops' 422 ps and was not run. The
    queue ring store is at -202.7 ps and the front end's position unit at
    -1.1 ps after global routing. Clock-tree synthesis of the front end's
-   HARQ buffer and the LLR pool's beat store stopped at the hold-buffer
-   limit with a port latency of 0 ps. The 256 KiB HARQ storage missed setup
+   HARQ buffer, the LLR pool's beat store and the queue fetch buffer stopped
+   at the hold-buffer limit with a port latency of 0 ps. The 256 KiB HARQ storage missed setup
    in three layouts (-984 ps and -819 ps at its ports, then -214 ps inside
    the unit from a bank macro's read data to its group read register). Five
-   modules were not run, three of which (`gdr_sched_dwrr`, `gdr_out_deseg`,
-   `gdr_rr_stage`) are above 40,000 cells without a size parameter. The
+   modules were not run and one was stopped in placement. Three of those
+   (`gdr_sched_dwrr`, `gdr_out_deseg`, `gdr_rr_stage`) are above 40,000 cells without a size parameter. The
    parent modules' own logic is not laid out, and the submodule runs were
    made on the RTL before this round's scheduler and prefetch changes
    (`doc/timing.rst`, Layout results).
