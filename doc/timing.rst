@@ -295,8 +295,10 @@ buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``,
 ``gdr_harq_sram`` and ``gdr_sched`` come from their own
 ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
-``make synth-unit-<top>_la``, on the current RTL. The other rows come from
-earlier runs and were not repeated, and ``make synth`` as a whole was not
+``make synth-unit-<top>_la``, on the current RTL, except that the two
+``gdr_sched`` rows still had the placement margin, whose start-time compares
+were removed afterwards. The other rows come from earlier runs and were not
+repeated, and ``make synth`` as a whole was not
 run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
 to its page decision (see Fixes), which touches the inline build as well.
 

@@ -259,7 +259,8 @@ which the test runner reads so they do not fail CI.
    on the shared machine the kernel killed two such runs and the others were
    stopped. The HARQ manager's second run is at -52.3 ps after global
    routing, on a path loaded with hold buffers because its port latency was
-   0 ps; the latency is now set to its flops' 422 ps and was not run. The
+   0 ps. The latency is now set to 420 ps, from its flops' 422 ps, and
+   that setting was not run. The
    queue ring store is at -202.7 ps and the front end's position unit at
    -1.1 ps after global routing. Clock-tree synthesis of the front end's
    HARQ buffer, the LLR pool's beat store and the queue fetch buffer stopped
