@@ -24,7 +24,7 @@ module gdr_harq_ahead_order #(
     output logic [ENT_W-1:0] ent_o
 );
 
-  // older_q[a][b] is set when entry a was picked behind entry b
+  // older_q[a][b] is set when entry b was picked behind entry a
   logic [ENTRIES-1:0] older_q[ENTRIES];
   logic [ENTRIES-1:0] queued_q;
   logic [ENTRIES-1:0] aside_q;
