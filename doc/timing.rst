@@ -1192,10 +1192,14 @@ small ones going.
      - routed, missed: two router DRC violations left
      - setup +654.6 / +907.4 ps, hold +30.0 / +52.8 ps, 2 DRC, 0 antenna,
        16.6%, 2.11 mW
-   * - ``gdr_ldpc_fetch``, ``gdr_out_cpl``
-     - in detailed routing when the results were taken
-     - after global routing: setup +121.0 and +362.3 ps, hold +24.1 and
-       +11.5 ps
+   * - ``gdr_out_cpl``
+     - routed, met
+     - setup +424.4 / +963.0 ps, hold +27.2 / +45.1 ps, 0 DRC, 0 antenna,
+       41.6%, 9.13 mW
+   * - ``gdr_ldpc_fetch``
+     - in detailed routing when the results were taken (2,225 violations
+       after the third pass)
+     - after global routing: setup +121.0 ps, hold +24.1 ps
    * - ``gdr_harq_mgr``
      - second run, after global routing; detailed routing stopped for memory
      - setup -52.3 ps, total -268.5 ps, hold +0.45 ps. The run had a port
