@@ -1197,8 +1197,8 @@ small ones going.
      - setup +424.4 / +963.0 ps, hold +27.2 / +45.1 ps, 0 DRC, 0 antenna,
        41.6%, 9.13 mW
    * - ``gdr_ldpc_fetch``
-     - in detailed routing when the results were taken (2,225 violations
-       after the third pass)
+     - stopped in its fourth detailed-routing pass (2,225 violations after
+       the third) to leave the machine to the test run
      - after global routing: setup +121.0 ps, hold +24.1 ps
    * - ``gdr_harq_mgr``
      - second run, after global routing; detailed routing stopped for memory

@@ -133,7 +133,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
-| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for eight modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; six more modules without negative slack after global routing, one of them still in detailed routing and five stopped for lack of memory; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for eight modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; six more modules without negative slack after global routing, not routed for lack of memory or time; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: every weight-1 queue served 100% of its demand (0.117 of the engine cycles each) in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,207 IN, 4,230 LA) | missed: 6,886 to 9,171 cycles (IN, five of seven queues above 7,135), 6,773 to 10,693 (LA, four above 7,158); the run prints the split per part | same command |
 | same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
@@ -253,11 +253,10 @@ which the test runner reads so they do not fail CI.
    are routed and meet their target (`make pnr-<module>`), and `gdr_pool_share`
    is routed with its timing met and two DRC violations left. Six more
    (`gdr_ldpc_lane_array`, `gdr_ldpc_sched`, `gdr_sched_admit`,
-   `gdr_sched_fetch`, `gdr_out_order`, and `gdr_ldpc_fetch` still in
-   detailed routing) have no negative slack after global routing,
+   `gdr_sched_fetch`, `gdr_out_order` and `gdr_ldpc_fetch`) have no negative slack after global routing,
    but detailed routing of 26,000 to 33,000 cells takes 7.2 to 8.7 GB, and
    on the shared machine the kernel killed two such runs and the others were
-   stopped. The HARQ manager's second run is at -52.3 ps after global
+   stopped (`gdr_ldpc_fetch` in its fourth detailed-routing pass). The HARQ manager's second run is at -52.3 ps after global
    routing, on a path loaded with hold buffers because its port latency was
    0 ps. The latency is now set to 420 ps, from its flops' 422 ps, and
    that setting was not run. The
