@@ -211,6 +211,10 @@ The rules are applied at every decision:
 #. A queue that is not waiting has a positive De or Df set to zero. A debt is
    kept and is repaid by the rounds that pass while the queue is idle.
 
+The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
+prefetch of the LA build uses them to read ahead in the order in which the
+queues will be dispatched (see the HARQ chapter).
+
 The ratio in rule 1 is compared as a difference of base-2 logarithms, because
 Ce / Cf differ between queues only by the weight. The logarithm of De and of
 w is the position of the highest one followed by the next four bits as the
