@@ -175,9 +175,8 @@ which the test runner reads so they do not fail CI.
    `top-*-sched_scale_swing` fails as well: against a weight-1 queue whose
    BG1 Zc 384 blocks alternate between early termination and the cap of 31
    iterations, so its scale changes with every decode, a weight-1 queue of
-   steady 8-iteration blocks gets 33.7% of the engine cycles in IN against
-   at least 47.5% (44.2% in IN and 39.9% in LA with the margin; LA was not
-   run without it).
+   steady 8-iteration blocks gets 33.7% (IN) and 34.0% (LA) of the engine
+   cycles against at least 47.5% (44.2% and 39.9% with the margin).
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
    99th-percentile latency target. The flood run with the ratio order,
    estimate scale and the placement margin since removed
@@ -207,8 +206,8 @@ which the test runner reads so they do not fail CI.
    `unit-sched-early_stop`. The first case of R3-1 fails in
    `top-la-sched_short_long` and `top-in-sched_short_long`: of two
    backlogged weight-1 queues with decodes of 377 and 10,057 cycles, the
-   short one gets 33.0% of the engine cycles in IN against at least 47.5%,
-   as under the earlier rules (LA was not run after the margin's removal).
+   short one gets 33.0% (IN) and 33.6% (LA) of the engine cycles against at
+   least 47.5%, as under the earlier rules.
    With the placement margin it got none, because each engine held a long
    decode and a loaded spare of the long queue, the long queue's larger
    load let it meet the margin first whenever a bank freed, and as the only
