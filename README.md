@@ -142,7 +142,7 @@ build unless stated.
 | BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified, on the RTL before this round's scheduler and prefetch changes (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
+| whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified, on the RTL before the scheduler's ratio order and estimate scale and the prefetch's dispatch-order pick (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 19) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,892 cycles, on the current RTL except for the later removal of the scheduler's placement margin (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1%, eight mixed queues 1.598 / 1.577 / 1.3%; not met for the customer's `--vectors` command with weights 4,1,1,1,1,1,1,1 at 400 cycles, which takes 7.2% longer on LA than on IN (known issue 6) | `make throughput`, `gdr_harness --vectors ... --latency 400` |
@@ -268,7 +268,8 @@ which the test runner reads so they do not fail CI.
    modules were not run and one was stopped in placement. Three of those
    (`gdr_sched_dwrr`, `gdr_out_deseg`, `gdr_rr_stage`) are above 40,000 cells without a size parameter. The
    parent modules' own logic is not laid out, and the submodule runs were
-   made on the RTL before this round's scheduler and prefetch changes
+   made on the RTL before the scheduler's ratio order and estimate scale
+   and the prefetch's dispatch-order pick
    (`doc/timing.rst`, Layout results).
 8. Both tops miss timing before placement. The LA top on the current RTL
    is at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
