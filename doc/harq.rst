@@ -657,15 +657,16 @@ acknowledgement of a page follows two cycles after its last beat. A read
 proceeds at one word per cycle in parallel with the writes. Each read word is
 arbitrated against the write held in the port register and slips one cycle
 when both are for the same bank. Both then take the same two stages to the
-bank, so the write is done first. The first word of a read appears on
-``rd_data_o`` six cycles after its request is accepted when the consumer is
+bank, so the write is done first. The word read from a bank is registered
+beside its macro and then in its group. The first word of a read appears on
+``rd_data_o`` seven cycles after its request is accepted when the consumer is
 ready and no write delays it. The next request is accepted in the cycle the
 last word of the current one is issued, so back-to-back requests leave no
 gap.
 
-Read data passes through a five-word queue into an output register. A word is
+Read data passes through a six-word queue into an output register. A word is
 counted from its issue until the consumer takes it, and no word is issued
-while six are counted. A stalled consumer therefore loses nothing, and a ready
+while seven are counted. A stalled consumer therefore loses nothing, and a ready
 one takes a word in every cycle.
 
 A read word holds the data of the last write to its address that was accepted
@@ -797,5 +798,5 @@ reads and then takes a word in about one cycle in seven, requires
 ``rd_data_o`` to hold while stalled, reads across the end of the pool, writes
 two runs beyond it that must leave the words they would alias unchanged, and
 ends with 64,000 cycles of reads and writes on four pages. The first word of
-an idle read must arrive within six cycles and every acknowledgement within
+an idle read must arrive within seven cycles and every acknowledgement within
 two cycles of its last beat.

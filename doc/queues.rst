@@ -124,7 +124,11 @@ flushing, no slot of it is posted, and the descriptors that a flush drops are
 never posted again.
 
 ``slot_lookup_gen_o`` is the generation field (word 7, bits 7:0) of the slot,
-taken from a shadow copy that every window write of word 7 updates.
+taken from a shadow copy that every window write of word 7 updates. A window
+access is registered where the rings are stored and performed in the next
+cycle, so the shadow copy changes in the second cycle after the register file
+presents the write, and a window read answers one cycle after that. A new
+window access is taken once the previous one has answered.
 
 Flush
 -----

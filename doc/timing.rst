@@ -293,7 +293,7 @@ Results
 Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``,
-``gdr_harq_sram`` and ``gdr_sched`` come from their own
+``gdr_harq_sram``, the INLINE=1 row of ``gdr_queue_mgr`` and ``gdr_sched`` come from their own
 ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
 ``make synth-unit-<top>_la``, on the current RTL, except that the two
 ``gdr_sched`` rows still had the placement margin, whose start-time compares
@@ -361,8 +361,8 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_harq_mgr.u_proc.u_chain.slot_count_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
-     - 27,375
-     - 1,202
+     - 40,313
+     - 1,210
      - ``rd_addr_q``
      - ``rd_addr_q``
    * - ``gdr_out_packer``
@@ -391,8 +391,8 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``ctx_q``
    * - ``gdr_queue_mgr``
      - INLINE=1
-     - 70,127
-     - 265
+     - 70,082
+     - 268
      - ``c1_raw_q``
      - ``not_stored_q``
    * - ``gdr_queue_mgr``
@@ -1271,3 +1271,16 @@ macro's read data to its group's read register, where the first gate of the
 group select was placed far from the macro and the unbuffered macro output
 wire takes 1,088 ps. The miss after three runs, -214 ps, is listed in the
 README known issues.
+
+Since then each bank's read data is registered beside its macro before the
+group select, so no macro output drives more than one register input. The
+read latency grows to seven cycles and the queue to six words.
+``make synth-unit-gdr_harq_sram`` gives 40,313 cells and a worst slack of
+1,210 ps. The unit has not been laid out again.
+
+The queue ring store missed after global routing on the path from
+``win_req_addr_i`` to a word macro across the die. The window request is now
+registered at the port and served in the next cycle, so the address reaches
+the macros from a register inside the unit. ``make synth-unit-gdr_queue_mgr``
+gives 70,082 cells and a worst slack of 268 ps for the inline build. The
+unit has not been laid out again.

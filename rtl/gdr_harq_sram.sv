@@ -34,8 +34,8 @@ module gdr_harq_sram
   localparam int unsigned WORDS = PAGE_COUNT * HARQ_PAGE_WORDS;
   localparam int unsigned BANK_DEPTH = WORDS / BANKS;
   localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
-  // a word stays counted from its issue until the consumer takes it, five cycles at full rate
-  localparam int unsigned OUT_DEPTH = 5;
+  // a word stays counted from its issue until the consumer takes it, six cycles at full rate
+  localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned CREDITS = OUT_DEPTH + 1;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
@@ -60,6 +60,7 @@ module gdr_harq_sram
   rd_stage_t rd_a_q;
   rd_stage_t rd_b_q;
   rd_stage_t rd_c_q;
+  rd_stage_t rd_d_q;
   logic out_valid_q;
   gdr_hm_rdata_t out_q;
 
@@ -155,6 +156,7 @@ module gdr_harq_sram
       rd_a_q <= '0;
       rd_b_q <= '0;
       rd_c_q <= '0;
+      rd_d_q <= '0;
     end else begin
       rd_a_q <= '{
           valid: rd_issue,
@@ -164,11 +166,14 @@ module gdr_harq_sram
       };
       rd_b_q <= rd_a_q;
       rd_c_q <= rd_b_q;
+      rd_d_q <= rd_c_q;
     end
   end
 
   // Every group has its own copy of the write and of the read address, placed beside its
-  // four banks, and registers its read word before the long way back to the queue.
+  // four banks, and registers its read word before the long way back to the queue. Each
+  // bank's read data is registered beside its macro first, because the unbuffered macro
+  // output could not reach a group select placed between four banks within the cycle.
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     logic [GROUP_BANKS-1:0] wr_en_q;
     logic [GROUP_BANKS-1:0] rd_en_q;
@@ -176,8 +181,11 @@ module gdr_harq_sram
     logic [DATA_W-1:0] wr_data_q;
     logic [ROW_W-1:0] rd_row_q;
     logic [LOCAL_SEL_W-1:0] rd_local_q;
+    logic [GROUP_BANKS-1:0] bank_hit_q;
+    logic [DATA_W-1:0] bank_word_q[GROUP_BANKS];
     logic rd_hit_q;
     logic [LOCAL_SEL_W-1:0] rd_pick_q;
+    logic [LOCAL_SEL_W-1:0] rd_select_q;
     logic [DATA_W-1:0] rd_word_q;
     logic wr_here;
     logic rd_here;
@@ -189,15 +197,17 @@ module gdr_harq_sram
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wr_en_q  <= '0;
-        rd_en_q  <= '0;
+        wr_en_q <= '0;
+        rd_en_q <= '0;
+        bank_hit_q <= '0;
         rd_hit_q <= 1'b0;
       end else begin
         for (int unsigned local_bank = 0; local_bank < GROUP_BANKS; local_bank++) begin
           wr_en_q[local_bank] <= wr_here && (wr_bank[LOCAL_SEL_W-1:0] == LOCAL_SEL_W'(local_bank));
           rd_en_q[local_bank] <= rd_here && (rd_bank[LOCAL_SEL_W-1:0] == LOCAL_SEL_W'(local_bank));
         end
-        rd_hit_q <= |rd_en_q;
+        bank_hit_q <= rd_en_q;
+        rd_hit_q   <= |bank_hit_q;
       end
     end
 
@@ -210,9 +220,15 @@ module gdr_harq_sram
         rd_row_q   <= ROW_W'(rd_addr_q >> BANK_SEL_W);
         rd_local_q <= rd_bank[LOCAL_SEL_W-1:0];
       end
-      rd_pick_q <= rd_local_q;
+      rd_pick_q   <= rd_local_q;
+      rd_select_q <= rd_pick_q;
+      for (int unsigned local_bank = 0; local_bank < GROUP_BANKS; local_bank++) begin
+        if (bank_hit_q[local_bank]) begin
+          bank_word_q[local_bank] <= bank_rd_data[local_bank];
+        end
+      end
       if (rd_hit_q) begin
-        rd_word_q <= bank_rd_data[rd_pick_q];
+        rd_word_q <= bank_word_q[rd_select_q];
       end
     end
 
@@ -242,9 +258,9 @@ module gdr_harq_sram
 
   // read words wait in a queue whose head is taken into the output register
   assign out_in = '{
-          data: rd_c_q.error ? '0 : group_word[rd_c_q.group],
-          last: rd_c_q.last,
-          error: rd_c_q.error
+          data: rd_d_q.error ? '0 : group_word[rd_d_q.group],
+          last: rd_d_q.last,
+          error: rd_d_q.error
       };
 
   gdr_fifo #(
@@ -254,7 +270,7 @@ module gdr_harq_sram
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(rd_c_q.valid),
+      .push_valid_i(rd_d_q.valid),
       .push_ready_o(out_push_ready),
       .push_data_i (out_in),
       .pop_valid_o (queue_valid),
@@ -289,11 +305,11 @@ module gdr_harq_sram
   assign wr_ack_valid_o = ack_q;
   assign wr_ack_error_o = ack_error_q;
 
-  `GDR_ASSERT(out_never_full, rd_c_q.valid |-> out_push_ready)
+  `GDR_ASSERT(out_never_full, rd_d_q.valid |-> out_push_ready)
   `GDR_ASSERT(held_in_range, 32'(held_q) <= CREDITS)
   `GDR_ASSERT(
       held_counts_words,
-      32'(held_q) == 32'(rd_a_q.valid) + 32'(rd_b_q.valid) + 32'(rd_c_q.valid) + 32'(queue_count) + 32'(out_valid_q))
+      32'(held_q) == 32'(rd_a_q.valid) + 32'(rd_b_q.valid) + 32'(rd_c_q.valid) + 32'(rd_d_q.valid) + 32'(queue_count) + 32'(out_valid_q))
   `GDR_ASSERT(one_group_read, $onehot0(group_read))
   `GDR_ASSERT(word_was_read, (rd_a_q.valid && !rd_a_q.error) |-> group_read[rd_a_q.group])
   `GDR_ASSERT_HOLD(rd_req_hold, rd_req_valid_i, rd_req_ready_o, rd_req_i)

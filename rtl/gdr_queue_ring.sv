@@ -55,6 +55,11 @@ module gdr_queue_ring
   } win_kind_e;
 
   logic                                       win_accept;
+  logic                                       win_take;
+  logic                                       req_valid_q;
+  logic                                       req_write_q;
+  logic      [REG_ADDR_W-1:0]                 req_addr_q;
+  logic      [REG_DATA_W-1:0]                 req_wdata_q;
   logic                                       win_desc;
   logic                                       win_cpl;
   logic      [   QUEUE_W-1:0]                 win_queue;
@@ -76,14 +81,35 @@ module gdr_queue_ring
   logic      [RING_SLOTS-1:0]                 doorbell_mask;
 
   // window decode
-  assign win_desc = (win_req_addr_i[17:16] == 2'b01);
-  assign win_cpl = (win_req_addr_i[17:16] == 2'b10);
-  assign win_queue = win_desc ? win_req_addr_i[14:11] : win_req_addr_i[12:9];
-  assign win_slot = win_desc ? win_req_addr_i[10:6] : win_req_addr_i[8:4];
-  assign win_word = win_desc ? win_req_addr_i[5:2] : {2'b00, win_req_addr_i[3:2]};
-  assign win_req_ready_o = !win_pending_q;
-  assign win_accept = win_req_valid_i && win_req_ready_o;
-  assign win_desc_read = win_accept && !win_req_write_i && win_desc;
+  // The window request is registered at the port and served in the next cycle, because
+  // its address reaches the word RAMs of every queue and could not cross the unit in the
+  // cycle of its arrival.
+  assign win_req_ready_o = !req_valid_q && !win_pending_q;
+  assign win_take = win_req_valid_i && win_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= win_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_take) begin
+      req_write_q <= win_req_write_i;
+      req_addr_q  <= win_req_addr_i;
+      req_wdata_q <= win_req_wdata_i;
+    end
+  end
+
+  assign win_desc = (req_addr_q[17:16] == 2'b01);
+  assign win_cpl = (req_addr_q[17:16] == 2'b10);
+  assign win_queue = win_desc ? req_addr_q[14:11] : req_addr_q[12:9];
+  assign win_slot = win_desc ? req_addr_q[10:6] : req_addr_q[8:4];
+  assign win_word = win_desc ? req_addr_q[5:2] : {2'b00, req_addr_q[3:2]};
+  assign win_accept = req_valid_q;
+  assign win_desc_read = win_accept && !req_write_q && win_desc;
 
   // the window takes the read port first; a fetch waits one cycle
   assign rd_ready_o = !win_desc_read;
@@ -103,7 +129,7 @@ module gdr_queue_ring
 
   always_comb begin
     word_wr_en = '0;
-    if (win_accept && win_req_write_i && win_desc) begin
+    if (win_accept && req_write_q && win_desc) begin
       for (int w = 0; w < DESC_WORDS; w++) begin
         word_wr_en[w] = (32'(win_word) == w);
       end
@@ -123,7 +149,7 @@ module gdr_queue_ring
         .rd_data_o(word_rd_data[w]),
         .wr_en_i  (word_wr_en[w]),
         .wr_addr_i({win_queue, win_slot}),
-        .wr_data_i(win_req_wdata_i)
+        .wr_data_i(req_wdata_q)
     );
   end
 
@@ -141,7 +167,7 @@ module gdr_queue_ring
   ) u_cpl (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (win_accept && !win_req_write_i && win_cpl),
+      .rd_en_i  (win_accept && !req_write_q && win_cpl),
       .rd_addr_i({win_queue, win_slot}),
       .rd_data_o(cpl_rd_data),
       .wr_en_i  (cpl_wr_valid_i),
@@ -149,7 +175,7 @@ module gdr_queue_ring
       .wr_data_i(cpl_wr_data_i)
   );
 
-  // window response one cycle after the access
+  // window response one cycle after the access, two after the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_pending_q <= 1'b0;
@@ -159,7 +185,7 @@ module gdr_queue_ring
       win_pending_q <= win_accept;
       if (win_accept) begin
         win_word_q <= win_word;
-        if (win_req_write_i) begin
+        if (req_write_q) begin
           win_kind_q <= WIN_NONE;
         end else begin
           win_kind_q <= win_desc ? WIN_DESC : WIN_CPL;
@@ -193,8 +219,8 @@ module gdr_queue_ring
           gen_q[q][s] <= '0;
         end
       end
-    end else if (win_accept && win_req_write_i && win_desc && (win_word == 4'(GEN_WORD))) begin
-      gen_q[win_queue][win_slot] <= win_req_wdata_i[GEN_W-1:0];
+    end else if (win_accept && req_write_q && win_desc && (win_word == 4'(GEN_WORD))) begin
+      gen_q[win_queue][win_slot] <= req_wdata_q[GEN_W-1:0];
     end
   end
 
@@ -213,7 +239,7 @@ module gdr_queue_ring
 
   // address bits below a word and the gap between the windows are not decoded
   logic unused_addr;
-  assign unused_addr = ^{win_req_addr_i[15], win_req_addr_i[1:0]};
+  assign unused_addr = ^{req_addr_q[15], req_addr_q[1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,8 +266,9 @@ module gdr_queue_ring
   assign lookup_gen_o = gen_q[lookup_queue_i][lookup_slot_i];
 
   `GDR_ASSERT(win_one_pending, win_pending_q |-> !win_accept)
+  `GDR_ASSERT(win_one_request, req_valid_q |-> !win_take)
   `GDR_ASSERT(win_decoded, win_accept |-> (win_desc || win_cpl))
-  `GDR_ASSERT(cpl_window_read_only, win_accept && win_cpl |-> !win_req_write_i)
+  `GDR_ASSERT(cpl_window_read_only, win_accept && win_cpl |-> !req_write_q)
   `GDR_ASSERT_KNOWN(rd_ready_known, rd_ready_o)
   `GDR_ASSERT_KNOWN(win_rsp_known, win_rsp_valid_o)
   `GDR_COVER(fetch_waits_for_window, rd_valid_i && !rd_ready_o)

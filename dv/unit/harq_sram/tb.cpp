@@ -22,7 +22,7 @@ constexpr int kPages = TB_PAGES;
 constexpr int kPageWords = 64;
 constexpr uint32_t kWords = kPages * kPageWords;
 // documented figures: first word after the request, acknowledgement after the last beat
-constexpr int kReadLatency = 6;
+constexpr int kReadLatency = 7;
 constexpr int kAckLatency = 2;
 
 using Word = std::array<uint32_t, 8>;
