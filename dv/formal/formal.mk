@@ -6,8 +6,8 @@ SBY ?= sby
 # file and task of every proof; the sby files state the sizes and depths
 FORMAL_SHORT := circ_shifter.lanes8_stages1 circ_shifter.lanes8_stages2 circ_shifter.lanes8_stages4 \
   circ_shifter.lanes13_stages3 fifo.depth1 fifo.depth3 fifo.depth4 ram.depth4 ram.depth5 \
-  crc.crc24a_w8 crc.crc24b_w8 crc.crc16_w8
-FORMAL_LONG := harq_alloc.pages4 pool_alloc.pages4 out_order.full
+  crc.crc24a_w8 crc.crc24b_w8 crc.crc16_w8 pool_alloc.pages4
+FORMAL_LONG := harq_alloc.pages4 out_order.full
 FORMAL_PROOFS := $(FORMAL_SHORT) $(FORMAL_LONG)
 
 .PHONY: formal formal-short $(addprefix formal-,$(FORMAL_PROOFS))

@@ -2,11 +2,11 @@
 pages4
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 pages4: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_pool_pkg.sv gdr_ram_1r1w.sv gdr_fifo.sv gdr_pool_alloc.sv gdr_pool_alloc_prop.sv --top gdr_pool_alloc_prop -G PAGE_COUNT=4 -G PREFETCH=2
