@@ -6,8 +6,8 @@ SBY ?= sby
 # file and task of every proof; the sby files state the sizes and depths
 FORMAL_SHORT := circ_shifter.lanes8_stages1 circ_shifter.lanes8_stages2 circ_shifter.lanes8_stages4 \
   circ_shifter.lanes13_stages3 fifo.depth1 fifo.depth3 fifo.depth4 ram.depth4 ram.depth5 \
-  crc.crc24a_w8 crc.crc24b_w8 crc.crc16_w8 pool_alloc.pages4
-FORMAL_LONG := harq_alloc.pages4 out_order.full
+  crc.crc24a_w8 crc.crc24b_w8 crc.crc16_w8 pool_alloc.pages4 out_order.small
+FORMAL_LONG := harq_alloc.pages4
 FORMAL_PROOFS := $(FORMAL_SHORT) $(FORMAL_LONG)
 
 .PHONY: formal formal-short $(addprefix formal-,$(FORMAL_PROOFS))
@@ -23,6 +23,19 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f $(basename $*).sby \
 	  -d $(abspath $(FORMAL_DIR))/$(subst .,_,$*) $(subst .,,$(suffix $*))
+
+# gdr_out_order has no parameters, so its proof reads the package with fewer queues and slots
+FORMAL_SMALL_PKG := build/formal/gdr_pkg_small.sv
+
+$(FORMAL_SMALL_PKG): rtl/gdr_pkg.sv
+	@mkdir -p $(dir $@)
+	sed -e 's/NUM_QUEUES = 16;/NUM_QUEUES = 2;/' -e 's/QUEUE_W = 4;/QUEUE_W = 1;/' \
+	  -e 's/RING_SLOTS = 32;/RING_SLOTS = 4;/' -e 's/ SLOT_W = 5;/ SLOT_W = 2;/' \
+	  -e 's/OUT_SLOTS = 32;/OUT_SLOTS = 4;/' -e 's/OUT_SLOT_W = 5;/OUT_SLOT_W = 2;/' $< > $@.tmp
+	test $$(diff $< $@.tmp | grep -c '^>') -eq 6
+	mv $@.tmp $@
+
+formal-out_order.small: $(FORMAL_SMALL_PKG)
 
 # the same properties as concurrent assertions in Verilator, on random stimulus
 FORMAL_SIM_BUILD ?= build/formal_sim

@@ -166,6 +166,157 @@ module gdr_out_order_prop
     end
   end
 
+  // induction invariants, read from the order lists by hierarchical names
+  localparam int unsigned LIST_DEPTH = NUM_QUEUES * RING_SLOTS;
+
+  // the list entry of gdr_out_order, field for field
+  typedef struct packed {
+    gdr_jid_t              jid;
+    logic [TAG_W-1:0]      tag;
+    gdr_status_e           status;
+    logic [OUT_SLOT_W-1:0] out_slot;
+    logic [ZC_W-1:0]       zc;
+    logic [K_W-1:0]        kprime;
+    logic [CB_W-1:0]       cb_count;
+    logic [CB_W-1:0]       cb_index;
+    logic                  tb_crc16;
+    logic [PROC_W-1:0]     harq_proc;
+    logic [ADDR_W-1:0]     out_addr;
+  } list_entry_t;
+
+  list_entry_t                  list_word [LIST_DEPTH];
+  list_entry_t                  read_word;
+  logic [OUT_SLOTS-1:0][7:0]    owners;
+  logic [OUT_SLOTS-1:0]         rel_owner;
+  logic                         lists_ok;
+  logic                         slots_ok;
+  logic                         arbiter_ok;
+
+  for (genvar index = 0; index < LIST_DEPTH; index++) begin : g_words
+    assign list_word[index] = list_entry_t'(u_dut.u_list_ram.g_flops.mem[index]);
+  end
+  assign read_word = list_entry_t'(u_dut.u_list_ram.g_flops.rd_data_q);
+
+  // job seq of the queue as registered by this wrapper
+  function automatic logic job_matches(input list_entry_t entry, input int unsigned queue,
+                                       input logic [SEQ_W-1:0] seq);
+    return (32'(entry.jid.queue) == queue) && (entry.jid.slot == SLOT_W'(seq))
+        && (entry.tag == TAG_W'(seq)) && ((entry.status == ST_OK) || (entry.status == ST_ERR_BG));
+  endfunction
+
+  // the output slot of a decoded job is busy and names the job
+  function automatic logic slot_owned(input list_entry_t entry, input logic [OUT_SLOTS-1:0] busy,
+                                      input gdr_jid_t owner);
+    return (entry.status != ST_OK) || (busy[entry.out_slot] && (owner == entry.jid));
+  endfunction
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < OUT_SLOTS; slot++) begin
+      rel_owner[slot] = u_dut.rel_valid_q && u_dut.rel_has_slot_q
+          && (32'(u_dut.rel_entry_q.out_slot) == slot);
+    end
+  end
+
+  // every job registered and not released sits in exactly one place, in order
+  always_comb begin
+    logic                  rel_here;
+    logic                  pend_here;
+    logic [SEQ_W-1:0]      seq;
+    logic [SLOT_W-1:0]     position;
+    list_entry_t           entry;
+    entry = '0;
+    seq = '0;
+    position = '0;
+    lists_ok = 1'b1;
+    for (int unsigned slot = 0; slot < OUT_SLOTS; slot++) begin
+      owners[slot] = '0;
+    end
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      rel_here = u_dut.rel_valid_q && (32'(u_dut.rel_cpl_q.queue) == queue);
+      pend_here = u_dut.fetch_pending_q && (32'(u_dut.fetch_pending_queue_q) == queue);
+      lists_ok = lists_ok && (u_dut.tail_q[queue] == SLOT_W'(registered_q[queue]))
+          && (u_dut.fetch_q[queue] == u_dut.tail_q[queue] - SLOT_W'(u_dut.stored_q[queue]))
+          && (32'(u_dut.stored_q[queue]) <= RING_SLOTS)
+          && (32'(SEQ_W'(registered_q[queue] - released_q[queue])) < RING_SLOTS)
+          && (SEQ_W'(registered_q[queue] - released_q[queue]) == SEQ_W'(u_dut.stored_q[queue])
+              + SEQ_W'(pend_here) + SEQ_W'(u_dut.head_valid_q[queue]) + SEQ_W'(rel_here))
+          && !(pend_here && u_dut.head_valid_q[queue]);
+
+      // release register
+      if (rel_here) begin
+        entry = u_dut.rel_entry_q;
+        lists_ok = lists_ok && (u_dut.rel_cpl_q.tag == TAG_W'(released_q[queue]))
+            && job_matches(entry, queue, released_q[queue])
+            && (u_dut.rel_has_slot_q == (entry.status == ST_OK));
+        if (u_dut.rel_has_slot_q) begin
+          lists_ok = lists_ok && slot_owned(entry, busy_q, slot_jid_q[entry.out_slot])
+              && done_sent_q[entry.out_slot] && filled_sent_q[entry.out_slot]
+              && harq_sent_q[entry.out_slot];
+          owners[entry.out_slot] = owners[entry.out_slot] + 1'b1;
+        end
+      end
+      seq = released_q[queue] + SEQ_W'(rel_here);
+
+      // head, or its read in flight
+      if (u_dut.head_valid_q[queue] || pend_here) begin
+        entry = u_dut.head_valid_q[queue] ? list_entry_t'(u_dut.head_q[queue]) : read_word;
+        lists_ok = lists_ok && job_matches(entry, queue, seq)
+            && slot_owned(entry, busy_q, slot_jid_q[entry.out_slot]);
+        if (entry.status == ST_OK) begin
+          owners[entry.out_slot] = owners[entry.out_slot] + 1'b1;
+        end
+        seq = seq + 1'b1;
+      end
+
+      // stored entries
+      for (int unsigned step = 0; step < RING_SLOTS; step++) begin
+        if (step < 32'(u_dut.stored_q[queue])) begin
+          position = u_dut.fetch_q[queue] + SLOT_W'(step);
+          entry = list_word[queue*RING_SLOTS+32'(position)];
+          lists_ok = lists_ok && job_matches(entry, queue, seq)
+              && slot_owned(entry, busy_q, slot_jid_q[entry.out_slot]);
+          if (entry.status == ST_OK) begin
+            owners[entry.out_slot] = owners[entry.out_slot] + 1'b1;
+          end
+          seq = seq + 1'b1;
+        end
+      end
+    end
+  end
+
+  // a busy slot has one job, and its event flags follow the events sent
+  always_comb begin
+    logic harq_seen;
+    slots_ok = 1'b1;
+    for (int unsigned slot = 0; slot < OUT_SLOTS; slot++) begin
+      slots_ok = slots_ok && (owners[slot] == 8'(busy_q[slot]))
+          && (u_dut.eng_done_q[slot] == (busy_q[slot] && done_sent_q[slot] && !rel_owner[slot]))
+          && (u_dut.filled_q[slot] == (busy_q[slot] && filled_sent_q[slot] && !rel_owner[slot]));
+    end
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      for (int unsigned position = 0; position < RING_SLOTS; position++) begin
+        harq_seen = 1'b0;
+        for (int unsigned slot = 0; slot < OUT_SLOTS; slot++) begin
+          harq_seen = harq_seen || (busy_q[slot] && harq_sent_q[slot] && !rel_owner[slot]
+                                    && (32'(slot_jid_q[slot].queue) == queue)
+                                    && (32'(slot_jid_q[slot].slot) == position));
+        end
+        slots_ok = slots_ok && (u_dut.harq_seen_q[queue][position] == harq_seen);
+      end
+    end
+  end
+
+  // a ready head is done, and the registered grant picks one ready head
+  assign arbiter_ok = ((u_dut.ready_q & ~u_dut.head_valid_q) == '0)
+      && ((u_dut.ready_q & ~u_dut.head_done) == '0)
+      && ((u_dut.grant_q & ~u_dut.ready_q) == '0)
+      && ((u_dut.grant_q & (u_dut.grant_q - 1'b1)) == '0)
+      && ((u_dut.ready_q == '0) || (u_dut.grant_q != '0));
+
+  `GDR_PROVE(i_lists, lists_ok)
+  `GDR_PROVE(i_slots, slots_ok)
+  `GDR_PROVE(i_arbiter, arbiter_ok)
+
   // each queue releases its jobs once each, in registration order
   `GDR_PROVE(p_in_order, !rel_valid || (rel_cpl.tag == TAG_W'(released_q[rel_cpl.queue])))
   `GDR_PROVE(p_registered, !rel_valid || (released_q[rel_cpl.queue] != registered_q[rel_cpl.queue]))

@@ -1,19 +1,20 @@
+# gdr_out_order with the package cut to 2 queues, 4 ring slots and 4 output slots by formal.mk
 [tasks]
-full
+small
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-full: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_ram_1r1w.sv gdr_out_order.sv gdr_out_order_prop.sv --top gdr_out_order_prop
+small: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_ram_1r1w.sv gdr_out_order.sv gdr_out_order_prop.sv --top gdr_out_order_prop
 prep -top gdr_out_order_prop
 
 [files]
-../../rtl/gdr_pkg.sv
+gdr_pkg.sv ../../build/formal/gdr_pkg_small.sv
 ../../rtl/gdr_assert.svh
 ../../rtl/gdr_ram_1r1w.sv
 ../../rtl/gdr_out_order.sv
