@@ -1227,16 +1227,17 @@ fails.
      - page ownership as above, free count, next-page lookups return the
        link written for that page, a free page reaches the prefetch output
        within 3 cycles
-     - bounded, 12 cycles
-     - no failure up to 12 cycles, 21 s
+     - k-induction, depth 2 (yices)
+     - proved, 33 to 48 s
    * - ``out_order``
-     - ``gdr_out_order`` at full size, registrations on queues 0 and 15
+     - ``gdr_out_order`` with the package cut to 2 queues, 4 ring slots and 4
+       output slots
      - per-queue sequence numbers: every release is the oldest job of its
        queue not yet released (in order, never twice, never unregistered),
        with its own job identity, and a decoded job leaves only after its
        engine, fill and HARQ events
-     - bounded, 10 cycles
-     - no failure up to 10 cycles, 388 s
+     - k-induction, depth 2 (bitwuzla)
+     - proved, 187 s
 
 The environments keep these rules of the surrounding units. The HARQ
 allocator gets one reservation at a time whose pages are popped before the
@@ -1250,21 +1251,55 @@ returns whole, in a cycle that does not add to the returned chain. The order
 lists get at most one engine, fill and HARQ event per decoded job and an
 output slot that no other job in flight holds.
 
+The two complete proofs need invariants beyond their properties, which the
+wrappers state as further properties over the unit's registers and RAM
+contents, read by hierarchical names. In the LLR-pool allocator every page is
+exactly one of fresh (at or above the sequential pointer), in the prefetch
+FIFO, on the free list as walked from its head through the link and splice
+banks, or held by one chain. Each held chain runs from its head through all
+its members to its tail, the allocator's link of every held page with a
+successor is that successor, and the prefetch output is empty for at most one
+cycle while pages are free. In the order lists every job registered and not
+yet released is in exactly one place (the release register, the head or its
+list read in flight, or the stored entries from the fetch pointer), in
+registration order with its own tag and identity. A busy output slot belongs
+to exactly one such decoded job, the engine, fill and HARQ flags of the unit
+are set exactly for the events sent for jobs not yet released, and a ready
+head is done and the registered grant picks one ready head.
+
+The invariants were checked against faults added by hand to a copy of each
+unit. A bounded run of the same wrapper (20 cycles for the allocator, 14 for
+the order lists) found a counterexample for each of three faults in each:
+the splice link of the free-list tail left unmarked, the next free-list
+head not read while two pages remain, and the next-page lookup that no
+longer yields to the prefetch (allocator, steps 6 to 8), and a head counted
+as done without its HARQ event, the fetch pointer advanced by two, and the
+HARQ flag set instead of cleared at release (order lists, steps 5 to 8). The first order-list fault
+also fails ``p_slot_done``. The package copy for the order lists is written by
+``make`` from ``rtl/gdr_pkg.sv`` with six constants changed, and the rule
+fails when any of them is not found.
+
 The allocator proofs show that a page is never handed out twice when every
 holder returns only its own pages. The chains themselves are kept by
 ``gdr_harq_proc`` and ``gdr_llr_pool``, which are not proved. The per-queue
 share of the LLR pool is counted in ``gdr_llr_pool`` and is not proved. The
-CRC unit at 256-bit beats, the shifter at 96 lanes and the allocators at 8
-pages are run in ``make formal-sim`` only.
+CRC unit at 256-bit beats, the shifter at 96 lanes, the allocators at 8
+pages and the order lists at full size are run in ``make formal-sim`` only,
+where the invariants above are checked as well. A proof of the LLR-pool
+allocator at 8 pages with the same invariants did not finish its induction
+step in 15 minutes and was stopped.
 
 ``make formal`` runs every proof, two at a time, and ``make formal-short``
-runs the complete proofs (shifter, FIFO, RAM wrappers, CRC). The times above
-are from ``make formal FORMAL_JOBS=1``, which took 962 s in all, 197 s of it
-for the complete proofs, except the allocator proof, which was run alone with
-``make formal-harq_alloc.pages4`` after its reference was changed. An
+runs the complete proofs (shifter, FIFO, RAM wrappers, CRC, LLR-pool
+allocator, order lists). The times of the shifter, FIFO, RAM and CRC proofs
+are from ``make formal FORMAL_JOBS=1``, which took 197 s for them. The HARQ
+allocator proof was run alone with ``make formal-harq_alloc.pages4`` after its
+reference was changed, and the LLR-pool allocator and order-list proofs alone
+with ``make formal-pool_alloc.pages4`` and ``make formal-out_order.small`` at
+a load average above 20 on eight cores. An
 unbounded proof of the allocator with PDR (``abc pdr``) reached frame 21 in
 20 minutes without closing and was stopped. ``make ci`` runs the complete proofs and ``make
-formal-sim``. The bounded proofs take about 13 minutes and run outside CI.
+formal-sim``. The bounded proof of the HARQ allocator runs outside CI.
 
 Findings
 ~~~~~~~~
@@ -1284,8 +1319,9 @@ Deliberate faults
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of the
 RTL and runs the row's test there (``dv/mutants/README.rst``). A row that
 survives its test must be proved equivalent to the original or waived with a
-reason in ``dv/mutants/resolved.tsv``. The three rows that were open are now
-proved.
+reason in ``dv/mutants/resolved.tsv``. Two rows are waived (1 and 22), the
+most the rules allow, so rows 19, 37 and 40, which survive their tests, must
+be proved.
 
 .. list-table::
    :header-rows: 1
@@ -1298,21 +1334,27 @@ proved.
      - ``gdr_harq_chain`` raises ``collect_q`` while a walk skips blocks
      - ``equiv/19.sby``, the unit against its copy with k-induction of depth 2
        and the register match stated in the wrapper
-     - proved, 6 to 11 minutes
+     - proved, 789 s
    * - 37
      - ``gdr_regs`` sets ``read_hit`` in the default arm of the queue area
      - ``equiv/37.ys``, sequential miters of the LA and IN builds, ABC
        ``dprove``
-     - proved, 9 and 11 s
+     - proved, 104 and 105 s
    * - 40
      - ``gdr_sched_admit`` sets every take bit when no correction is pending
      - ``equiv/40.ys``, sequential miter, ABC ``dprove``
-     - proved, 1 s
+     - proved, 7 s
 
-Each of the three rows survived its test on the current RTL. The whole table
-was then run by ``make mutants`` inside ``make ci`` on a clean clone, in 1,641
-s, and passed: every row that survived its test is proved equivalent or
-waived in ``dv/mutants/resolved.tsv``, and none was left unrun.
+The times are from ``python3 dv/mutants/equiv/prove.py 40 37 19`` on the
+current RTL, which took 24 minutes in all at a load average near 30 on eight
+cores. Row 40's line moved to line 640 with the scheduler's start and
+placement changes, and the proof was repeated there. Rows 19 and 40 survive
+their unit tests on the current RTL (``python3 scripts/mutants.py run --ids
+19,40``, 2 equivalent and none open, 22 minutes). Row 37 was not run against
+``top-la-registers`` again. The whole table was run by ``make mutants``
+inside ``make ci`` on a clean clone, in 1,641 s, before the scheduler
+changes, and passed: every row that survived its test was proved equivalent
+or waived in ``dv/mutants/resolved.tsv``, and none was left unrun.
 
 Coverage
 --------
