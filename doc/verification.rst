@@ -102,6 +102,12 @@ The harness decodes the job identity from the leading field of each packed
 struct, and the test fails when an engine reports a job done that the probes
 did not see start.
 
+``dv/harness/gdr_latency_probe.sv`` is bound into ``gdr_sched`` and reports
+the eligibility, dispatch, load, start and done events of every job, with
+its engine, to the harness through DPI. The scheduling tests split latency
+and count engine cycles from them, and ``tb_reverse`` takes the order in
+which the engines finished the code blocks of a transport block.
+
 Scoreboard
 ~~~~~~~~~~
 
@@ -236,6 +242,18 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - C of 3 (BG1) and 2 (BG2) with CRC24A, a CRC16 block, a block whose last
        code block fails its CRC
      -
+   * - ``tb_reverse``
+     - one queue: a BG1 transport block of three code blocks and a BG2 one of
+       two, with block 0 at 31 iterations and early termination off, the
+       BG1 middle block noise-free, and the last block at an iteration limit
+       of 1 and -3 dB; then rv2 of both, noise-free and combined
+     - the model fails the last block's CRC24B and the transport block's
+       CRC24A and passes the others; the scheduler's done events show the
+       last block done before block 0, on the other engine, and the test
+       fails if that order is not reached; completions leave in order after
+       block 0 is done, with status, CRC flags, iterations and HARQ-stored
+       equal to a second model of the queue, and both retransmissions pass
+       CRC24A
    * - ``harq_rv0rv2``
      - rv0 then rv2 on one process, single and two code blocks
      -

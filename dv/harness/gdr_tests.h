@@ -60,6 +60,8 @@ void add_cover_tests(std::vector<TestCase>& tests);
 std::vector<TestCase> spec_tests();
 // tests of the dispatch order, estimate scale and placement margin, in gdr_tests_sched.cpp
 std::vector<TestCase> sched_tests();
+// transport blocks finishing in reverse order, in gdr_tests_reverse.cpp
+std::vector<TestCase> reverse_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line
