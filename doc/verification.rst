@@ -1292,10 +1292,12 @@ the splice link of the free-list tail left unmarked, the next free-list
 head not read while two pages remain, and the next-page lookup that no
 longer yields to the prefetch (allocator, steps 6 to 8), and a head counted
 as done without its HARQ event, the fetch pointer advanced by two, and the
-HARQ flag set instead of cleared at release (order lists, steps 5 to 8). The first order-list fault
-also fails ``p_slot_done``. The package copy for the order lists is written by
-``make`` from ``rtl/gdr_pkg.sv`` with six constants changed, and the rule
-fails when any of them is not found.
+HARQ flag set instead of cleared at release (order lists, steps 5 to 8). The
+first order-list fault also fails ``p_slot_done``. The package copy for the
+order lists is written by ``make`` from ``rtl/gdr_pkg.sv`` with six
+constants changed, and the rule fails when any of them is not found. PDR
+(``abc pdr``) without these invariants did not close the LLR-pool allocator
+in 7 minutes or the order lists in 19 minutes, and both runs were stopped.
 
 The allocator proofs show that a page is never handed out twice when every
 holder returns only its own pages. The chains themselves are kept by
@@ -1314,9 +1316,9 @@ are from ``make formal FORMAL_JOBS=1``, which took 197 s for them. The HARQ
 allocator proof was run alone with ``make formal-harq_alloc.pages4`` after its
 reference was changed, and the LLR-pool allocator and order-list proofs alone
 with ``make formal-pool_alloc.pages4`` and ``make formal-out_order.small`` at
-a load average above 20 on eight cores. An
-unbounded proof of the allocator with PDR (``abc pdr``) reached frame 21 in
-20 minutes without closing and was stopped. ``make ci`` runs the complete proofs and ``make
+a load average above 20 on eight cores. An unbounded proof of the HARQ
+allocator with PDR (``abc pdr``) reached frame 21 in 20 minutes without
+closing and was stopped. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proof of the HARQ allocator runs outside CI.
 
 Findings
