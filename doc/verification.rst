@@ -1246,7 +1246,7 @@ fails.
        link written for that page, a free page reaches the prefetch output
        within 3 cycles
      - k-induction, depth 2 (yices)
-     - proved, 33 to 48 s
+     - proved, 10 to 48 s
    * - ``out_order``
      - ``gdr_out_order`` with the package cut to 2 queues, 4 ring slots and 4
        output slots
@@ -1255,7 +1255,7 @@ fails.
        with its own job identity, and a decoded job leaves only after its
        engine, fill and HARQ events
      - k-induction, depth 2 (bitwuzla)
-     - proved, 187 s
+     - proved, 24 to 187 s
 
 The environments keep these rules of the surrounding units. The HARQ
 allocator gets one reservation at a time whose pages are popped before the
@@ -1314,9 +1314,11 @@ runs the complete proofs (shifter, FIFO, RAM wrappers, CRC, LLR-pool
 allocator, order lists). The times of the shifter, FIFO, RAM and CRC proofs
 are from ``make formal FORMAL_JOBS=1``, which took 197 s for them. The HARQ
 allocator proof was run alone with ``make formal-harq_alloc.pages4`` after its
-reference was changed, and the LLR-pool allocator and order-list proofs alone
-with ``make formal-pool_alloc.pages4`` and ``make formal-out_order.small`` at
-a load average above 20 on eight cores. An unbounded proof of the HARQ
+reference was changed. The LLR-pool allocator and order-list proofs took 10
+and 24 s through ``scripts/run_suite.py``, as ``make formal-short`` runs them,
+and 48 and 187 s in earlier runs with ``make formal-pool_alloc.pages4`` and
+``make formal-out_order.small``, both on a shared machine at a load average
+near 30 on eight cores. An unbounded proof of the HARQ
 allocator with PDR (``abc pdr``) reached frame 21 in 20 minutes without
 closing and was stopped. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proof of the HARQ allocator runs outside CI.
