@@ -240,7 +240,9 @@ module gdr_out_order_prop
           && (32'(SEQ_W'(registered_q[queue] - released_q[queue])) < RING_SLOTS)
           && (SEQ_W'(registered_q[queue] - released_q[queue]) == SEQ_W'(u_dut.stored_q[queue])
               + SEQ_W'(pend_here) + SEQ_W'(u_dut.head_valid_q[queue]) + SEQ_W'(rel_here))
-          && !(pend_here && u_dut.head_valid_q[queue]);
+          && !(pend_here && u_dut.head_valid_q[queue])
+          && (((queue == 0) || (queue == NUM_QUEUES - 1))
+              || ((registered_q[queue] == '0) && (released_q[queue] == '0)));
 
       // release register
       if (rel_here) begin
@@ -268,9 +270,9 @@ module gdr_out_order_prop
         seq = seq + 1'b1;
       end
 
-      // stored entries
+      // stored entries, of the two queues the wrapper uses
       for (int unsigned step = 0; step < RING_SLOTS; step++) begin
-        if (step < 32'(u_dut.stored_q[queue])) begin
+        if (((queue == 0) || (queue == NUM_QUEUES - 1)) && (step < 32'(u_dut.stored_q[queue]))) begin
           position = u_dut.fetch_q[queue] + SLOT_W'(step);
           entry = list_word[queue*RING_SLOTS+32'(position)];
           lists_ok = lists_ok && job_matches(entry, queue, seq)
@@ -286,24 +288,21 @@ module gdr_out_order_prop
 
   // a busy slot has one job, and its event flags follow the events sent
   always_comb begin
-    logic harq_seen;
+    logic [JID_W:0] harq_jobs;
     slots_ok = 1'b1;
+    harq_jobs = '0;
     for (int unsigned slot = 0; slot < OUT_SLOTS; slot++) begin
       slots_ok = slots_ok && (owners[slot] == 8'(busy_q[slot]))
           && (u_dut.eng_done_q[slot] == (busy_q[slot] && done_sent_q[slot] && !rel_owner[slot]))
           && (u_dut.filled_q[slot] == (busy_q[slot] && filled_sent_q[slot] && !rel_owner[slot]));
-    end
-    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      for (int unsigned position = 0; position < RING_SLOTS; position++) begin
-        harq_seen = 1'b0;
-        for (int unsigned slot = 0; slot < OUT_SLOTS; slot++) begin
-          harq_seen = harq_seen || (busy_q[slot] && harq_sent_q[slot] && !rel_owner[slot]
-                                    && (32'(slot_jid_q[slot].queue) == queue)
-                                    && (32'(slot_jid_q[slot].slot) == position));
-        end
-        slots_ok = slots_ok && (u_dut.harq_seen_q[queue][position] == harq_seen);
+
+      // the jobs in flight have distinct identities, so a count closes the match
+      if (busy_q[slot] && harq_sent_q[slot] && !rel_owner[slot]) begin
+        slots_ok = slots_ok && u_dut.harq_seen_q[slot_jid_q[slot].queue][slot_jid_q[slot].slot];
+        harq_jobs = harq_jobs + 1'b1;
       end
     end
+    slots_ok = slots_ok && ((JID_W + 1)'($countones(u_dut.harq_seen_q)) == harq_jobs);
   end
 
   // a ready head is done, and the registered grant picks one ready head
