@@ -1277,10 +1277,11 @@ FIFO, on the free list as walked from its head through the link and splice
 banks, or held by one chain. Each held chain runs from its head through all
 its members to its tail, the allocator's link of every held page with a
 successor is that successor, and the prefetch output is empty for at most one
-cycle while pages are free. In the order lists every job registered and not
-yet released is in exactly one place (the release register, the head or its
-list read in flight, or the stored entries from the fetch pointer), in
-registration order with its own tag and identity. A busy output slot belongs
+cycle while pages are free. In the order lists the queues other than the
+first and the last stay empty, and every job registered and not yet released
+is in exactly one place (the release register, the head or its list read in
+flight, or the stored entries from the fetch pointer), in registration order
+with its own tag and identity. A busy output slot belongs
 to exactly one such decoded job, the engine, fill and HARQ flags of the unit
 are set exactly for the events sent for jobs not yet released, and a ready
 head is done and the registered grant picks one ready head.
