@@ -18,8 +18,9 @@ module gdr_ldpc_fetch
     output gdr_ldpc_edge_t               edge_o
 );
 
-  localparam int unsigned STEPS = 8;
   localparam int unsigned STEPS_PER_STAGE = 4;
+  localparam int unsigned QUOTIENT_MAX = (1 << STEPS_PER_STAGE) - 1;
+  localparam int unsigned MULTIPLE_W = SHIFT_W + STEPS_PER_STAGE;
   localparam int unsigned USED_W = $clog2(ENG_SLOTS + 1);
 
   typedef enum logic [1:0] {
@@ -31,12 +32,18 @@ module gdr_ldpc_fetch
   fetch_state_e state_q;
   fetch_state_e state_d;
 
+  typedef struct packed {
+    logic [LAYER_W-1:0] position;
+    logic [LAYER_W-1:0] row;
+    logic [DEG_W-1:0]   degree;
+    logic [EDGE_W-1:0]  first_edge;
+  } layer_entry_t;
+
   logic [MAX_ROWS-1:0] active_rows_q;
   logic [MAX_ROWS-1:0] active_rows_d;
-  logic [LAYER_W-1:0] first_position_q;
-  logic [LAYER_W-1:0] last_position_q;
 
   logic [LAYER_W-1:0] position_q;
+  logic [MAX_ROWS-1:0] after_q;
   logic [LAYER_W-1:0] row_q;
   logic [DEG_W-1:0] degree_q;
   logic [EDGE_W-1:0] edge_q;
@@ -49,13 +56,7 @@ module gdr_ldpc_fetch
   logic issue;
   logic row_done;
   logic last_layer;
-  logic [LAYER_W-1:0] lowest_position;
-  logic [LAYER_W-1:0] highest_position;
-  logic [LAYER_W-1:0] next_position;
-  logic next_found;
-  logic [LAYER_W-1:0] load_position;
-  logic [ITER_W-1:0] load_iter;
-  logic [LAYER_W-1:0] load_row;
+  logic load;
 
   // active rows in layer order
   always_comb begin
@@ -67,55 +68,99 @@ module gdr_ldpc_fetch
     end
   end
 
-  // isolate the lowest set bit, then encode it with or-trees
-  function automatic logic [LAYER_W-1:0] lowest_set(input logic [MAX_ROWS-1:0] flags);
-    logic [MAX_ROWS-1:0] isolated;
-    logic [MAX_ROWS-1:0] weight;
-    logic [ LAYER_W-1:0] found;
-    isolated = flags & (~flags + 1'b1);
-    for (int unsigned index = 0; index < LAYER_W; index++) begin
-      for (int unsigned position = 0; position < MAX_ROWS; position++) begin
-        weight[position] = ((position >> index) & 1) != 0;
-      end
-      found[index] = |(isolated & weight);
+  // the flags below each position are ORed by a doubling prefix
+  function automatic logic [MAX_ROWS-1:0] below_set(input logic [MAX_ROWS-1:0] flags);
+    logic [MAX_ROWS-1:0] below;
+    below = flags << 1;
+    for (int unsigned step = 1; step < MAX_ROWS; step = step * 2) begin
+      below = below | (below << step);
     end
-    return found;
+    return below;
   endfunction
 
+  // Row, degree and first edge are taken straight from a one-hot position by or-trees over
+  // constant tables, so the layer order and the row tables are never looked up in series.
+  function automatic layer_entry_t entry_at(input gdr_bg_e bg, input logic [MAX_ROWS-1:0] onehot);
+    layer_entry_t entry;
+    layer_entry_t value;
+    entry = '0;
+    for (int unsigned position = 0; position < MAX_ROWS; position++) begin
+      value = '0;
+      value.position = LAYER_W'(position);
+      if (bg == BG1) begin
+        value.row = gdr_bg_pkg::BG1_LAYER_ORDER[position];
+        value.degree = DEG_W'(gdr_bg_pkg::BG1_ROW_DEGREE[value.row]);
+        value.first_edge = gdr_bg_pkg::BG1_ROW_FIRST_EDGE[value.row];
+      end else if (position < BG2_ROWS) begin
+        value.row = gdr_bg_pkg::BG2_LAYER_ORDER[position];
+        value.degree = DEG_W'(gdr_bg_pkg::BG2_ROW_DEGREE[value.row]);
+        value.first_edge = gdr_bg_pkg::BG2_ROW_FIRST_EDGE[value.row];
+      end
+      entry = entry | ({$bits(layer_entry_t) {onehot[position]}} & value);
+    end
+    return entry;
+  endfunction
+
+  // first and last active positions, loaded while scanning
+  logic [MAX_ROWS-1:0] first_below;
   logic [MAX_ROWS-1:0] reversed_rows;
-  logic [MAX_ROWS-1:0] later_rows;
+  logic [MAX_ROWS-1:0] last_below;
+  layer_entry_t first_entry;
+  layer_entry_t first_entry_q;
+  logic [MAX_ROWS-1:0] first_after_q;
+  logic [LAYER_W-1:0] last_position_q;
+  logic [LAYER_W-1:0] last_position;
 
   always_comb begin
     for (int unsigned position = 0; position < MAX_ROWS; position++) begin
       reversed_rows[position] = active_rows_q[MAX_ROWS-1-position];
-      later_rows[position] = active_rows_q[position] && (LAYER_W'(position) > position_q);
+    end
+    first_below = below_set(active_rows_q);
+    last_below = below_set(reversed_rows);
+    first_entry = entry_at(bg_i, active_rows_q & ~first_below);
+    last_position = '0;
+    for (int unsigned position = 0; position < MAX_ROWS; position++) begin
+      if (reversed_rows[position] && !last_below[position]) begin
+        last_position = last_position | LAYER_W'(MAX_ROWS - 1 - position);
+      end
     end
   end
 
-  assign lowest_position = lowest_set(active_rows_q);
-  assign highest_position = LAYER_W'(MAX_ROWS - 1) - lowest_set(reversed_rows);
-  assign next_position = lowest_set(later_rows);
-  assign next_found = (later_rows != '0);
+  // The next layer is prepared in the cycle after a row is loaded and held in registers. A row
+  // has at least three edges, so the prepared layer is ready before the row is done.
+  logic [MAX_ROWS-1:0] later_rows;
+  logic [MAX_ROWS-1:0] later_below;
+  logic next_found;
+  layer_entry_t next_entry;
+  layer_entry_t next_entry_q;
+  logic [MAX_ROWS-1:0] next_after_q;
+  logic next_wrap_q;
+  logic next_ready_q;
+
+  assign later_rows  = active_rows_q & after_q;
+  assign later_below = below_set(later_rows);
+  assign next_found  = (later_rows != '0);
+  assign next_entry  = entry_at(bg_i, later_rows & ~later_below);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_entry_q <= '0;
+      next_after_q <= '0;
+      next_wrap_q  <= 1'b0;
+      next_ready_q <= 1'b0;
+    end else begin
+      next_entry_q <= next_found ? next_entry : first_entry_q;
+      next_after_q <= next_found ? later_below : first_after_q;
+      next_wrap_q  <= !next_found;
+      next_ready_q <= !load;
+    end
+  end
 
   // next row to expand
   assign row_done = (32'(pos_q) + 1 == 32'(degree_q));
   assign last_layer = (iter_q == iter_limit_i) && (position_q == last_position_q);
   assign issue = (state_q == FETCH_RUN) && !halt_i && ((pos_q != '0) || (32'(used_q) < ENG_SLOTS));
-
-  always_comb begin
-    if (state_q == FETCH_SCAN) begin
-      load_position = lowest_position;
-      load_iter = ITER_W'(1);
-    end else if (next_found) begin
-      load_position = next_position;
-      load_iter = iter_q;
-    end else begin
-      load_position = first_position_q;
-      load_iter = iter_q + 1'b1;
-    end
-  end
-
-  assign load_row = gdr_bg_pkg::gdr_layer_order(bg_i, load_position);
+  assign load = (state_q == FETCH_SCAN) || (issue && row_done);
 
   always_comb begin
     state_d = state_q;
@@ -135,9 +180,11 @@ module gdr_ldpc_fetch
     if (!rst_ni) begin
       state_q <= FETCH_IDLE;
       active_rows_q <= '0;
-      first_position_q <= '0;
+      first_entry_q <= '0;
+      first_after_q <= '0;
       last_position_q <= '0;
       position_q <= '0;
+      after_q <= '0;
       row_q <= '0;
       degree_q <= '0;
       edge_q <= '0;
@@ -150,15 +197,23 @@ module gdr_ldpc_fetch
         active_rows_q <= active_rows_d;
       end
       if (state_q == FETCH_SCAN) begin
-        first_position_q <= lowest_position;
-        last_position_q  <= highest_position;
-      end
-      if ((state_q == FETCH_SCAN) || (issue && row_done)) begin
-        position_q <= load_position;
-        iter_q <= load_iter;
-        row_q <= load_row;
-        degree_q <= gdr_bg_pkg::gdr_row_degree(bg_i, load_row);
-        edge_q <= gdr_bg_pkg::gdr_row_first_edge(bg_i, load_row);
+        first_entry_q <= first_entry;
+        first_after_q <= first_below;
+        last_position_q <= last_position;
+        position_q <= first_entry.position;
+        after_q <= first_below;
+        row_q <= first_entry.row;
+        degree_q <= first_entry.degree;
+        edge_q <= first_entry.first_edge;
+        iter_q <= ITER_W'(1);
+        pos_q <= '0;
+      end else if (issue && row_done) begin
+        position_q <= next_entry_q.position;
+        after_q <= next_after_q;
+        row_q <= next_entry_q.row;
+        degree_q <= next_entry_q.degree;
+        edge_q <= next_entry_q.first_edge;
+        iter_q <= iter_q + ITER_W'(next_wrap_q);
         pos_q <= '0;
       end else if (issue) begin
         edge_q <= edge_q + 1'b1;
@@ -204,26 +259,49 @@ module gdr_ldpc_fetch
       .shift_o(rom_shift)
   );
 
-  // shift modulo zc by restoring subtraction, four steps per stage
+  // shift modulo zc, four quotient bits per stage
   gdr_ldpc_edge_t stage_edge_q[3];
   logic stage_valid_q[3];
   logic [SHIFT_W-1:0] high_steps;
   logic [SHIFT_W-1:0] low_steps;
 
-  always_comb begin
-    high_steps = stage_edge_q[0].shift;
-    for (int step = STEPS - 1; step >= int'(STEPS - STEPS_PER_STAGE); step--) begin
-      if ((high_steps >> step) >= SHIFT_W'(zc_i)) begin
-        high_steps = high_steps - SHIFT_W'(zc_i << step);
-      end
-    end
-    low_steps = stage_edge_q[1].shift;
-    for (int step = STEPS_PER_STAGE - 1; step >= 0; step--) begin
-      if ((low_steps >> step) >= SHIFT_W'(zc_i)) begin
-        low_steps = low_steps - SHIFT_W'(zc_i << step);
-      end
+  // Each stage compares against all fifteen multiples of zc at once instead of subtracting in
+  // series. The multiples are registered from the job, which is loaded three cycles before the
+  // first edge reaches the first stage.
+  logic [QUOTIENT_MAX:0][MULTIPLE_W-1:0] multiple_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned factor = 0; factor <= QUOTIENT_MAX; factor++) begin
+      multiple_q[factor] <= MULTIPLE_W'(factor) * MULTIPLE_W'(zc_i);
     end
   end
+
+  function automatic logic [SHIFT_W-1:0] reduce_step(
+      input logic [SHIFT_W-1:0] value, input logic [QUOTIENT_MAX:0][MULTIPLE_W-1:0] multiple);
+    logic [QUOTIENT_MAX+1:0] fits;
+    logic [SHIFT_W-1:0] rest;
+    fits = '0;
+    for (int unsigned factor = 0; factor <= QUOTIENT_MAX; factor++) begin
+      fits[factor] = MULTIPLE_W'(value) >= multiple[factor];
+    end
+    rest = '0;
+    for (int unsigned factor = 0; factor <= QUOTIENT_MAX; factor++) begin
+      if (fits[factor] && !fits[factor+1]) begin
+        rest = rest | SHIFT_W'(MULTIPLE_W'(value) - multiple[factor]);
+      end
+    end
+    return rest;
+  endfunction
+
+  logic [SHIFT_W-STEPS_PER_STAGE-1:0] high_part;
+
+  assign high_part = (SHIFT_W - STEPS_PER_STAGE)'(reduce_step(
+      stage_edge_q[0].shift >> STEPS_PER_STAGE, multiple_q
+  ));
+  assign high_steps = {
+    high_part[SHIFT_W-STEPS_PER_STAGE-1:0], stage_edge_q[0].shift[STEPS_PER_STAGE-1:0]
+  };
+  assign low_steps = reduce_step(stage_edge_q[1].shift, multiple_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,6 +333,32 @@ module gdr_ldpc_fetch
 
   assign edge_valid_o = stage_valid_q[2];
   assign edge_o = stage_edge_q[2];
+
+`ifndef SYNTHESIS
+  logic [LAYER_W-1:0] expected_position;
+
+  always_comb begin
+    expected_position = first_entry_q.position;
+    for (int position = MAX_ROWS - 1; position >= 0; position--) begin
+      if (active_rows_q[position] && (LAYER_W'(position) > position_q)) begin
+        expected_position = LAYER_W'(position);
+      end
+    end
+  end
+
+  `GDR_ASSERT(a_next_ready, (issue && row_done) |-> next_ready_q)
+  `GDR_ASSERT(a_next_position, (issue && row_done) |-> (next_entry_q.position == expected_position))
+  logic [MULTIPLE_W-1:0] high_limit;
+  logic high_ok;
+
+  assign high_limit = MULTIPLE_W'(zc_i) << STEPS_PER_STAGE;
+  assign high_ok = (MULTIPLE_W'(high_steps) < high_limit) &&
+      ((high_steps % SHIFT_W'(zc_i)) == (stage_edge_q[0].shift % SHIFT_W'(zc_i)));
+
+  `GDR_ASSERT(a_high_steps, stage_valid_q[0] |-> high_ok)
+  `GDR_ASSERT(a_low_steps,
+              stage_valid_q[1] |-> (low_steps == (stage_edge_q[1].shift % SHIFT_W'(zc_i))))
+`endif
 
   `GDR_ASSERT(a_slots_in_range, 32'(used_q) <= ENG_SLOTS)
   `GDR_ASSERT(a_no_free_when_empty, slot_free_i |-> (used_q != '0))

@@ -36,16 +36,17 @@ module gdr_ldpc_sched
 
   localparam int unsigned DEGREE_MAX = MAX_ROW_DEGREE;
   localparam int unsigned CLEAN_W = LAYER_W + 1;
+  localparam int unsigned CLASS_COLS = 3 * MAX_COLS;
 
-  // The flags below each column are ORed by a doubling prefix. Written as ~flags + 1 the carry
-  // was mapped as a chain of 17 gates.
-  function automatic logic [MAX_COLS-1:0] lowest_bit(input logic [MAX_COLS-1:0] flags);
-    logic [MAX_COLS-1:0] below;
+  // The flags below each position are ORed by a doubling prefix. Written as ~flags + 1 the carry
+  // was mapped as a chain of gates.
+  function automatic logic [CLASS_COLS-1:0] below_class(input logic [CLASS_COLS-1:0] flags);
+    logic [CLASS_COLS-1:0] below;
     below = flags << 1;
-    for (int unsigned step = 1; step < MAX_COLS; step = step * 2) begin
+    for (int unsigned step = 1; step < CLASS_COLS; step = step * 2) begin
       below = below | (below << step);
     end
-    return flags & ~below;
+    return below;
   endfunction
 
   function automatic logic [COL_W-1:0] encode_col(input logic [MAX_COLS-1:0] onehot);
@@ -54,18 +55,6 @@ module gdr_ldpc_sched
     for (int unsigned index = 0; index < COL_W; index++) begin
       for (int unsigned col = 0; col < MAX_COLS; col++) begin
         weight[col] = ((col >> index) & 1) != 0;
-      end
-      found[index] = |(onehot & weight);
-    end
-    return found;
-  endfunction
-
-  function automatic logic [ENG_SLOT_W-1:0] encode_slot(input logic [ENG_SLOTS-1:0] onehot);
-    logic [ ENG_SLOTS-1:0] weight;
-    logic [ENG_SLOT_W-1:0] found;
-    for (int unsigned index = 0; index < ENG_SLOT_W; index++) begin
-      for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
-        weight[slot] = ((slot >> index) & 1) != 0;
       end
       found[index] = |(onehot & weight);
     end
@@ -116,6 +105,7 @@ module gdr_ldpc_sched
   // column scoreboard, and its copy per edge for the read select
   logic [MAX_COLS-1:0] pending_q;
   logic [ENG_SLOTS-1:0] pending_owner_q[MAX_COLS];
+  logic [ENG_SLOT_W-1:0] pending_slot_q[MAX_COLS];
   logic [POS_W-1:0] pending_pos_q[MAX_COLS];
   logic [MAX_COLS-1:0] wanted_q;
   logic [DEGREE_MAX-1:0] blocked_q[ENG_SLOTS];
@@ -232,34 +222,110 @@ module gdr_ldpc_sched
     end
   end
 
-  // The write permission of every slot, and whether it is the head, are registered from the
-  // next state, so the write select reads one bit per slot instead of comparing slot numbers.
-  // et_en_i and layers_i hold from the cycle after start_i, which clears every permission.
-  logic [ENG_SLOTS-1:0] slot_ok_d;
-  logic [ENG_SLOTS-1:0] slot_ok_q;
-  logic [ENG_SLOTS-1:0] head_ok_d;
-  logic [ENG_SLOTS-1:0] head_ok_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ok_q <= '0;
+    end else begin
+      write_ok_q <= write_ok_d;
+    end
+  end
+
+  // Slot permissions of the next cycle for each outcome of the head layer: no resolve, a clean
+  // resolve and a failing resolve. resolve and resolve_clean arrive late, so they only choose
+  // between the column classes formed from these.
+  localparam int unsigned OUTCOMES = 3;
+  localparam int unsigned HOLD = 0;
+  localparam int unsigned CLEAN = 1;
+  localparam int unsigned DIRTY = 2;
+
+  logic [ENG_SLOTS-1:0] write_ok_held;
+  logic [ENG_SLOTS-1:0] write_ok_resolved;
+  logic [CLEAN_W-1:0] clean_count;
+  logic stop_if_clean;
+  logic stop_if_dirty;
+  logic [ENG_SLOTS-1:0] outcome_ok[OUTCOMES];
+  logic [ENG_SLOTS-1:0] outcome_head[OUTCOMES];
+
+  assign clean_count   = (32'(clean_q) >= 32'(layers_i)) ? clean_q : clean_q + 1'b1;
+  assign stop_if_clean = et_en_i && (32'(clean_count) >= 32'(layers_i));
+  assign stop_if_dirty = et_en_i && (layers_i == '0);
 
   always_comb begin
+    write_ok_held = write_ok_q;
+    if (last_read_d2_q) begin
+      write_ok_held[last_read_slot_d2_q] = 1'b1;
+    end
+    write_ok_resolved = write_ok_held & ~(ENG_SLOTS'(1) << head_q);
+    if (last_read_d2_q) begin
+      write_ok_resolved[last_read_slot_d2_q] = 1'b1;
+    end
     for (int unsigned slot = 0; slot < ENG_SLOTS; slot++) begin
-      logic hold_ok;
-      logic advance_ok;
-      hold_ok = may_overtake(ENG_SLOT_W'(slot), head_q, clean_q, et_en_i, layers_i);
-      advance_ok = may_overtake(ENG_SLOT_W'(slot), head_q + 1'b1, clean_next, et_en_i, layers_i);
-      slot_ok_d[slot] = write_ok_d[slot] && !stop_d && (resolve ? advance_ok : hold_ok);
-      head_ok_d[slot] = slot_ok_d[slot] && (ENG_SLOT_W'(slot) == head_d);
+      outcome_ok[HOLD][slot] = write_ok_held[slot] && !stop_q &&
+          may_overtake(ENG_SLOT_W'(slot), head_q, clean_q, et_en_i, layers_i);
+      outcome_ok[CLEAN][slot] = write_ok_resolved[slot] && !stop_if_clean &&
+          may_overtake(ENG_SLOT_W'(slot), head_q + 1'b1, clean_count, et_en_i, layers_i);
+      outcome_ok[DIRTY][slot] = write_ok_resolved[slot] && !stop_if_dirty &&
+          may_overtake(ENG_SLOT_W'(slot), head_q + 1'b1, '0, et_en_i, layers_i);
+    end
+    outcome_head[HOLD]  = outcome_ok[HOLD] & (ENG_SLOTS'(1) << head_q);
+    outcome_head[CLEAN] = outcome_ok[CLEAN] & (ENG_SLOTS'(1) << (head_q + 1'b1));
+    outcome_head[DIRTY] = outcome_ok[DIRTY] & (ENG_SLOTS'(1) << (head_q + 1'b1));
+  end
+
+  // The classes of the write select are registered per column from the next state of the
+  // scoreboard and the permissions, leaving out the column picked in this cycle. The select
+  // masks them with its own last pick, so it starts at flip-flops with a fanout of one column.
+  // et_en_i and layers_i hold from the cycle after start_i, which clears every permission.
+  logic [MAX_COLS-1:0] marked;
+  logic [MAX_COLS-1:0] outcome_eligible[OUTCOMES];
+  logic [MAX_COLS-1:0] outcome_oldest  [OUTCOMES];
+  logic [MAX_COLS-1:0] eligible_d;
+  logic [MAX_COLS-1:0] oldest_d;
+  logic [MAX_COLS-1:0] eligible_q;
+  logic [MAX_COLS-1:0] oldest_q;
+  logic [MAX_COLS-1:0] write_pick;
+  logic [MAX_COLS-1:0] write_pick_q;
+
+  always_comb begin
+    for (int unsigned col = 0; col < MAX_COLS; col++) begin
+      marked[col] = rd_valid_o && (rd_col_o == COL_W'(col));
+      for (int unsigned outcome = 0; outcome < OUTCOMES; outcome++) begin
+        if (marked[col]) begin
+          outcome_eligible[outcome][col] = outcome_ok[outcome][rd_o.slot];
+          outcome_oldest[outcome][col]   = outcome_head[outcome][rd_o.slot];
+        end else begin
+          outcome_eligible[outcome][col] = pending_q[col] &&
+              ((pending_owner_q[col] & outcome_ok[outcome]) != '0);
+          outcome_oldest[outcome][col] = pending_q[col] &&
+              ((pending_owner_q[col] & outcome_head[outcome]) != '0);
+        end
+      end
+    end
+    if (!resolve) begin
+      eligible_d = outcome_eligible[HOLD];
+      oldest_d   = outcome_oldest[HOLD];
+    end else if (resolve_clean) begin
+      eligible_d = outcome_eligible[CLEAN];
+      oldest_d   = outcome_oldest[CLEAN];
+    end else begin
+      eligible_d = outcome_eligible[DIRTY];
+      oldest_d   = outcome_oldest[DIRTY];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ok_q <= '0;
-      slot_ok_q  <= '0;
-      head_ok_q  <= '0;
+      eligible_q   <= '0;
+      oldest_q     <= '0;
+      write_pick_q <= '0;
+    end else if (start_i) begin
+      eligible_q   <= '0;
+      oldest_q     <= '0;
+      write_pick_q <= '0;
     end else begin
-      write_ok_q <= write_ok_d;
-      slot_ok_q  <= slot_ok_d;
-      head_ok_q  <= head_ok_d;
+      eligible_q   <= eligible_d;
+      oldest_q     <= oldest_d;
+      write_pick_q <= write_pick;
     end
   end
 
@@ -267,44 +333,34 @@ module gdr_ldpc_sched
   logic [MAX_COLS-1:0] eligible;
   logic [MAX_COLS-1:0] urgent;
   logic [MAX_COLS-1:0] oldest;
-  logic [MAX_COLS-1:0] write_pick;
+  logic [CLASS_COLS-1:0] classes;
+  logic [CLASS_COLS-1:0] class_pick;
   logic write_fire;
   logic [COL_W-1:0] write_col;
-  logic [ENG_SLOTS-1:0] write_owner;
   logic [ENG_SLOT_W-1:0] write_slot;
   logic [POS_W-1:0] write_pos;
 
-  always_comb begin
-    for (int unsigned col = 0; col < MAX_COLS; col++) begin
-      eligible[col] = pending_q[col] && ((pending_owner_q[col] & slot_ok_q) != '0);
-      oldest[col]   = pending_q[col] && ((pending_owner_q[col] & head_ok_q) != '0);
-    end
-    urgent = eligible & wanted_q;
-  end
+  assign eligible = eligible_q & ~write_pick_q;
+  assign oldest = oldest_q & ~write_pick_q;
+  assign urgent = eligible & wanted_q;
 
-  always_comb begin
-    if (urgent != '0) begin
-      write_pick = lowest_bit(urgent);
-    end else if (oldest != '0) begin
-      write_pick = lowest_bit(oldest);
-    end else begin
-      write_pick = lowest_bit(eligible);
-    end
-  end
+  // the three classes side by side, so one lowest-bit search gives the class order as well
+  assign classes = {eligible, oldest, urgent};
+  assign class_pick = classes & ~below_class(classes);
+  assign write_pick = class_pick[0+:MAX_COLS] | class_pick[MAX_COLS+:MAX_COLS] |
+      class_pick[2*MAX_COLS+:MAX_COLS];
 
   assign write_fire = (eligible != '0);
-  assign write_col  = encode_col(write_pick);
+  assign write_col = encode_col(write_pick);
 
   always_comb begin
-    write_owner = '0;
-    write_pos   = '0;
+    write_slot = '0;
+    write_pos  = '0;
     for (int unsigned col = 0; col < MAX_COLS; col++) begin
-      write_owner = write_owner | ({ENG_SLOTS{write_pick[col]}} & pending_owner_q[col]);
-      write_pos   = write_pos | ({POS_W{write_pick[col]}} & pending_pos_q[col]);
+      write_slot = write_slot | ({ENG_SLOT_W{write_pick[col]}} & pending_slot_q[col]);
+      write_pos  = write_pos | ({POS_W{write_pick[col]}} & pending_pos_q[col]);
     end
   end
-
-  assign write_slot = encode_slot(write_owner);
 
   // slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -389,6 +445,7 @@ module gdr_ldpc_sched
       wanted_q  <= '0;
       for (int unsigned col = 0; col < MAX_COLS; col++) begin
         pending_owner_q[col] <= '0;
+        pending_slot_q[col]  <= '0;
         pending_pos_q[col]   <= '0;
       end
     end else if (start_i) begin
@@ -400,6 +457,7 @@ module gdr_ldpc_sched
       if (rd_valid_o) begin
         pending_q[rd_col_o] <= 1'b1;
         pending_owner_q[rd_col_o] <= ENG_SLOTS'(1) << rd_o.slot;
+        pending_slot_q[rd_col_o] <= rd_o.slot;
         pending_pos_q[rd_col_o] <= rd_o.pos;
       end
       wanted_q <= '0;
@@ -534,8 +592,10 @@ module gdr_ldpc_sched
   `GDR_ASSERT(a_read_not_pending, read_fire |-> !busy[read_col])
   `GDR_ASSERT(a_blocked_tracks_pending, !start_i |-> !blocked_stale)
 
-  // permissions as the plain function of the current state
+  // select classes as the plain function of the current state
   logic [ENG_SLOTS-1:0] slot_ok;
+  logic [MAX_COLS-1:0] eligible_direct;
+  logic [MAX_COLS-1:0] oldest_direct;
   logic owner_bad;
 
   always_comb begin
@@ -545,15 +605,18 @@ module gdr_ldpc_sched
     end
     owner_bad = 1'b0;
     for (int unsigned col = 0; col < MAX_COLS; col++) begin
-      if (pending_q[col] && !$onehot(pending_owner_q[col])) begin
+      eligible_direct[col] = pending_q[col] && ((pending_owner_q[col] & slot_ok) != '0);
+      oldest_direct[col] = pending_q[col] &&
+          ((pending_owner_q[col] & slot_ok & (ENG_SLOTS'(1) << head_q)) != '0);
+      if (pending_q[col] && (pending_owner_q[col] != (ENG_SLOTS'(1) << pending_slot_q[col]))) begin
         owner_bad = 1'b1;
       end
     end
   end
 
   `GDR_ASSERT(a_job_stable, !start_i |-> ($stable(et_en_i) && $stable(layers_i)))
-  `GDR_ASSERT(a_slot_ok_tracks, !start_i |-> (slot_ok_q == slot_ok))
-  `GDR_ASSERT(a_head_ok_tracks, !start_i |-> (head_ok_q == (slot_ok & (ENG_SLOTS'(1) << head_q))))
+  `GDR_ASSERT(a_eligible_tracks, !start_i |-> (eligible == eligible_direct))
+  `GDR_ASSERT(a_oldest_tracks, !start_i |-> (oldest == oldest_direct))
   `GDR_ASSERT(a_owner_onehot, !owner_bad)
 
   // hazard distance, from the last read select of a layer to a read select of a column it wrote
