@@ -123,12 +123,53 @@ module gdr_sched_fetch
   end
 
   // skip or issue one cached job per cycle, round robin
+  logic [NUM_QUEUES-1:0] fits_d;
+  logic [NUM_QUEUES-1:0] fits_q;
+  logic [LA_PAGES_W-1:0] share_q [NUM_QUEUES];
+  logic [LA_PAGES_W-1:0] released[NUM_QUEUES];
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       skip[q] = !cache_q[q].ok || flush_active_i[q];
-      fits[q] = (32'(pages_q[q]) + 32'(cache_pages_q[q])) <= 32'(queue_cfg_i[q].pool_share);
+      fits[q] = fits_q[q] && (queue_cfg_i[q].pool_share == share_q[q]);
     end
     act = cache_valid_q & (skip | (fits & {NUM_QUEUES{out_free}}));
+  end
+
+  // The share check is registered from the next page count and cached job, so the pick starts
+  // at flip-flops. A count taken by this cycle's issue is left out, because that queue's cache
+  // is empty in the next cycle. A queue whose share was just written waits one cycle.
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [JOB_PAGES_W-1:0] cached;
+      released[q] = '0;
+      if (retire_release_valid_i && (retire_release_queue_i == QUEUE_W'(q))) begin
+        released[q] = LA_PAGES_W'(retire_release_pages_i);
+      end
+      if (load_release_valid_i && (load_release_queue_i == QUEUE_W'(q))) begin
+        released[q] = released[q] + LA_PAGES_W'(load_release_pages_i);
+      end
+      cached = cache_pages_q[q];
+      if (refill_back_q && (refill_back_queue_q == QUEUE_W'(q))) begin
+        cached = beats_to_pages(rd_entry.beats);
+      end
+      fits_d[q] = (32'(pages_q[q] - released[q]) + 32'(cached)) <= 32'(queue_cfg_i[q].pool_share);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fits_q <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        share_q[q] <= '0;
+      end
+    end else begin
+      fits_q <= fits_d;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        share_q[q] <= queue_cfg_i[q].pool_share;
+      end
+    end
   end
 
   // A request is issued only into an empty output register. Waiting for the ready of the
@@ -234,7 +275,6 @@ module gdr_sched_fetch
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [QUEUE_JOBS_W-1:0] left;
         logic [QUEUE_JOBS_W-1:0] considered;
-        logic [  LA_PAGES_W-1:0] released;
         left = left_q[q];
         if (job_valid_i && (job_jid_i.queue == QUEUE_W'(q))) begin
           left = left + 1'b1;
@@ -251,17 +291,10 @@ module gdr_sched_fetch
         considered_q[q] <= considered;
 
         // the issue only selects between two sums formed in parallel
-        released = '0;
-        if (retire_release_valid_i && (retire_release_queue_i == QUEUE_W'(q))) begin
-          released = LA_PAGES_W'(retire_release_pages_i);
-        end
-        if (load_release_valid_i && (load_release_queue_i == QUEUE_W'(q))) begin
-          released = released + LA_PAGES_W'(load_release_pages_i);
-        end
         if (grant[q] && !skip[q]) begin
-          pages_q[q] <= pages_q[q] + LA_PAGES_W'(cache_pages_q[q]) - released;
+          pages_q[q] <= pages_q[q] + LA_PAGES_W'(cache_pages_q[q]) - released[q];
         end else begin
-          pages_q[q] <= pages_q[q] - released;
+          pages_q[q] <= pages_q[q] - released[q];
         end
       end
     end
@@ -287,6 +320,20 @@ module gdr_sched_fetch
                               && !cache_busy_q[job_jid_i.queue];
 
   `GDR_ASSERT(resync_when_empty, job_resync_i |-> resync_queue_empty)
+
+  logic [NUM_QUEUES-1:0] fits_direct;
+  logic [NUM_QUEUES-1:0] share_held;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      fits_direct[q] = (32'(pages_q[q]) + 32'(cache_pages_q[q])) <= 32'(queue_cfg_i[q].pool_share);
+      share_held[q]  = (queue_cfg_i[q].pool_share == share_q[q]);
+    end
+  end
+
+  // a queue whose share changed in this cycle may only be held back
+  `GDR_ASSERT(fits_safe, (cache_valid_q & fits & ~fits_direct) == '0)
+  `GDR_ASSERT(fits_exact, (cache_valid_q & share_held & fits_direct & ~fits) == '0)
 `endif
 
   `GDR_ASSERT(take_only_considered, take_valid_i |-> considered_o[take_jid_i.queue])
