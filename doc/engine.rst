@@ -106,8 +106,20 @@ The fetcher walks the layer order of the graph, skipping rows at or above the
 active layer count, and repeats the walk for every iteration up to the
 iteration limit. For each row it reads the row degree and first edge from
 ``gdr_bg_pkg`` and then one edge per cycle from ``gdr_bg_rom``. The shift
-value V is reduced modulo Zc by eight restoring subtraction steps over two
-pipeline stages, so no divider is needed.
+value V is reduced modulo Zc in two pipeline stages of four quotient bits
+each, so no divider is needed. Each stage compares its value with the fifteen
+multiples of Zc at once and subtracts the largest multiple that does not
+exceed it. The multiples are registered from the job, which is loaded three
+cycles before the first edge reaches the first stage.
+
+The next active position of the walk, with its row, degree and first edge,
+is prepared in the cycle after a row is loaded and held in registers. It is
+the lowest active position in a registered mask of the positions after the
+current one, and the row, degree and first edge are read from that one-hot
+position by or-trees over the constant tables. Every row has at least three
+edges, so the prepared values are ready before the last edge of the row is
+fetched. When no active position follows, the first one is taken and the
+iteration count is incremented.
 
 A layer in flight occupies one of eight slots from its first fetched edge
 until it is resolved. A slot holds the row, degree, iteration, the column and
@@ -242,16 +254,26 @@ Within each class the lowest column number wins. A short layer can therefore
 write back the columns the next layer needs ahead of the remaining columns of
 an older, longer layer.
 
-The write select does not compare slot numbers. Every slot has a registered
-write permission, which is set while its reads are complete and it may
-overtake the older layers (see Early termination), and a registered head flag,
-which is the permission of the oldest unresolved layer. Both are computed from
-the next state of the head pointer, the clean count and the stop flag, so they
-are exact in every cycle. A column is eligible when it is pending and the
-permission of its slot is set, and it belongs to the oldest layer when the
-head flag of its slot is set. The lowest column of each class is isolated in
-parallel, and the slot and position of the chosen column are taken by an
-AND-OR over the one-hot pick instead of a multiplexer on the column number.
+The write select does not compare slot numbers. A slot may be written back
+while its reads are complete and it may overtake the older layers (see Early
+termination), and its head flag is that permission for the oldest unresolved
+layer. A column is eligible when it is pending and the permission of its slot
+is set, and it belongs to the oldest layer when the head flag of its slot is
+set. Both bits of every column are registered from the next state of the
+scoreboard, the head pointer, the clean count and the stop flag. They are
+formed for each outcome of the head layer in that cycle (not resolved,
+resolved clean, resolved with a failing check), and the resolution only
+selects among the three. The column picked in a cycle is not left out of
+these registers but registered on its own and masked out of both bit vectors
+in the next cycle, when its pending flag has cleared. The classes are
+therefore exact in every cycle, and the select starts at flip-flops that
+each drive one column.
+
+The three classes are placed side by side as 204 bits, reading layer first,
+and one lowest-set-bit search over them gives both the class order and the
+column. The slot (kept as a number per pending column) and the position of
+the chosen column are taken by an AND-OR over the one-hot pick instead of a
+multiplexer on the column number.
 
 Forwarding and hazard distance
 ------------------------------
@@ -303,8 +325,11 @@ Assertions
 
 The modules check that a read never selects a pending column, that the
 blocked bit of every edge in flight equals the pending flag of its column,
-that the registered write permissions and head flags equal their direct
-computation from the current state, that the early-termination setting and
+that the registered column classes of the write select equal their direct
+computation from the current state, that the prepared next position of the
+walk equals a direct search and was prepared before it is used, that each
+stage of the shift reduction leaves the remainder modulo Zc unchanged and in
+its range, that the early-termination setting and
 layer count of a job hold while it decodes, that a dependent read comes no
 earlier than the hazard distance,
 that a read at R0 never meets a write-back at W0 of the same column, that
@@ -344,15 +369,15 @@ before and after the read-select and write-select changes.
    * - item
      - result
    * - cells
-     - 237,506 standard cells and 115 register-file macros
+     - 246,925 standard cells and 115 register-file macros
    * - flip-flops
-     - 34,608
+     - 35,252
    * - worst setup slack
-     - +245 ps, in the shift reduction of ``gdr_ldpc_fetch``
+     - +504 ps, in the preparation of the next layer in ``gdr_ldpc_fetch``
    * - write selection
-     - +322 ps or more
+     - +589 ps or more
    * - read selection
-     - +357 ps or more
+     - +506 ps or more
 
 The first run failed by 193 ps in the write selection, where the lowest
 eligible column was found by a 68-deep priority chain. The selection now
@@ -362,4 +387,5 @@ With buffering, the read selection failed by 138 ps until it was given the
 blocked bits, and the layer summary select in front of the posterior update
 was at +72 ps until it was moved to W0. The write selection was at +124 ps
 until the slot compares were replaced by the registered permissions and head
-flags.
+flags, and at +322 ps until the column classes were registered. The shift
+reduction was at +245 ps until it compared with all multiples of Zc at once.

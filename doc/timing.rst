@@ -114,7 +114,9 @@ the scheduler (``u_fetch.pages_q`` to ``fetch_req_o``, 70 endpoints) at
 -18 ps, which is its +237 ps unit path. The address adds, the output order
 release, the deficit update and the LLR-pool reservation, which failed in
 the second run, are no longer among the failing endpoints. The IN top was
-not run again. The second LA run's report kept the worst 1,000 endpoints,
+not run again. The three groups were restructured after this run (see
+Engine, and ``gdr_sched_fetch`` under Fixes), and neither top has been
+synthesized since. The second LA run's report kept the worst 1,000 endpoints,
 and every one of them was negative, so the number of failing endpoints of
 that run is not known. The worst path of each pair of units among them was:
 
@@ -196,15 +198,19 @@ twelve worst endpoints and fails on negative slack.
      - before the fixes
      - read select and summary fixes
      - write select fix
+     - column classes, fetch walk and shift reduction
    * - cells
      - 227,896
      - 238,656
      - 237,506
+     - 246,925
    * - flip-flops
      - 32,563
      - 34,251
      - 34,608
+     - 35,252
    * - register-file macros
+     - 115
      - 115
      - 115
      - 115
@@ -212,10 +218,12 @@ twelve worst endpoints and fails on negative slack.
      - 109
      - 313
      - 349
+     - 474
    * - worst slack (ps)
      - -138
      - 124
      - 245
+     - 504
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +261,75 @@ twelve worst endpoints and fails on negative slack.
        from the next state, and every pending column keeps its slot one-hot,
        so the select reads one bit per slot. The slot and position come from
        an AND-OR over the one-hot pick (:doc:`engine`).
+
+The third LA top run showed the write select down to -208 ps in engine 1 and
+the fetch stage of engine 0 at -70 ps, while the same logic was at +245 ps or
+more in the engine run, so the depth of these paths was left to ABC's mapping
+of each instance. All three were restructured so that their depth is short by
+construction. The worst path of each group was reported with OpenSTA on the
+netlists of two ``make synth-engine`` runs, after the same buffering, before
+and after the change (cells counted on the path, buffers included).
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - before (ps, cells)
+     - after (ps, cells)
+     - change
+   * - ``gdr_ldpc_sched`` select classes to ``write_slot_q``, ``write_pos_q``,
+       ``write_col_q`` and ``pending_q``
+     - 326, 322, 383 and 459, from ``head_ok_q`` (38 cells)
+     - 714, 714, 725 and 695, from ``write_pick_q`` (25 cells)
+     - The eligible and oldest bit of every column are registered from the
+       next state, formed for the three outcomes of the head layer, and the
+       last pick is masked out. One lowest-bit search runs over the three
+       classes side by side, and the slot of a pending column is kept as a
+       number.
+   * - ``gdr_ldpc_sched`` next state to the new ``eligible_q`` and
+       ``oldest_q``
+     - (``slot_ok_q`` and ``head_ok_q`` at 850 and 815)
+     - 624 and 589, from ``clean_q``
+     - The late resolve and its clean result only select among the three
+       outcomes at the end of the path.
+   * - ``gdr_ldpc_fetch`` position to ``edge_q``, ``degree_q`` and ``row_q``
+     - 381, 420 and 555, from ``position_q`` (38 cells)
+     - 846, 894 and 882, from ``active_rows_q`` (23 cells)
+     - The next layer is prepared into registers from a mask of the later
+       positions, with the row, degree and first edge read from the one-hot
+       position by or-trees. A load only copies the prepared registers.
+   * - ``gdr_ldpc_fetch`` walk to the new ``next_entry_q``,
+       ``next_after_q`` and ``next_wrap_q``
+     -
+     - 521, 504 and 531, from ``active_rows_q`` (31 cells)
+     - The worst path of the engine after the change.
+   * - ``gdr_ldpc_fetch`` Zc to ``stage_edge_q`` of the shift reduction
+     - 245 (``stage_edge_q[2]``, 36 cells), 798 (``stage_edge_q[1]``)
+     - 933 and 1,134 (24 and 16 cells), 1,119 into ``multiple_q``
+     - Each stage compares with the fifteen registered multiples of Zc at
+       once instead of four subtractions in series.
+
+The write select now starts at flip-flops that each drive one column, and
+its depth is set by the structure, not by the mapping: one masking gate,
+eight doubling levels of the prefix over 204 bits, the isolation and the OR
+of the three classes, and the AND-OR of 68 one-hot inputs into 15 bits.
+Before the change, every permission and head flag drove 68 columns, a
+68-input OR chose the class for all 68 columns, and the slot was encoded
+after the AND-OR. The fetch walk no longer has the compare with the current
+position, the lowest-bit isolation, the layer-order table and the row tables
+in series between two registers, and the shift reduction has one carry chain
+per stage instead of four. The read select, whose logic did not change,
+moved from 357 to 506 ps between the two runs, which shows the spread of the
+mapping on unchanged logic. The flip-flops added are the two class vectors and
+the last pick (68 bits each), the slot numbers of the pending columns, the
+prepared layer, the position masks and the multiples of Zc.
+
+With the change, ``make unit-ldpc_core`` gave the same cycle count for every
+case of both builds and for every point of the cycle check as on the RTL
+before (largest ratios 1.078 for BG1 and 1.081 for BG2), and every run
+printed a closest dependent read of 4 cycles. The whole tops were not
+synthesized again after the change, so the margin in ``make synth-top-la``
+and ``make synth-top-in`` is not known.
 
 The write select started at the head slot, which was compared with the
 pending slot of every column, and at the early-termination limit of every
@@ -633,6 +710,17 @@ Fixes
      - The share check is made for every queue in parallel and the request's
        queue selects the result. The reservation of each queue is formed
        with and without the forwarded request, and the forward only selects.
+   * - ``gdr_sched_fetch``
+     - page count through the share check and the prefetch pick to the
+       request register, the fetched flags and the page counts
+     - -18 (LA top, 70 endpoints), 263 to 267 (look-aside unit)
+     - The share check of every queue is registered from the page count
+       after the releases of the cycle and from the cached job that will be
+       held, so the pick starts at one fit bit per queue. A count taken by
+       the issue of the cycle is left out, because that queue's cache is
+       empty in the next cycle. A queue whose ``pool_share`` was written in
+       the cycle is held back for that cycle, which a comparison with the
+       registered share detects.
 
 The scheduler's figures before the fix were taken without the buffering
 step, the others with it.
