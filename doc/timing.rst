@@ -372,9 +372,10 @@ buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``,
 ``gdr_harq_sram`` and ``gdr_sched`` come from their own
 ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
-``make synth-unit-<top>_la``, on the current RTL, except that the two
-``gdr_sched`` rows still had the placement margin, whose start-time compares
-were removed afterwards. The other rows come from earlier runs and were not
+``make synth-unit-<top>_la``, on the current RTL, except that the INLINE=1
+row of ``gdr_sched`` still had the placement margin, whose start-time compares
+were removed afterwards. The INLINE=0 row was taken after the look-aside
+share-check change. The other rows come from earlier runs and were not
 repeated, and ``make synth`` as a whole was not
 run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
 to its page decision (see Fixes), which touches the inline build as well.
@@ -396,10 +397,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_dwrr.engine_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 138,680
-     - 212
-     - ``g_fetch.u_fetch.pages_q``
-     - ``g_fetch.u_fetch.fetch_req_o``
+     - 136,839
+     - 323
+     - ``u_admit.pend_valid_q``
+     - ``u_dwrr.round_add_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
@@ -786,6 +787,18 @@ worst paths are these (the 1,000 reported endpoints end at 406 ps inline and
 
 The fetch-stage paths are unchanged logic that the deficit paths hid. The
 admission backlog sum is no longer among the reported endpoints.
+
+The look-aside fetch stage failed in the third LA top run at -18 ps (70
+endpoints from ``pages_q`` to ``fetch_req_o``), the same logic as its path at
+263 to 267 ps in ``make synth-unit-gdr_sched_la`` on that RTL. After the
+share-check change (see the ``gdr_sched_fetch`` row of Fixes) the same target
+gave a worst slack of 323 ps, from ``u_admit.pend_valid_q`` to
+``u_dwrr.round_add_q``, and 136,839 cells. No fetch-stage path is among its
+1,000 worst endpoints except ``fetched_q`` from the retire choice
+(``retire_q``) at 393 ps. Reported for each endpoint group on that netlist,
+the worst paths into ``fetch_req_o``, ``fetch_req_valid_o`` and ``pages_q``
+are at 473, 547 and 516 ps and start at the registered share, and the new
+``fits_q`` is at 524 ps from the read port of the job RAM.
 
 Before the pool change the look-aside pool
 (``make synth-unit-gdr_llr_pool SYNTH_PARAMS_gdr_llr_pool=INLINE=0``) had a
