@@ -800,6 +800,13 @@ the worst paths into ``fetch_req_o``, ``fetch_req_valid_o`` and ``pages_q``
 are at 473, 547 and 516 ps and start at the registered share, and the new
 ``fits_q`` is at 524 ps from the read port of the job RAM.
 
+After the engine and share-check changes, ``make unit-sched`` gave 113,326
+checks inline and 152,715 look-aside, the same counts as the RTL before. On
+LA the top tests ``vectors``, ``retx_qm_e``, ``multi_cb``, ``weights`` and
+``fe_flood`` passed with the same cycle counts as the RTL before (``fe_flood``
+90,809 cycles), and on IN ``vectors``, ``retx_qm_e`` and ``multi_cb`` passed,
+without a run of the RTL before to compare.
+
 Before the pool change the look-aside pool
 (``make synth-unit-gdr_llr_pool SYNTH_PARAMS_gdr_llr_pool=INLINE=0``) had a
 worst slack of 201 ps, from ``b1_jid_q`` through the same beat decision to
