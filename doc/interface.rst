@@ -696,6 +696,27 @@ Status codes
      - ``ERR_ADDR``
      - LLR or output address not 32-byte aligned (look-aside build)
 
+HARQ-stored flag
+~~~~~~~~~~~~~~~~
+
+The HARQ-stored flag is set when every page of soft bits that the job
+combined or appended was written to HARQ storage and acknowledged without
+error, and no HARQ error of the job or of another job on the same chain has
+dropped the process. It is clear when the job stored nothing (HARQ combining
+off, pages refused, a code block beyond the stored ones, a descriptor error)
+and when its soft bits were dropped.
+
+On a ``FLUSHED`` completion the flag tells whether the job's soft bits had
+reached HARQ storage before the flush suppressed its write-back. A
+write-back that began before the flush took effect (bit 1 of ``Q_CTRL``
+reading 1) finishes in full, and its job reports the flag set. A job whose
+write-back had not begun, and a fetched job that was never dispatched,
+report the flag clear. The write-back runs as the job is loaded into an
+engine, so a job that was decoding or waiting in an engine at the flush
+normally reports the flag set. In either case the queue's processes are
+freed when the flush ends, so nothing stored before the flush is combined
+afterwards, and a retransmission posted after flush-done starts a new chain.
+
 Registers
 ---------
 
@@ -854,8 +875,10 @@ must accept either order.
      - the earlier jobs combine and store on the old chain, which is freed
        after them; the new job starts a new chain
    * - a queue flush and a dispatched job of that queue
-     - the job decodes to the end, stores nothing new and completes with
-       ``FLUSHED``; its pages are freed after it completes
+     - the job decodes to the end and completes with ``FLUSHED``. A HARQ
+       write-back that had begun when the flush took effect finishes, and a
+       later one is suppressed. The HARQ-stored flag tells which, and the
+       pages are freed with the queue's processes after the job completes
    * - two output beats to the same host address (a beat shared by the
        chunks of two code blocks, look-aside build)
      - written in order; the later beat's bytes replace the earlier ones

@@ -184,7 +184,7 @@ The cycle after a completion is taken, ``slot_free_*`` returns the job's slot
    * - ``tb_last``
      - the job is the last code block (index C - 1)
    * - ``harq_stored``
-     - from ``harq_done``, zero when never dispatched
+     - from ``harq_done`` for every dispatched job, ``ST_FLUSHED`` included, zero when never dispatched
    * - ``converged``, ``iterations``, ``cycles``
      - from the engine's ``done``, zero when never dispatched
    * - ``queue``

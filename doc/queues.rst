@@ -141,7 +141,9 @@ starts a flush:
    posted descriptors that were not fetched, including those of doorbells
    during the flush, are dropped without a completion.
 3. Jobs already fetched complete through the normal path with status
-   ``FLUSHED`` (set by the units downstream).
+   ``FLUSHED`` (set by the units downstream). A HARQ write-back that began
+   before ``flush_active_o[q]`` rose finishes, and later ones are
+   suppressed.
 4. Once no job of the queue is outstanding and ``harq_idle_i[q]`` is high,
    ``flush_free_o[q]`` pulses for one cycle while ``flush_active_o[q]`` is
    still high.
