@@ -1547,6 +1547,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : reverse_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : flush_flag_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

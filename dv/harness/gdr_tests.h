@@ -62,6 +62,8 @@ std::vector<TestCase> spec_tests();
 std::vector<TestCase> sched_tests();
 // transport blocks finishing in reverse order, in gdr_tests_reverse.cpp
 std::vector<TestCase> reverse_tests();
+// the HARQ-stored flag of flushed jobs, in gdr_tests_flush_flag.cpp
+std::vector<TestCase> flush_flag_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line
