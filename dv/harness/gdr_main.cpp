@@ -37,7 +37,7 @@ const char* kUsage =
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
     "  --flood-queue Q  --offered X  --blocks N  --iterations N  --no-flood   (--fair)\n"
     "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq  --search\n"
-    "  --iterations N  --threads N  --gap-limit DB  --reference-offset LLR   (--bler)\n";
+    "  --iterations N  --threads N  --gap-limit DB  --applied-offset LLR   (--bler)\n";
 
 struct Args {
   std::string mode;
@@ -64,7 +64,7 @@ struct Args {
   bool bler_single = false;
   bool bler_search = false;
   double gap_limit = kBlerGap;
-  double reference_offset = 0.0;
+  double applied_offset = 0.0;
 };
 
 bool parse(int argc, char** argv, Args& args) {
@@ -147,8 +147,8 @@ bool parse(int argc, char** argv, Args& args) {
       args.threads = std::stoi(value());
     } else if (arg == "--gap-limit") {
       args.gap_limit = std::stod(value());
-    } else if (arg == "--reference-offset") {
-      args.reference_offset = std::stod(value());
+    } else if (arg == "--applied-offset") {
+      args.applied_offset = std::stod(value());
     } else if (arg.rfind("+verilator", 0) == 0) {
       continue;
     } else {
@@ -170,13 +170,15 @@ struct BlerRow {
   bool measured = false;
   double fixed = 0.0;
   double reference = 0.0;
+  bool normalized_measured = false;
+  double normalized = 0.0;
 };
 
 void print_points(const std::vector<gdr::BlerPoint>& points, const char* kind) {
   for (const gdr::BlerPoint& point : points) {
-    std::printf("%8.2f  %6d  %6d  %6d  %10.5f  %10.5f  %s\n", point.snr_db, point.blocks,
-                point.fixed_errors, point.float_errors, point.fixed_bler(), point.float_bler(),
-                kind);
+    std::printf("%8.2f  %6d  %6d  %6d  %6d  %10.5f  %10.5f  %10.5f  %s\n", point.snr_db,
+                point.blocks, point.fixed_errors, point.float_errors, point.normalized_errors,
+                point.fixed_bler(), point.float_bler(), point.normalized_bler(), kind);
   }
 }
 
@@ -184,7 +186,7 @@ BlerRow measure(const gdr::BlerConfig& config, const std::string& name, bool sea
                 const gdr::BlerSearch& grid) {
   std::printf("%s, Zc %d, Qm %d, %d iterations, %d blocks per point\n", name.c_str(), config.zc,
               config.qm, config.iterations, config.blocks);
-  std::printf("es/n0_db  blocks  fixed   float   fixed_bler  float_bler\n");
+  std::printf("es/n0_db  blocks   model     oms     nms  model_bler    oms_bler    nms_bler\n");
   std::vector<gdr::BlerPoint> points;
   if (search) {
     const gdr::BlerCurve curve = gdr::bler_search(config, grid);
@@ -197,8 +199,10 @@ BlerRow measure(const gdr::BlerConfig& config, const std::string& name, bool sea
   }
   BlerRow row;
   row.name = name;
-  row.measured = gdr::bler_crossing(points, true, row.fixed) &&
-                 gdr::bler_crossing(points, false, row.reference);
+  row.measured = gdr::bler_crossing(points, gdr::BlerDecoder::kModel, row.fixed) &&
+                 gdr::bler_crossing(points, gdr::BlerDecoder::kReference, row.reference);
+  row.normalized_measured =
+      gdr::bler_crossing(points, gdr::BlerDecoder::kNormalized, row.normalized);
   std::fflush(stdout);
   return row;
 }
@@ -231,11 +235,8 @@ int run_bler(const Args& args) {
   base.blocks = args.blocks > 0 ? args.blocks : 1000;
   base.seed = args.options.seed;
   base.threads = args.threads;
-  const bool diagnosis = args.reference_offset > 0.0;
-  if (diagnosis) {
-    base.reference_scale = 1.0;
-    base.reference_offset = args.reference_offset;
-  }
+  const bool diagnosis = args.applied_offset > 0.0;
+  base.applied_offset = args.applied_offset;
 
   struct Item {
     int bg;
@@ -269,14 +270,20 @@ int run_bler(const Args& args) {
   }
 
   if (diagnosis) {
-    std::printf("reference: float offset min-sum, offset %.3f, a diagnosis that is not the target\n",
-                args.reference_offset);
+    std::printf("reference: float offset min-sum subtracting %.3f, a diagnosis that is not the "
+                "target\n",
+                args.applied_offset);
   } else {
-    std::printf("reference: float layered normalized min-sum 0.75, py3gpp's 'Normalized min-sum'\n");
+    // py3gpp 0.6.0 never reads Offset, so this is plain min-sum
+    std::printf("reference: py3gpp 0.6.0 nrLDPCDecode 'Offset min-sum', Offset %.3f (not applied "
+                "by py3gpp), the same decoder as its 'Layered belief propagation'\n",
+                gdr::kReferenceOffset);
   }
+  std::printf("information: gap to py3gpp's 'Normalized min-sum' (scaling %.2f), no target\n",
+              base.normalized_scale);
   std::printf("10%% BLER (Es/N0, dB), target: model within %.2f dB of the reference\n", kBlerGap);
-  std::printf("%-22s  %8s  %9s  %7s  %s\n", "configuration", "model", "reference", "gap",
-              "target");
+  std::printf("%-22s  %8s  %9s  %7s  %-6s  %7s  %7s\n", "configuration", "model", "reference",
+              "gap", "target", "nms_gap", "lbp_gap");
   const bool judged = !diagnosis && args.gap_limit == kBlerGap;
   bool pass = true;
   for (const BlerRow& row : rows) {
@@ -286,8 +293,19 @@ int run_bler(const Args& args) {
       continue;
     }
     const double gap = row.fixed - row.reference;
-    std::printf("%-22s  %8.3f  %9.3f  %+7.3f  %s\n", row.name.c_str(), row.fixed, row.reference,
-                gap, judged ? (std::fabs(gap) <= kBlerGap ? "met" : "missed") : "-");
+    char normalized[16] = "-";
+    if (row.normalized_measured) {
+      std::snprintf(normalized, sizeof(normalized), "%+7.3f", row.fixed - row.normalized);
+    }
+    // py3gpp runs 'Layered belief propagation' through the code of 'Offset min-sum'
+    char layered[16] = "-";
+    if (!diagnosis) {
+      std::snprintf(layered, sizeof(layered), "%+7.3f", gap);
+    }
+    std::printf("%-22s  %8.3f  %9.3f  %+7.3f  %-6s  %7s  %7s\n", row.name.c_str(), row.fixed,
+                row.reference, gap,
+                judged ? (std::fabs(gap) <= kBlerGap ? "met" : "missed") : "-", normalized,
+                layered);
     pass = pass && std::fabs(gap) <= args.gap_limit;
   }
   if (args.gap_limit != kBlerGap) {

@@ -103,6 +103,7 @@ std::vector<uint8_t> rate_match_bits(const CbGeometry& geom, int rv, int qm,
 struct BlockOutcome {
   bool fixed_error;
   bool float_error;
+  bool normalized_error;
 };
 
 BlockOutcome run_block(const BlerConfig& config, double snr_db,
@@ -162,18 +163,27 @@ BlockOutcome run_block(const BlerConfig& config, double snr_db,
       decode_cb(initial_posterior(geom, combined, config.iterations,
                                   config.et_en));
   const FloatDecodeResult reference =
-      float_decode(geom.bg, geom.zc, float_llr, config.iterations,
-                   config.reference_scale, false, config.reference_offset);
+      config.applied_offset > 0.0
+          ? float_decode(geom.bg, geom.zc, float_llr, config.iterations, 1.0,
+                         false, config.applied_offset)
+          : py3gpp_decode(geom.bg, geom.zc, float_llr, config.iterations,
+                          Py3gppAlgorithm::kOffsetMinSum);
+  const FloatDecodeResult normalized = py3gpp_decode(
+      geom.bg, geom.zc, float_llr, config.iterations,
+      Py3gppAlgorithm::kNormalizedMinSum, config.normalized_scale);
 
-  BlockOutcome outcome{false, false};
+  BlockOutcome outcome{false, false, false};
   for (int i = 0; i < geom.kprime(); i++) {
     outcome.fixed_error |= fixed.hard[i] != info[i];
     outcome.float_error |= reference.hard[i] != info[i];
+    outcome.normalized_error |= normalized.hard[i] != info[i];
   }
   if (sample) {
     sample->info.assign(info.begin(), info.begin() + geom.kprime());
     sample->reference_hard.assign(reference.hard.begin(),
                                   reference.hard.begin() + geom.kprime());
+    sample->normalized_hard.assign(normalized.hard.begin(),
+                                   normalized.hard.begin() + geom.kprime());
     sample->fixed_error = outcome.fixed_error;
     sample->float_error = outcome.float_error;
   }
@@ -260,6 +270,10 @@ double BlerPoint::float_bler() const {
   return blocks ? static_cast<double>(float_errors) / blocks : 0.0;
 }
 
+double BlerPoint::normalized_bler() const {
+  return blocks ? static_cast<double>(normalized_errors) / blocks : 0.0;
+}
+
 int bler_e(const BlerConfig& config) {
   const int k = graph_kb(config.bg) * config.zc;
   const double target = (k - config.filler) / config.rate;
@@ -277,12 +291,14 @@ BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
     std::atomic<int> next(first);
     std::atomic<int> fixed_errors(0);
     std::atomic<int> float_errors(0);
+    std::atomic<int> normalized_errors(0);
     auto worker = [&]() {
       for (int block = next++; block < last; block = next++) {
         const BlockOutcome outcome =
             run_block(config, snr_db, block_seed(config, snr_db, block));
         fixed_errors += outcome.fixed_error ? 1 : 0;
         float_errors += outcome.float_error ? 1 : 0;
+        normalized_errors += outcome.normalized_error ? 1 : 0;
       }
     };
     std::vector<std::thread> pool;
@@ -295,8 +311,10 @@ BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
     point.blocks = last;
     point.fixed_errors += fixed_errors;
     point.float_errors += float_errors;
+    point.normalized_errors += normalized_errors;
     if (stop_errors > 0 && point.fixed_errors >= stop_errors &&
-        point.float_errors >= stop_errors) {
+        point.float_errors >= stop_errors &&
+        point.normalized_errors >= stop_errors) {
       break;
     }
   }
@@ -319,8 +337,9 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
   }
   BlerCurve curve;
   auto snr_at = [&](int i) { return search.first + i * search.step; };
-  auto both_high = [](const BlerPoint& point) {
-    return point.fixed_bler() >= 0.5 && point.float_bler() >= 0.5;
+  auto all_high = [](const BlerPoint& point) {
+    return point.fixed_bler() >= 0.5 && point.float_bler() >= 0.5 &&
+           point.normalized_bler() >= 0.5;
   };
   auto pilot = [&](int i) {
     curve.pilot.push_back(
@@ -328,17 +347,17 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
     return curve.pilot.back();
   };
 
-  // pilot: highest grid point with both decoders at 50% or more
+  // pilot: highest grid point with every decoder at 50% or more
   int low = 0;
-  if (both_high(pilot(0))) {
-    while (low < search.limit && both_high(pilot(low + 1))) {
+  if (all_high(pilot(0))) {
+    while (low < search.limit && all_high(pilot(low + 1))) {
       low++;
     }
   } else {
     bool found = false;
     while (!found && -low < search.limit) {
       low--;
-      found = both_high(pilot(low));
+      found = all_high(pilot(low));
     }
     if (!found) {
       return curve;
@@ -349,27 +368,39 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
               return a.snr_db < b.snr_db;
             });
 
-  // full points until both are below 10%
+  // full points until every decoder is below 10%
   for (int i = low; i < low + search.limit; i++) {
     curve.points.push_back(
         bler_point(config, snr_at(i), config.blocks, search.stop_errors));
     const BlerPoint& point = curve.points.back();
-    if (point.fixed_bler() < 0.1 && point.float_bler() < 0.1) {
+    if (point.fixed_bler() < 0.1 && point.float_bler() < 0.1 &&
+        point.normalized_bler() < 0.1) {
       double snr = 0.0;
-      curve.bracketed = bler_crossing(curve.points, true, snr) &&
-                        bler_crossing(curve.points, false, snr);
+      curve.bracketed =
+          bler_crossing(curve.points, BlerDecoder::kModel, snr) &&
+          bler_crossing(curve.points, BlerDecoder::kReference, snr) &&
+          bler_crossing(curve.points, BlerDecoder::kNormalized, snr);
       break;
     }
   }
   return curve;
 }
 
-bool bler_crossing(const std::vector<BlerPoint>& points, bool fixed,
+bool bler_crossing(const std::vector<BlerPoint>& points, BlerDecoder decoder,
                    double& snr_db) {
+  auto bler = [decoder](const BlerPoint& point) {
+    switch (decoder) {
+      case BlerDecoder::kModel:
+        return point.fixed_bler();
+      case BlerDecoder::kReference:
+        return point.float_bler();
+      default:
+        return point.normalized_bler();
+    }
+  };
   for (size_t i = 1; i < points.size(); i++) {
-    const double a =
-        fixed ? points[i - 1].fixed_bler() : points[i - 1].float_bler();
-    double b = fixed ? points[i].fixed_bler() : points[i].float_bler();
+    const double a = bler(points[i - 1]);
+    double b = bler(points[i]);
     if (a >= 0.1 && b < 0.1) {
       b = std::max(b, 0.5 / std::max(points[i].blocks, 1));
       const double t =

@@ -4,12 +4,18 @@
 #include <string>
 #include <vector>
 
+#include "gdr_ldpc.h"
+
 namespace gdr {
 
 // Float LLRs are scaled by this factor and rounded to the 8-bit input format
 // (one LSB is half a natural-log unit), so the 6-bit channel range covers
 // +-15.5 and the min-sum offset of one LSB is 0.5.
 constexpr double kInputLlrScale = 2.0;
+
+// The model's min-sum offset in natural-log LLR units, the Offset handed to
+// py3gpp's nrLDPCDecode with 'Offset min-sum'.
+constexpr double kReferenceOffset = kMinSumOffset / kInputLlrScale;
 
 int8_t quantize_llr(double llr, double scale = kInputLlrScale);
 
@@ -29,22 +35,31 @@ struct BlerConfig {
   int iterations = 8;       // iteration limit of both decoders
   bool et_en = true;        // fixed-point model only, see below
   double llr_scale = kInputLlrScale;
-  double reference_scale = 0.75;   // py3gpp 'Normalized min-sum'
-  double reference_offset = 0.0;   // nonzero only to explain a gap
+  double normalized_scale = 0.75;  // py3gpp 'Normalized min-sum', information
+  // Nonzero replaces the reference with a float offset min-sum that does
+  // subtract this offset, which py3gpp 0.6.0 never does. It only explains a gap.
+  double applied_offset = 0.0;
   std::vector<double> snr_db;
   int blocks = 1000;
   uint64_t seed = 1;
   int threads = 0;          // 0 asks the hardware
 };
 
+// float_errors count the reference, py3gpp's 'Offset min-sum' (the same
+// computation as its 'Layered belief propagation'), and normalized_errors
+// its 'Normalized min-sum'.
 struct BlerPoint {
   double snr_db = 0.0;
   int blocks = 0;
   int fixed_errors = 0;
   int float_errors = 0;
+  int normalized_errors = 0;
   double fixed_bler() const;
   double float_bler() const;
+  double normalized_bler() const;
 };
+
+enum class BlerDecoder { kModel, kReference, kNormalized };
 
 int bler_e(const BlerConfig& config);
 
@@ -55,16 +70,16 @@ int bler_e(const BlerConfig& config);
 std::vector<BlerPoint> bler_sweep(const BlerConfig& config);
 
 // One point of blocks decoded in chunks of kBlerChunk, stopping after the
-// first chunk at which both decoders have counted stop_errors block errors
+// first chunk at which every decoder has counted stop_errors block errors
 // (0 never stops early). The result does not depend on the thread count.
 constexpr int kBlerChunk = 1000;
 BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
                      int stop_errors);
 
 // Search along the grid first + i step, for any whole i. A pilot of
-// pilot_blocks finds the highest point where both decoders are at or above
+// pilot_blocks finds the highest point where every decoder is at or above
 // 50% BLER. From there, points of config.blocks (or stop_errors) run upward
-// until both decoders are below 10%. limit bounds the points in each search.
+// until every decoder is below 10%. limit bounds the points in each search.
 struct BlerSearch {
   double first = 0.5;
   double step = 0.25;
@@ -83,18 +98,25 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search);
 
 // SNR where the BLER falls through 10%, interpolated on a log scale between
 // the two points around it. A point without errors counts as half an error.
-bool bler_crossing(const std::vector<BlerPoint>& points, bool fixed,
+bool bler_crossing(const std::vector<BlerPoint>& points, BlerDecoder decoder,
                    double& snr_db);
 
-// One block as the float reference sees it, for the comparison with
-// py3gpp: the channel LLRs of every transmission in transmission order and
-// the reference's K' hard decisions.
+inline bool bler_crossing(const std::vector<BlerPoint>& points, bool fixed,
+                          double& snr_db) {
+  return bler_crossing(
+      points, fixed ? BlerDecoder::kModel : BlerDecoder::kReference, snr_db);
+}
+
+// One block as the float decoders see it, for the comparison with py3gpp:
+// the channel LLRs of every transmission in transmission order and the K'
+// hard decisions of the reference and of the normalized min-sum.
 struct BlerSample {
   std::vector<int> rvs;
   int e = 0;
   std::vector<std::vector<double>> llrs;
   std::vector<uint8_t> info;
   std::vector<uint8_t> reference_hard;
+  std::vector<uint8_t> normalized_hard;
   bool fixed_error = false;
   bool float_error = false;
 };

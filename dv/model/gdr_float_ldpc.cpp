@@ -10,6 +10,13 @@
 
 namespace gdr {
 
+namespace {
+
+// a table lookup keeps the sign of a message off a mispredicted branch
+constexpr double kSign[2] = {1.0, -1.0};
+
+}  // namespace
+
 FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
                                int iterations, double scale,
                                bool py3gpp_roll_quirk, double offset) {
@@ -31,7 +38,9 @@ FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
   std::vector<double> min1(zc);
   std::vector<double> min2(zc);
   std::vector<int> position(zc);
-  std::vector<double> parity(zc);
+  std::vector<uint8_t> negative(zc);
+  std::vector<double> aligned(zc);
+  const double infinity = std::numeric_limits<double>::infinity();
 
   for (int iter = 0; iter < iterations; iter++) {
     size_t r_index = 0;
@@ -53,29 +62,24 @@ FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
       }
 
       // first and second minimum, first index wins a tie
+      std::fill(min1.begin(), min1.end(), infinity);
+      std::fill(min2.begin(), min2.end(), infinity);
+      std::fill(position.begin(), position.end(), 0);
+      std::fill(negative.begin(), negative.end(), 0);
+      for (int t = 0; t < degree; t++) {
+        const double* t_row = &t_reg[static_cast<size_t>(t) * zc];
+        for (int l = 0; l < zc; l++) {
+          const double mag = std::fabs(t_row[l]);
+          const bool lower = mag < min1[l];
+          min2[l] = lower ? min1[l] : (mag < min2[l] ? mag : min2[l]);
+          min1[l] = lower ? mag : min1[l];
+          position[l] = lower ? t : position[l];
+          negative[l] ^= t_row[l] < 0 ? 1 : 0;
+        }
+      }
       for (int l = 0; l < zc; l++) {
-        double best = std::fabs(t_reg[l]);
-        int best_t = 0;
-        for (int t = 1; t < degree; t++) {
-          const double mag = std::fabs(t_reg[static_cast<size_t>(t) * zc + l]);
-          if (mag < best) {
-            best = mag;
-            best_t = t;
-          }
-        }
-        double second = std::numeric_limits<double>::infinity();
-        double sign = 1.0;
-        for (int t = 0; t < degree; t++) {
-          const double value = t_reg[static_cast<size_t>(t) * zc + l];
-          if (t != best_t && std::fabs(value) < second) {
-            second = std::fabs(value);
-          }
-          sign *= value >= 0 ? 1.0 : -1.0;
-        }
-        min1[l] = std::max(best * scale - offset, 0.0);
-        min2[l] = std::max(second * scale - offset, 0.0);
-        position[l] = best_t;
-        parity[l] = sign;
+        min1[l] = std::max(min1[l] * scale - offset, 0.0);
+        min2[l] = std::max(min2[l] * scale - offset, 0.0);
       }
 
       // realign and add
@@ -87,14 +91,14 @@ FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
         double* r = &check[(r_index + t) * zc];
         const double* t_row = &t_reg[static_cast<size_t>(t) * zc];
         for (int l = 0; l < zc; l++) {
-          const double own = t_row[l] >= 0 ? 1.0 : -1.0;
           const double mag = position[l] == t ? min2[l] : min1[l];
-          int lane = l + shift;
-          if (lane >= zc) {
-            lane -= zc;
-          }
-          r[lane] = dropped ? 0.0 : mag * (own * parity[l]);
+          aligned[l] = mag * kSign[(t_row[l] < 0 ? 1 : 0) ^ negative[l]];
         }
+        if (dropped) {
+          std::fill(aligned.begin(), aligned.end(), 0.0);
+        }
+        std::copy(aligned.begin(), aligned.begin() + (zc - shift), r + shift);
+        std::copy(aligned.begin() + (zc - shift), aligned.end(), r);
         for (int l = 0; l < zc; l++) {
           column[l] += r[l];
         }
@@ -111,6 +115,14 @@ FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
   }
   result.posterior = std::move(post);
   return result;
+}
+
+FloatDecodeResult py3gpp_decode(int bg, int zc, const std::vector<double>& llr,
+                                int iterations, Py3gppAlgorithm algorithm,
+                                double scaling_factor) {
+  const double scale =
+      algorithm == Py3gppAlgorithm::kNormalizedMinSum ? scaling_factor : 1.0;
+  return float_decode(bg, zc, llr, iterations, scale);
 }
 
 std::vector<double> float_rate_recover(int bg, int zc, int filler, int rv,

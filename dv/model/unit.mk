@@ -49,14 +49,14 @@ bler: build/la/gdr_harness
 	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks $(BLER_BLOCKS) \
 	  --threads $(BLER_THREADS)
 
-# the same search at Zc 64 and 100 blocks per point; every configuration must
-# cross 10% with the two decoders within 1 dB, which is a sanity bound and not
-# the target
+# the same search at Zc 64 and 100 blocks per point. The 2 dB bound only
+# catches a broken decoder or search. It is this wide because the reference,
+# plain min-sum as py3gpp runs it, needs up to 1.3 dB more SNR than the model.
 bler-smoke: build/la/gdr_harness
 	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 100 --zc 64 \
-	  --threads 2 --gap-limit 1.0
+	  --threads 2 --gap-limit 2.0
 
-# the float reference against py3gpp's nrRateRecoverLDPC and nrLDPCDecode
+# the float decoders against py3gpp's nrRateRecoverLDPC and nrLDPCDecode
 $(BLER_SAMPLES): $(MODEL_DIR)/selftest/gdr_bler_samples.cpp $(MODEL_LIB) $(MODEL_HDRS)
 	$(CXX) $(MODEL_CXXFLAGS) -I$(MODEL_DIR) $< $(MODEL_LIB) -o $@
 

@@ -1,6 +1,9 @@
 """Decodes the blocks written by gdr_bler_samples with py3gpp's own rate
-recovery and nrLDPCDecode ('Normalized min-sum', scaling 0.75) and compares
-the hard decisions with those of the C++ float reference."""
+recovery and nrLDPCDecode, and compares the K' hard decisions of each
+algorithm with those of the C++ float decoders. 'Offset min-sum' (Offset
+from the file) and 'Layered belief propagation' are held against the BLER
+reference, 'Normalized min-sum' (scaling 0.75) against the normalized
+decoder. No decision may differ."""
 
 import sys
 
@@ -25,6 +28,13 @@ def transport_block(bg, kprime):
     raise SystemExit(f"no one-block geometry for BG{bg}, K' {kprime}")
 
 
+def bits(line, kprime):
+    values = np.array([int(c) for c in line])
+    if len(values) != kprime:
+        raise SystemExit(f"{len(values)} decisions, expected {kprime}")
+    return values
+
+
 def main():
     with open(sys.argv[1]) as fh:
         lines = iter(fh.read().splitlines())
@@ -32,7 +42,9 @@ def main():
     failures = 0
     reference_errors = 0
     for index in range(count):
-        bg, zc, qm, iterations, kprime, e, transmissions, float_error = map(int, next(lines).split())
+        fields = next(lines).split()
+        bg, zc, qm, iterations, kprime, e, transmissions = map(int, fields[:7])
+        offset = float(fields[7])
         length, rate = transport_block(bg, kprime)
         soft = None
         rvs = []
@@ -45,20 +57,30 @@ def main():
             recovered = nrRateRecoverLDPC(llr, length, rate, rv, MODULATION[qm], 1, 1)[:, 0]
             soft = recovered if soft is None else soft + recovered
             rvs.append(rv)
-        info = np.array([int(c) for c in next(lines)])
-        expected = np.array([int(c) for c in next(lines)])
-        hard, _ = nrLDPCDecode(soft.reshape(-1, 1).copy(), bg, iterations,
-                               Algorithm="Normalized min-sum")
-        hard = hard[:kprime, 0].astype(int)
-        errors = int(np.sum(hard != info))
-        differ = int(np.sum(hard != expected))
-        reference_errors += errors > 0
-        ok = differ == 0 and (errors > 0) == bool(float_error)
+        info = bits(next(lines), kprime)
+        expected = {"reference": bits(next(lines), kprime)}
+        expected["normalized"] = bits(next(lines), kprime)
+
+        runs = (("Offset min-sum", {"Offset": offset}, "reference"),
+                ("Layered belief propagation", {}, "reference"),
+                ("Normalized min-sum", {"ScalingFactor": 0.75}, "normalized"))
+        report = []
+        ok = True
+        for algorithm, extra, decoder in runs:
+            hard, _ = nrLDPCDecode(soft.reshape(-1, 1).copy(), bg, iterations,
+                                   Algorithm=algorithm, **extra)
+            hard = hard[:kprime, 0].astype(int)
+            errors = int(np.sum(hard != info))
+            differ = int(np.sum(hard != expected[decoder]))
+            ok = ok and differ == 0
+            if algorithm == "Offset min-sum":
+                reference_errors += errors > 0
+            report.append(f"{algorithm} {errors} bit errors, {differ} differ")
         failures += not ok
-        print(f"BG{bg} Zc {zc} rv {'+'.join(map(str, rvs))} E {e}: "
-              f"{errors} bit errors in py3gpp, {differ} decisions differ from the reference"
-              f"{'' if ok else '  MISMATCH'}")
-    print(f"{count} blocks, {reference_errors} with bit errors, {failures} mismatches")
+        print(f"BG{bg} Zc {zc} rv {'+'.join(map(str, rvs))} E {e}: " + "; ".join(report)
+              + ("" if ok else "  MISMATCH"))
+    print(f"{count} blocks, {reference_errors} with bit errors in 'Offset min-sum', "
+          f"{failures} with a mismatch")
     sys.exit(1 if failures or count == 0 else 0)
 
 

@@ -4,9 +4,9 @@
 
 #include "gdr_bler.h"
 
-// Writes blocks of the BLER run as the float reference sees them, for
-// check_reference.py. Each configuration is sampled near its own 10% point,
-// where the reference fails some blocks.
+// Writes blocks of the BLER run as the float decoders see them, for
+// check_reference.py. Each configuration is sampled near the point where the
+// reference fails about half of its blocks.
 int main(int argc, char** argv) {
   if (argc != 3) {
     std::fprintf(stderr, "usage: gdr_bler_samples FILE BLOCKS_PER_CONFIGURATION\n");
@@ -18,9 +18,10 @@ int main(int argc, char** argv) {
     bool harq;
     double snr_db;
   };
-  const std::vector<Item> items = {{1, 1.0 / 3.0, false, -0.7}, {1, 3.0 / 4.0, false, 4.3},
-                                   {2, 1.0 / 3.0, false, -0.6}, {2, 3.0 / 4.0, false, 4.25},
-                                   {1, 3.0 / 4.0, true, -0.3},  {2, 3.0 / 4.0, true, -0.2}};
+  const std::vector<Item> items = {{1, 1.0 / 3.0, false, 0.25}, {1, 3.0 / 4.0, false, 4.75},
+                                   {2, 1.0 / 3.0, false, 0.1},   {2, 3.0 / 4.0, false, 4.5},
+                                   {1, 3.0 / 4.0, true, 0.55},   {2, 3.0 / 4.0, true, 0.25},
+                                   {1, 1.0 / 2.0, false, 2.35}};
   const int blocks = std::atoi(argv[2]);
   std::FILE* out = std::fopen(argv[1], "w");
   if (!out || blocks < 1) {
@@ -36,9 +37,9 @@ int main(int argc, char** argv) {
     for (int b = 0; b < blocks; b++) {
       const gdr::BlerSample sample =
           gdr::bler_sample(config, item.snr_db, 0x5a3b1e00u + static_cast<uint64_t>(b));
-      std::fprintf(out, "%d %d %d %d %zu %d %zu %d\n", config.bg, config.zc, config.qm,
+      std::fprintf(out, "%d %d %d %d %zu %d %zu %.17g\n", config.bg, config.zc, config.qm,
                    config.iterations, sample.info.size(), sample.e, sample.rvs.size(),
-                   sample.float_error ? 1 : 0);
+                   gdr::kReferenceOffset);
       for (size_t t = 0; t < sample.rvs.size(); t++) {
         std::fprintf(out, "%d", sample.rvs[t]);
         for (double llr : sample.llrs[t]) {
@@ -50,10 +51,12 @@ int main(int argc, char** argv) {
         std::fputc('0' + sample.info[i], out);
       }
       std::fprintf(out, "\n");
-      for (size_t i = 0; i < sample.reference_hard.size(); i++) {
-        std::fputc('0' + sample.reference_hard[i], out);
+      for (const std::vector<uint8_t>* hard : {&sample.reference_hard, &sample.normalized_hard}) {
+        for (uint8_t bit : *hard) {
+          std::fputc('0' + bit, out);
+        }
+        std::fprintf(out, "\n");
       }
-      std::fprintf(out, "\n");
     }
   }
   std::fclose(out);
