@@ -608,7 +608,7 @@ BLER
 ----
 
 The BLER run decodes the same noisy code blocks with the fixed-point decoder
-of the model and with a floating-point reference, at the same iteration limit
+of the model and with floating-point decoders, at the same iteration limit
 of 8, and compares the SNR at which each reaches 10% BLER. A block is one code
 block of Zc 384 without fillers, with random information bits, encoded by the
 model and rate matched from the full circular buffer (Ncb = N). Its bits are
@@ -629,33 +629,62 @@ information bits.
        HARQ combining and bank load of the front end
      - layered offset min-sum of the engine (``decode_cb``) over the active
        layers in the constant layer order, early termination on
-   * - floating-point reference
+   * - reference
      - unquantized LLRs, rate recovery as py3gpp's ``nrRateRecoverLDPC``
        (copies summed, fillers at infinity), rv0 and rv2 summed
-     - layered normalized min-sum with scaling 0.75 (``float_decode``) over
-       every row of the base graph in row order, no early termination
+     - py3gpp's ``'Offset min-sum'`` as computed by ``py3gpp_decode``, every
+       row of the base graph in row order, no early termination
+   * - normalized min-sum, for information
+     - as the reference
+     - py3gpp's ``'Normalized min-sum'`` with ``ScalingFactor`` 0.75
 
-The reference follows py3gpp 0.6.0 ``nrLDPCDecode`` with ``Algorithm`` set to
-``'Normalized min-sum'`` and ``ScalingFactor`` 0.75. In that release the
-default ``'Layered belief propagation'`` and ``'Offset min-sum'`` both run
-plain min-sum, because the offset is never applied, so the normalized setting
-is py3gpp's strongest decoder and the one the target is read against. The C++
-decoder departs from py3gpp at one point. py3gpp drops the message of an edge
-whose table value is exactly Zc + 1, and the reference passes it. No table
-value equals 385, so at Zc 384 both make the same decisions.
+The target compares the model with the reference. The reference is the
+decoder that py3gpp 0.6.0 ``nrLDPCDecode`` runs with ``Algorithm`` set to
+``'Offset min-sum'`` and ``Offset`` set to the model's offset in the
+reference's LLR units. The two LLR scales relate as follows.
 
-``make bler-reference`` shows this on sampled blocks. It writes two blocks of
-each configuration of the target (the results table below without BG1 rate
-1/2), near the SNR where the reference fails about half of them
-(``dv/model/selftest/gdr_bler_samples.cpp``). It decodes their channel LLRs
-with py3gpp's own ``nrRateRecoverLDPC`` and ``nrLDPCDecode``
-(``dv/model/selftest/check_reference.py``) and fails unless every one of the
-K' decisions equals the reference's. A run with four blocks per configuration
-decoded 24 blocks, of which 20 were decoded with bit errors, and every
-decision agreed. The CI run decoded 12 blocks, 10 of them with bit errors,
-with the same result. The model self-test also checks the reference against
-``nrLDPCDecode`` on six small blocks with py3gpp's Zc + 1 behaviour switched
-on.
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - model
+     - reference
+   * - channel LLR
+     - natural-log LLR times 2, rounded, so 1 LSB is 0.5
+     - natural-log LLR, unquantized
+   * - min-sum offset
+     - 1 LSB (``kMinSumOffset``)
+     - ``Offset`` 0.5 (``kReferenceOffset``)
+
+In py3gpp 0.6.0 the ``Offset`` argument is never read. ``nrLDPCDecode`` maps
+the three algorithm names to a number, and only the branch of
+``'Normalized min-sum'`` changes the two minima, by multiplying them with
+``ScalingFactor``. ``'Offset min-sum'`` and the default ``'Layered belief
+propagation'`` fall through that branch and both run plain layered min-sum.
+The reference does what py3gpp does, so it subtracts no offset and is plain
+min-sum. For the same reason the gap to ``'Layered belief propagation'`` that
+the run prints next to the target equals the gap to the reference. The gap to
+``'Normalized min-sum'`` is printed as well. Neither has a target.
+
+The C++ decoders depart from py3gpp at one point. py3gpp drops the message
+of an edge whose table value is exactly Zc + 1, and the C++ decoders pass it.
+No table value equals 385, so at Zc 384 both make the same decisions.
+
+``make bler-reference`` checks the C++ decoders against py3gpp on sampled
+blocks. It writes two blocks of each of the seven configurations of the
+results table, near the SNR where the reference fails about half of them
+(``dv/model/selftest/gdr_bler_samples.cpp``), with the offset of the mapping
+above. ``dv/model/selftest/check_reference.py`` decodes their channel LLRs
+with py3gpp's own ``nrRateRecoverLDPC`` and with ``nrLDPCDecode`` three times:
+``'Offset min-sum'`` with that ``Offset``, ``'Layered belief propagation'``,
+and ``'Normalized min-sum'`` with scaling 0.75. The first two must give
+exactly the reference's K' decisions and the third exactly the normalized
+decoder's. No differing decision is allowed, because the C++ decoders repeat
+py3gpp's double-precision operations in its order and break ties the same
+way (the first edge of a row wins an equal minimum, and zero counts as a
+positive sign), so a tie cannot split them. A run decoded 14 blocks, 7 of
+them with bit errors under ``'Offset min-sum'``, and every decision of the
+three algorithms agreed.
 
 Search
 ~~~~~~
@@ -667,23 +696,24 @@ table and searches for each along the grid of ``--snr`` (its first point and
 its step, extended in either direction):
 
 1. A pilot of one twentieth of ``--blocks`` per point (at most 200) finds the
-   highest grid point at which both decoders are at or above 50% BLER.
+   highest grid point at which all three decoders are at or above 50% BLER.
 2. From there upward, each point runs ``--blocks`` blocks in chunks of 1,000
-   and stops early once both decoders have counted a tenth of ``--blocks``
-   block errors. The search ends after the first point at which both decoders
-   are below 10%.
+   and stops early once every decoder has counted a tenth of ``--blocks``
+   block errors. The search ends after the first point at which all three
+   decoders are below 10%.
 
 The SNR at 10% BLER is interpolated on a log scale between the two points
 around it, and a point without errors counts as half an error. The gap is the
 model's SNR minus the reference's, so a negative gap means that the model
-needs less SNR. The run exits with 1 when 10% is not crossed or a gap exceeds
-0.25 dB in either direction. One configuration chosen with ``--bg``,
-``--rate``, ``--qm`` or ``--harq`` runs every point of ``--snr`` instead,
-unless ``--search`` asks for the same search as the full run. With the seed
-unchanged, such a run repeats the full run's row of that configuration.
-``--reference-offset X`` replaces the reference with floating-point offset
-min-sum (offset X, no scaling), which py3gpp does not offer. It serves to
-explain a gap and does not measure the target.
+needs less SNR. The run exits with 1 when the model or the reference does not
+cross 10% or the gap exceeds 0.25 dB in either direction. One configuration
+chosen with ``--bg``, ``--rate``, ``--qm`` or ``--harq`` runs every point of
+``--snr`` instead, unless ``--search`` asks for the same search as the full
+run. With the seed unchanged, such a run repeats the full run's row of that
+configuration. ``--applied-offset X`` replaces the reference with a
+floating-point offset min-sum that does subtract X (without scaling), which
+py3gpp 0.6.0 does not do. It serves to explain a gap and does not measure the
+target.
 
 .. list-table::
    :header-rows: 1
@@ -701,65 +731,17 @@ explain a gap and does not measure the target.
        decoder or search and is not the target.
      - yes
    * - ``make bler-reference``
-     - the comparison with py3gpp above, 12 blocks
+     - the comparison with py3gpp above, 14 blocks
      - yes
 
 Results
 ~~~~~~~
 
-The customer's command, ``gdr_harness --bler --model-only --snr
-0.5:0.25:3.0 --blocks 20000``, was run on two cores of the shared machine for
-the first two configurations and stopped during the third, because the seven
-would have taken several hours in one process. The other five were then run
-one per process with the same command and ``--bg``, ``--rate``, ``--harq``
-and ``--search``, which repeats the full run's search and seed for one
-configuration. ``make bler`` runs the whole command with ``--threads 2``. Each
-block draws its noise from a seed of its own, so the thread count does not
-change the result. The points of the first two configurations are below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - configuration
-     - Es/N0 (dB)
-     - blocks
-     - model BLER
-     - reference BLER
-   * - BG1 rate 1/3 rv0
-     - -1.00
-     - 3,000
-     - 0.92133
-     - 1.00000
-   * -
-     - -0.75
-     - 20,000
-     - 0.08335
-     - 0.98185
-   * -
-     - -0.50
-     - 20,000
-     - 0
-     - 0.29270
-   * -
-     - -0.25
-     - 20,000
-     - 0
-     - 0.00105
-   * - BG1 rate 3/4 rv0
-     - 4.25
-     - 3,000
-     - 0.71533
-     - 0.91500
-   * -
-     - 4.50
-     - 20,000
-     - 0.03270
-     - 0.17240
-   * -
-     - 4.75
-     - 20,000
-     - 0.00005
-     - 0.00050
+``make bler BLER_BLOCKS=1000 BLER_THREADS=3`` ran the seven configurations
+at 1,000 blocks per point in 39 minutes on three threads of the shared
+machine. The default of 20,000 blocks per point would have taken about
+13 hours there and was not run. Each block draws its noise from a seed of its
+own, so the thread count does not change the result.
 
 .. list-table::
    :header-rows: 1
@@ -769,133 +751,84 @@ change the result. The points of the first two configurations are below.
      - reference (dB)
      - gap (dB)
      - target 0.25 dB
+     - gap to normalized min-sum (dB)
+     - gap to layered belief propagation (dB)
    * - BG1 rate 1/3 rv0
-     - -0.769
-     - -0.452
-     - -0.317
+     - -0.771
+     - 0.505
+     - -1.276
      - missed
+     - -0.319
+     - -1.276
    * - BG1 rate 3/4 rv0
-     - 4.409
-     - 4.523
-     - -0.114
-     - met
+     - 4.408
+     - 4.871
+     - -0.463
+     - missed
+     - -0.111
+     - -0.463
    * - BG2 rate 1/3 rv0
-     - -0.614
-     - -0.384
-     - -0.230
-     - met
+     - -0.610
+     - 0.325
+     - -0.935
+     - missed
+     - -0.237
+     - -0.935
    * - BG2 rate 3/4 rv0
-     - 4.564
-     - 4.629
-     - -0.065
+     - 4.558
+     - 4.690
+     - -0.131
      - met
+     - -0.058
+     - -0.131
    * - BG1 rate 3/4 rv0+rv2
-     - -0.206
-     - 0.026
-     - -0.232
-     - met
+     - -0.207
+     - 0.691
+     - -0.898
+     - missed
+     - -0.234
+     - -0.898
    * - BG2 rate 3/4 rv0+rv2
-     - 0.067
-     - 0.153
-     - -0.086
-     - met
+     - 0.064
+     - 0.394
+     - -0.330
+     - missed
+     - -0.091
+     - -0.330
    * - BG1 rate 1/2 rv0
-     - 1.488
-     - 1.750
-     - -0.262
+     - 1.503
+     - 2.428
+     - -0.926
      - missed
+     - -0.249
+     - -0.926
 
-Every configuration agrees with the run at 2,000 blocks per point below to
-within 0.02 dB. BG1 rate 1/2 moved from -0.251 dB to -0.262 dB and stays a
-miss. A run of the first configuration at 5,000 blocks per point gave the
-same gap to 0.01 dB.
+BG2 rate 3/4 rv0, the one configuration that meets the target, was run again
+at the default of 20,000 blocks per point with ``--bg 2 --rate 0.75
+--search``, which repeats the full run's search and seed for that
+configuration. The model reached 10% at 4.564 dB and the reference at
+4.712 dB, a gap of -0.148 dB (met), and the gap to the normalized min-sum
+was -0.065 dB.
 
-.. list-table::
-   :header-rows: 1
-
-   * - configuration
-     - E (bits)
-     - model, Es/N0 at 10% (dB)
-     - reference (dB)
-     - gap (dB)
-     - target 0.25 dB
-   * - BG1 rate 1/3 rv0
-     - 25,344
-     - -0.769
-     - -0.448
-     - -0.321
-     - missed
-   * - BG1 rate 3/4 rv0
-     - 11,264
-     - 4.404
-     - 4.519
-     - -0.115
-     - met
-   * - BG2 rate 1/3 rv0
-     - 11,520
-     - -0.616
-     - -0.381
-     - -0.235
-     - met
-   * - BG2 rate 3/4 rv0
-     - 5,120
-     - 4.563
-     - 4.624
-     - -0.061
-     - met
-   * - BG1 rate 3/4 rv0+rv2
-     - 2 x 11,264
-     - -0.211
-     - 0.025
-     - -0.236
-     - met
-   * - BG2 rate 3/4 rv0+rv2
-     - 2 x 5,120
-     - 0.071
-     - 0.155
-     - -0.085
-     - met
-   * - BG1 rate 1/2 rv0
-     - 16,896
-     - 1.499
-     - 1.750
-     - -0.251
-     - missed
-
-Every gap is negative, so the model decodes at a lower SNR than py3gpp's
-decoder, and the two misses are in its favour. The cause is the decoding
-algorithm. With the reference switched to floating-point offset min-sum at
-the model's offset of half a natural-log unit, the gap shrinks to -0.064 dB
-(BG1 rate 1/3) and -0.063 dB (BG1 rate 1/2), measured with the commands below
-at 1,000 blocks per point. In these two configurations quantization and the
-layer order therefore cost the model about 0.06 dB, and the rest is the
-advantage of offset min-sum over normalized min-sum with a scaling of 0.75.
-The gap grows as the rate falls, from 0.06 to 0.12 dB for one transmission at
-rate 3/4 to 0.24 to 0.32 dB at rates 1/2 and 1/3. The target names py3gpp's
-decoder, so both configurations remain misses.
+Every gap is negative, so the model reaches 10% BLER at a lower SNR than
+each of py3gpp's decoders. The target is met for BG2 rate 3/4 only. The six
+misses come from the algorithm of the reference, which applies no offset,
+while the model subtracts one LSB (0.5) from both minima. Plain min-sum
+overstates the reliability of its messages, and its loss grows as the rate
+falls and is larger for BG1 than for BG2 at equal rate, from 0.13 dB at BG2
+rate 3/4 to 1.28 dB at BG1 rate 1/3. With the reference replaced by a
+floating-point offset min-sum that does subtract 0.5, the gap is -0.064 dB
+for BG1 rate 1/3 and -0.063 dB for BG1 rate 1/2 (commands below, 1,000
+blocks per point), so quantization and the layer order cost the model little.
+At 1,000 blocks per point the interpolated 10% points carry an error of a few
+hundredths of a dB, well inside every margin of the table.
 
 .. code-block:: text
 
    gdr_harness --bler --model-only --bg 1 --rate 0.3333333333333333 \
-     --snr -1.0:0.25:-0.25 --blocks 1000 --threads 1 --reference-offset 0.5
+     --snr -1.0:0.25:-0.25 --blocks 1000 --threads 1 --applied-offset 0.5
    gdr_harness --bler --model-only --bg 1 --rate 0.5 \
-     --snr 1.25:0.25:2.0 --blocks 1000 --threads 1 --reference-offset 0.5
-
-The curves at Zc 384 fall from about 90% to about 1% within one 0.25 dB step,
-so the interpolated 10% points carry an error of a few hundredths of a dB.
-The three configurations within 0.02 dB of the limit were swept again at
-0.125 dB steps with 2,000 blocks per point by the commands below. BG1 rate
-1/2 gave -0.250 dB again (-0.2504, a miss by less than 0.001 dB), BG2 rate
-1/3 gave -0.240 dB and BG1 rate 3/4 rv0+rv2 gave -0.220 dB, both met.
-
-.. code-block:: text
-
-   gdr_harness --bler --model-only --bg 1 --rate 0.5 \
-     --snr 1.25:0.125:2.0 --blocks 2000 --threads 2
-   gdr_harness --bler --model-only --bg 2 --rate 0.3333333333333333 \
-     --snr -0.875:0.125:-0.25 --blocks 2000 --threads 2
-   gdr_harness --bler --model-only --bg 1 --rate 0.75 --harq \
-     --snr -0.5:0.125:0.25 --blocks 2000 --threads 2
+     --snr 1.25:0.25:2.0 --blocks 1000 --threads 1 --applied-offset 0.5
 
 Gate-level simulation
 ---------------------
