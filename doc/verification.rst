@@ -684,7 +684,9 @@ py3gpp's double-precision operations in its order and break ties the same
 way (the first edge of a row wins an equal minimum, and zero counts as a
 positive sign), so a tie cannot split them. A run decoded 14 blocks, 7 of
 them with bit errors under ``'Offset min-sum'``, and every decision of the
-three algorithms agreed.
+three algorithms agreed. The model self-test also checks ``float_decode``
+against ``'Normalized min-sum'`` on six small blocks with py3gpp's Zc + 1
+behaviour switched on.
 
 Search
 ~~~~~~
@@ -803,12 +805,32 @@ own, so the thread count does not change the result.
      - -0.249
      - -0.926
 
-BG2 rate 3/4 rv0, the one configuration that meets the target, was run again
-at the default of 20,000 blocks per point with ``--bg 2 --rate 0.75
---search``, which repeats the full run's search and seed for that
-configuration. The model reached 10% at 4.564 dB and the reference at
-4.712 dB, a gap of -0.148 dB (met), and the gap to the normalized min-sum
-was -0.065 dB.
+The two configurations closest to the limit were run again at the default
+of 20,000 blocks per point, one per process with ``--bg 2 --rate 0.75
+--search`` and the same with ``--harq``, which repeats the full run's search
+and seed for one configuration. The other five were not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - model (dB)
+     - reference (dB)
+     - gap (dB)
+     - target 0.25 dB
+     - gap to normalized min-sum (dB)
+   * - BG2 rate 3/4 rv0
+     - 4.564
+     - 4.712
+     - -0.148
+     - met
+     - -0.065
+   * - BG2 rate 3/4 rv0+rv2
+     - 0.067
+     - 0.391
+     - -0.324
+     - missed
+     - -0.086
 
 Every gap is negative, so the model reaches 10% BLER at a lower SNR than
 each of py3gpp's decoders. The target is met for BG2 rate 3/4 only. The six
