@@ -38,7 +38,8 @@ unit-model: $(MODEL_SELFTEST) $(MODEL_CASES)/done
 	$(MODEL_SELFTEST) --cases $(MODEL_CASES) --layer-doc doc/layer_order.rst
 
 # BLER of the model against the float reference for every configuration of
-# the target, outside CI (hours at 20,000 blocks per point on two threads)
+# the target, outside CI (about 13 hours at 20,000 blocks per point on three
+# threads of a shared machine)
 BLER_BLOCKS ?= 20000
 BLER_THREADS ?= 2
 BLER_SAMPLES := $(MODEL_BUILD)/gdr_bler_samples
