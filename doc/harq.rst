@@ -20,11 +20,11 @@ second AXI4 master in the LA build (``gdr_harq_axi``).
      - process table and the sequencing of every table operation
    * - ``gdr_harq_chain``
      - next-page table with the written flags, chain walks, appends, parked
-       chains and their freeing
+       chains and their joins to the free list
    * - ``gdr_harq_cols``
      - stored-column division of a reservation
    * - ``gdr_harq_alloc``
-     - free list, page counter and quota counts
+     - free list (head, tail and length), page counter and quota counts
    * - ``gdr_harq_inflight``
      - job contexts and their progress
    * - ``gdr_harq_prefetch``
@@ -70,9 +70,11 @@ every other page as zero.
      - card DRAM from ``harq_base_i``
 
 A page that was never used is taken from a counter that runs from 0 up to the
-usable page count, and a freed page goes onto a free list held in RAM. The
-free list therefore needs no fill pass after reset, and a reservation in the
-first cycle after reset is served normally. The usable page count is the
+usable page count. A freed page is on the free list, a linked list that runs
+through the next-page table of the chains (see Freeing pages). The free list
+therefore needs no fill pass after reset, and a reservation in the first
+cycle after reset is served normally. An allocation takes the head of the
+free list while the list holds pages, and the next counter value otherwise. The usable page count is the
 smaller of ``harq_pages_i`` and ``PAGE_COUNT``. It must be set before the
 first job and must not be lowered while pages are in use.
 ``free_pages_o`` is the count of pages on the free list plus the pages that
@@ -119,12 +121,10 @@ Reservation
 
 The scheduler presents one ``gdr_harq_req_t`` per dispatched job on
 ``req_*``. The request is accepted in the cycle in which ``rsp_valid_o``
-pulses, and its latency is not fixed (three cycles at the least, more when a
-chain is walked or other work of the manager is queued). The reservation
-never waits for pages, and a chain being freed does not delay it (see
-Freeing pages). It waits while all 16 job contexts are in use, while a flush
-of its queue is pending, and, when it would detach a chain (new data), while
-every parked-chain slot is in use.
+pulses. The reservation never waits for pages, for a parked-chain slot or
+for a chain being freed. It waits while all 16 job contexts are in use, while
+a flush of its queue is pending, and while other operations of the manager
+are served (see Operation order).
 
 For a job with ``harq_en`` = 1 the entry of its queue and process is updated
 as follows, in this order:
@@ -172,28 +172,75 @@ the reservation. The written mask of the prefetch header also includes every
 earlier write-back of the block, and the front end must take the active
 columns from that mask.
 
+Operation order
+---------------
+
+The process table, the next-page table and the counts are changed by table
+operations, which the manager serves one at a time. When several are pending
+in one cycle they are taken in this order: a job completion, a lookup of
+written flags for a prefetch, a transport-block end, one process of a queue
+flush, a reservation, and a lookup ahead of dispatch. An operation sees every
+change made by the operations served before it. The table below gives the
+cycles from the cycle an operation is taken to the cycle the next one can be
+taken, where P is cb_pages of the job.
+
+.. list-table:: Operation lengths
+   :header-rows: 1
+
+   * - operation
+     - cycles
+   * - completion
+     - P + 4 (4 when the job failed)
+   * - lookup of written flags
+     - P + 2
+   * - transport-block end
+     - 2
+   * - queue flush
+     - 2 for every process that holds a chain, then 1
+   * - reservation with act NONE, with ``geom_error`` or without ``harq_en``
+     - 3
+   * - reservation with act APPEND
+     - P + 5
+   * - reservation with act COMBINE
+     - P + 6 plus the pages skipped by the chain walk, and up to 13 more for
+       the stored-column division
+   * - new-data flush by a reservation
+     - adds 2 to the reservation
+
+``rsp_valid_o`` pulses in the last cycle of a reservation, so a reservation
+that is taken in the cycle it is presented is answered P + 4 cycles later
+when it appends (P + 6 when it also detaches a chain). A reservation waits
+only for the operations taken before it, and no operation waits for pages, a
+parked-chain slot or the release of a chain.
+
 Quotas
 ------
 
 A queue may hold at most ``queue_cfg_i[q].harq_quota`` pages. The count of a
-queue grows by cb_pages when an APPEND is granted and falls by one for every
-page that returns to the free list. Pages of a detached chain stay in the
-count until they are actually freed. A queue can therefore never take more
-pages than its quota and never takes pages from another queue.
+queue changes only in these operations:
 
-An APPEND is granted from the count and the free pages of the cycle in which
-the request is decided. Pages of the queue that are parked or still being
-walked count against the quota and are not offered to the APPEND, so a queue
-whose own chain is being walked can be refused where the same request
-decided after the walk gets APPEND. For example, with a quota of 20 pages and
-a 20-page chain of queue 3 detached at cycle t, a 10-page APPEND of queue 3
-decided at t + 5 finds a count of at least 15 and gets NONE, and the later
-blocks of its transport block get NONE because k is above S. A flushed queue
-whose quota equals its flushed pages is refused in the same way until about
-as many cycles have passed as it flushed pages. The outcome depends on how
-many cycles the next-page table was free for the walk, which no port shows,
-so the unit test accepts APPEND or NONE for a request decided while pages of
-its queue are parked.
+* a reservation with act APPEND raises it by cb_pages,
+* an operation that detaches a chain on which no job is in flight lowers it by
+  the chain's pages,
+* the completion of the last job in flight on a parked chain lowers it by the
+  pages of that chain.
+
+An APPEND is granted when the count plus cb_pages is at most the quota and
+cb_pages is at most ``free_pages_o``, both as left by the operations served
+before the reservation. A queue can therefore never take more pages than its
+quota and never takes pages from another queue. A chain detached by a
+reservation with new data is joined to the free list before that
+reservation's own APPEND is decided, so new data on a process whose old chain
+has no job in flight reuses the old chain's share of the quota. For example,
+with a quota of 20 pages and a 20-page chain of queue 3 detached by a
+transport-block end with ``crc_ok`` and no job in flight, a 10-page
+reservation of queue 3 taken after that end gets APPEND.
+
+The completion of a job is sent on ``done_*`` at least one cycle after its
+operation. A reservation presented after the completion of the last job on a
+parked chain of its queue has been sent on ``done_*`` therefore sees that
+chain's pages returned. A reservation presented before that completion is
+sent may be served before or after it, so the order is free.
 
 Prefetch
 --------
@@ -485,49 +532,48 @@ dropped completes with ``stored`` = 0 and its own ``error`` flag.
 Freeing pages
 -------------
 
-A detached chain is parked in one of 17 slots until every job of its process
-that was in flight at the time of the detach has completed, because those
-jobs may still read or write its pages. When a second chain of the same
-process is detached while the first is still parked, it is linked in front of
-it, unless the first is already being walked. A parked chain whose jobs are
-done is walked onto the free list, one chain at a time. Pages leave the quota
-count of their queue as they reach the free list.
+The free list is a linked list through the next-page table, and
+``gdr_harq_alloc`` keeps its head, its tail and its length. A whole chain is
+joined to the free list in one cycle. The next-page entry of the list's tail
+is written with the chain's head, the chain's tail becomes the list's tail,
+and the chain's page count is added to the length and subtracted from the
+count of the chain's queue. When the list is empty, the chain's head and tail
+become the list's head and tail and nothing is written. The links inside the
+chain are kept, so no page of the chain is visited. Pages return to the free
+list in exactly these cases: a new-data flush, a transport-block end with
+``crc_ok``, a queue flush, and a failed access.
 
-The walk runs beside the other work of the manager. It frees one page in
-every cycle in which no other operation reads the next-page table, and every
-other operation proceeds as though no walk were running. A reservation that
-finds a free slot therefore has the same latency during a walk as without
-one, and an APPEND counts only the pages already on the free list or still in
-the page counter (see Quotas).
-The unit test answers every reservation within 64 cycles while a flush of
-4,000 pages is walked, where each reservation waited for the whole walk
-before (4,054 cycles, ``make unit-harq_mgr``).
+A detached chain on which no job is in flight is joined in the operation that
+detaches it. A chain with jobs in flight is parked in one of 16 slots until
+they have completed, because those jobs may still read or write its pages. A
+slot holds the chain's queue, head, tail and page count and the set of jobs
+reserved on the chain before the detach. The set only loses jobs, and a job
+is in the set of at most one slot. A detach that parks a chain has a job in
+flight that is in no slot yet, so at most 15 slots are in use and a detach
+never waits for a slot. When a completion removes the last job
+of a slot, the chain is joined in the last cycle of that completion's
+operation, one cycle after the completion is queued for ``done_*``, and the
+slot is free from the next cycle. This is the bound on the release of a slot.
+It does not depend on the length of the chain, and the join is made no later
+than the first cycle in which the completion can appear on ``done_*``. A second chain
+detached from a process while the first is parked takes its own slot, or is
+joined at once, and the two chains are never linked together.
 
-A detach takes a slot, so the work that may detach (a failed job's
-completion, a transport-block end with ``crc_ok``, a queue flush, and a
-reservation with new data for a process that holds a chain) starts only
-while a slot is free. A reservation with new data that finds no free slot is
-taken again later, and the other work goes ahead of it meanwhile. At most 16
-slots hold chains with jobs in flight, one per job context, so a slot with
-no jobs always exists while all are in use, and the walk frees it.
+An allocation takes the head of the free list and reads its next-page entry
+for the new head, one page per cycle. A join leaves the written flags alone.
+An APPEND writes the next-page entry of every page it links into a chain with
+the flag clear, so a page never carries a flag from an earlier chain. The
+tail of the chain that the APPEND extends keeps its flag.
 
-Work that would detach while all 17 slots are in use waits longer. A slot is
-freed only when a whole
-chain has been walked, so that work waits for the rest of the chain being
-walked, one page per free table cycle. A single queue flush of 16 processes
-parks 16 chains, and a detaching reservation that follows then takes the
-last slot. The next detaching reservation waits for the walk, and the
-scheduler, which keeps one decision in progress, dispatches nothing
-meanwhile. With chains of 400 pages the unit test measures a new-data
-reservation answered 408 cycles after it was presented (``make
-unit-harq_mgr``, 8,192 pages), and a 1,000-page chain would hold it for at
-least 1,000 cycles.
+Joins are made only in operations that allocate nothing, so a join and an
+allocation never fall in the same cycle. The allocator still gives them an
+order. The page is taken first and the chain is joined behind the pages left.
+When the page taken was the last one on the list, the chain becomes the whole
+list and the entry of the page taken is not written.
 
-Pages return to the free list in exactly these cases: a new-data flush, a
-transport-block end with ``crc_ok``, a queue flush, and a failed access. Every
-page handed out by the counter is, at all times, on the free list, in exactly
-one chain or in exactly one parked chain. This and the quota limit are checked
-by assertions in the RTL.
+Every page handed out by the counter is, at all times, on the free list, in
+exactly one chain or in exactly one parked chain. This and the quota limit
+are checked by assertions in the RTL.
 
 Reset
 -----
@@ -553,20 +599,18 @@ Where requests meet
      - the front end sends the younger write-back after the older job's prefetch data, so the read sees the older contents
    * - write-back of a job and a parked chain freed under it
      - cannot happen, the chain stays parked until the job completes
-   * - free walk and any other operation on the next-page table
-     - the operation goes first and the walk waits for a cycle in which the table is not read
-   * - free walk and a reservation, a completion or a lookup
-     - served at the same time; the walk's pages reach an APPEND only once they are on the free list
-   * - detach of a chain while every parked-chain slot is in use
-     - the work that would detach waits, and other work goes ahead of it until the walk frees a slot
-   * - detach of a chain of the process whose parked chain is being walked
-     - the new chain takes a slot of its own
-   * - start of the walk on a parked chain and a detach of another chain of the same process
-     - the walk does not start in a cycle with a detach, so the new chain is linked in front of the parked one and both are walked together
-   * - quota charge of an APPEND and a walked page of the same queue
-     - the count takes both changes in the same cycle
-   * - two detaching operations and one open slot
-     - the process engine serves one operation at a time, so the first takes the slot and the other waits for the next slot the walk frees
+   * - join of a chain and an allocation
+     - never in one cycle (see Freeing pages); the allocator takes the page first and joins the chain behind the pages left
+   * - join of a chain and a reservation of its queue
+     - the join is part of an operation, so a reservation served after it sees the returned pages and one served before it does not
+   * - completion of the last job on a parked chain and a reservation presented before that completion appears on ``done_*``
+     - either order, so the reservation may or may not see the chain's pages returned
+   * - new-data reservation on a process whose old chain has no job in flight
+     - the old chain is joined first, and the APPEND of the same reservation is decided with its pages returned
+   * - detach of a chain while a chain of the same process is parked
+     - the new chain takes its own slot or is joined at once; the parked one is joined after its own jobs
+   * - two detaching operations
+     - served one at a time; neither waits for a slot, because a slot is always free
    * - new-data flush and jobs in flight on the old chain
      - the old jobs keep their pages, combine and store normally, and the old chain is freed after them
    * - queue flush and a job in flight of that queue
@@ -601,7 +645,9 @@ Manager limits
    * - job contexts (``NUM_CTX``)
      - 16, reservations wait while all are in use
    * - parked chains
-     - 17 slots, one chain walked at a time
+     - 16 slots, one for each job context, so a detach never waits; a
+       parked chain is joined one cycle after the completion of its last job
+       is queued
    * - page writes awaiting acknowledgement
      - 16
    * - page reads in flight
@@ -708,31 +754,40 @@ every prefetch, completion only after acknowledgement, the error and stored
 flags, no page in two chains, and every page free after the final flush. The
 test includes rv0, rv3 and rv2 on one code block whose pages another queue
 used before (written mask 0x30F), a retransmission of three code blocks with
-block 1 skipped, and a reset in mid traffic. A directed case builds one chain
-on each of the 16 processes of queue 15 (4,000 pages at 8,192 pages, 820 at
-1,024 and 40 at 64), flushes the queue and reserves 16 jobs of queue 5
-(4 at 64 pages) during the walk. Every reservation must be answered within 64
-cycles of being presented, at least 8 of them (one at 64 pages) while more
-than half of the flushed pages are still parked, and every page must be free
-at the end. The assertions ``pop_of_free_page`` and ``push_of_held_page`` of
-``gdr_harq_mgr`` check in simulation that no page is handed out while held
-and none is freed twice.
+block 1 skipped, and a reset in mid traffic.
 
-Three directed cases check the meetings on the parked chains. In the first, a
-flush of queue 6 delays the walk of a parked chain of process 2 of queue 7,
-and new data of that process detaches its second chain in the cycle the walk
-would start on the first. In the second, queue 8 appends on 8 processes while
-its own flushed chain is walked, so quota charges and walked pages of one
-queue fall in the same cycle. In the third, a flush of queue 15 parks a chain
-of 5 (1,024 pages) or 40 (8,192 pages) blocks on each of its 16 processes, and
-a transport-block end and six new-data reservations of queue 5 compete for
-each slot the walk frees. The third case does not run at 64 pages, where a
-chain is walked before the flush parks the next. Each case repeats until the
-meeting has been seen in the design and fails when it never occurs. After
-each round every parked chain is walked, each queue count must equal the
-pages of the queue's chains in the test's model, the free pages must equal
-the rest of the pool, and no written page may belong to two chains. Every
-queue count must also be zero after each final flush.
+An APPEND is expected from the rule under
+Quotas with the counts of the testbench's own model. Either action is
+accepted only for a reservation presented before the completion of the last
+job on a parked chain of its queue has appeared on ``done_*``, and only when
+the pages of that chain decide it. In every cycle the parked-chain slots in
+use must not exceed the chains of the model that still have a job whose
+completion has not appeared on ``done_*``, so a slot must be free in the
+cycle after that completion appears.
+
+A directed case floods the pool. It builds a chain on each of the 16
+processes of queue 15 (400 pages each at 8,192 pages, 50 at 1,024 and 2 at
+64) with a quota of exactly those pages, and a two-page chain on each of
+processes 1 to 7 of queue 5. It flushes queue 15 and then sends two rounds of
+new-data reservations on processes 1 to 7 of queue 5. The write-back of the
+first job is held, so the first round detaches chains with no job in flight
+and the second round parks seven chains. Every reservation must be answered
+within P + 6 cycles of being presented (8 cycles here), and a new transport
+block of queue 15 must get APPEND right after the flush. Once the write-back
+is released every slot must be free, and the counts and the free pages must
+match the model. A second directed case gives queue 3 a quota of 20 pages,
+ends a transport block of two 10-page blocks on process 0 with ``crc_ok``,
+and reserves a transport block of two 10-page blocks with new data on
+process 1 at once, and both blocks must get APPEND. A third case detaches a
+chain while the chain before it on the same process is still parked, and the
+four-page block allocated after both chains are free must get four distinct
+pages. After each case the counts of the queues must equal the pages of the
+model's chains, the free pages must equal the rest of the pool, and no
+written page may belong to two chains. The assertions ``pop_of_free_page``
+and ``join_of_held_chain`` of ``gdr_harq_mgr`` follow every chain in a copy
+of the next-page table in simulation and check that no page is handed out
+while held and that a joined chain has exactly its page count of held pages
+and ends at its tail.
 
 A second part of the same test reports every job to ``ahead_*`` as it is
 posted and to ``gone_*`` as it is reserved or skipped, so the prefetch buffer

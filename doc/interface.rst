@@ -830,7 +830,18 @@ must accept either order.
        dispatch
    * - a new-data flush of a process and an in-flight job of it
      - the pages are freed only after the in-flight job's writes are
-       acknowledged
+       acknowledged, in the cycle after its completion is queued, whatever
+       the length of the chain
+   * - a HARQ chain freed (CRC pass, new data, queue flush or error) and a
+       reservation of the same queue
+     - a chain with no job in flight returns its pages to the free pool and
+       to the queue's quota in the same operation, so every reservation
+       served after it sees them; a chain with jobs in flight returns them
+       when its last job completes, and a reservation presented before that
+       completion appears on the completion interface may see them or not
+   * - a queue flush of long HARQ chains and the dispatches of other queues
+     - every chain is freed in one cycle; a reservation of another queue
+       waits at most 2 cycles for each process of the flush
    * - a transport-block CRC pass and a later admitted job of the process
      - the pages are not freed
    * - an input beat for a slot whose job has completed
