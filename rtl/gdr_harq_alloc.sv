@@ -26,135 +26,148 @@ module gdr_harq_alloc
     output logic                   pop_valid_o,
     output logic [HARQ_PAGE_W-1:0] pop_page_o,
 
-    // page back, charged to its queue
-    input logic                   push_valid_i,
-    input logic [HARQ_PAGE_W-1:0] push_page_i,
-    input logic [    QUEUE_W-1:0] push_queue_i,
+    // whole chain back, uncharged from its queue
+    input logic                   join_valid_i,
+    input logic [    QUEUE_W-1:0] join_queue_i,
+    input logic [HARQ_PAGE_W-1:0] join_head_i,
+    input logic [HARQ_PAGE_W-1:0] join_tail_i,
+    input logic [    COUNT_W-1:0] join_count_i,
+
+    // free-list links in the next-page table, read data one cycle after the read
+    output logic                   link_rd_en_o,
+    output logic [HARQ_PAGE_W-1:0] link_rd_page_o,
+    input  logic [HARQ_PAGE_W-1:0] link_rd_next_i,
+    output logic                   link_wr_en_o,
+    output logic [HARQ_PAGE_W-1:0] link_wr_page_o,
+    output logic [HARQ_PAGE_W-1:0] link_wr_next_o,
 
     output logic [COUNT_W-1:0] free_pages_o,
-    output logic [COUNT_W-1:0] ring_count_o,
+    output logic [COUNT_W-1:0] list_count_o,
     output logic [COUNT_W-1:0] fresh_count_o
 );
 
-  localparam int unsigned PTR_W = $clog2(PAGE_COUNT);
   localparam logic [COUNT_W-1:0] PAGE_LIMIT = COUNT_W'(PAGE_COUNT);
 
-  logic [PTR_W-1:0] rd_ptr_q;
-  logic [PTR_W-1:0] wr_ptr_q;
-  logic [COUNT_W-1:0] ring_count_q;
+  logic [COUNT_W-1:0] list_count_q;
+  logic [HARQ_PAGE_W-1:0] head_q;
+  logic [HARQ_PAGE_W-1:0] tail_q;
+  logic head_from_link_q;
   logic [COUNT_W-1:0] fresh_q;
-  logic [HARQ_PAGE_W-1:0] fresh_page_q;
-  logic from_ring_q;
+  logic [HARQ_PAGE_W-1:0] pop_page_q;
   logic pop_valid_q;
   logic [COUNT_W-1:0] used_q[NUM_QUEUES];
 
   logic [COUNT_W-1:0] usable;
   logic [COUNT_W-1:0] fresh_left;
-  logic pop_ring;
-  logic [HARQ_PAGE_W-1:0] ring_rd_data;
+  logic [HARQ_PAGE_W-1:0] head;
+  logic pop_list;
+  logic list_left;
   logic [COUNT_W:0] check_total;
   logic check_ok;
   logic check_ok_q;
   logic moved_q;
 
-  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
-    return (32'(ptr) == PAGE_COUNT - 1) ? '0 : ptr + 1'b1;
-  endfunction
-
   // pages never handed out come from a counter, so the list needs no fill pass after reset
   assign usable = (harq_pages_i > PAGE_LIMIT) ? PAGE_LIMIT : harq_pages_i;
   assign fresh_left = (usable > fresh_q) ? usable - fresh_q : '0;
-  assign free_pages_o = ring_count_q + fresh_left;
-  assign ring_count_o = ring_count_q;
+  assign free_pages_o = list_count_q + fresh_left;
+  assign list_count_o = list_count_q;
   assign fresh_count_o = fresh_q;
-  assign pop_ring = pop_i && (ring_count_q != '0);
 
   // The quota and pool check is registered for timing. The table engine holds the request from
-  // the cycle it accepts it to its decision, and no page is handed out or charged in between.
-  // A freeing walk may push pages meanwhile, which only makes the registered check conservative.
+  // the cycle it accepts it to its decision, and no page is handed out, charged or joined in
+  // between.
   assign check_total = {1'b0, used_q[check_queue_i]} + (COUNT_W + 1)'(check_pages_i);
   assign check_ok = (check_total <= (COUNT_W + 1)'(quota_i[check_queue_i]))
                  && (COUNT_W'(check_pages_i) <= free_pages_o);
 
-  // freed pages
-  gdr_ram_1r1w #(
-      .WIDTH(HARQ_PAGE_W),
-      .DEPTH(PAGE_COUNT)
-  ) u_ring (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (pop_ring),
-      .rd_addr_i(rd_ptr_q),
-      .rd_data_o(ring_rd_data),
-      .wr_en_i  (push_valid_i),
-      .wr_addr_i(wr_ptr_q),
-      .wr_data_i(push_page_i)
-  );
+  // The head after a pop is the link read in the pop cycle, taken straight from the table
+  // until it is registered.
+  assign head = head_from_link_q ? link_rd_next_i : head_q;
+  assign pop_list = pop_i && (list_count_q != '0);
+  assign list_left = (list_count_q != COUNT_W'(pop_list));
+
+  assign link_rd_en_o = pop_list;
+  assign link_rd_page_o = head;
+
+  // The page goes first, so a chain joined as the last page leaves becomes the whole list and
+  // the entry of the page handed out is not written.
+  assign link_wr_en_o = join_valid_i && list_left;
+  assign link_wr_page_o = tail_q;
+  assign link_wr_next_o = join_head_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      ring_count_q <= '0;
+      list_count_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      head_from_link_q <= 1'b0;
       fresh_q <= '0;
-      fresh_page_q <= '0;
-      from_ring_q <= 1'b0;
+      pop_page_q <= '0;
       pop_valid_q <= 1'b0;
       check_ok_q <= 1'b0;
       moved_q <= 1'b0;
     end else begin
       pop_valid_q <= pop_i;
       check_ok_q <= check_ok;
-      moved_q <= charge_valid_i || pop_i;
-      if (pop_i) begin
-        from_ring_q <= pop_ring;
-      end
+      moved_q <= charge_valid_i || pop_i || join_valid_i;
 
-      if (pop_ring) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
+      if (pop_list) begin
+        pop_page_q <= head;
       end else if (pop_i) begin
-        fresh_page_q <= HARQ_PAGE_W'(fresh_q);
+        pop_page_q <= HARQ_PAGE_W'(fresh_q);
         fresh_q <= fresh_q + 1'b1;
       end
 
-      if (push_valid_i) begin
-        wr_ptr_q <= next_ptr(wr_ptr_q);
+      list_count_q <= list_count_q - COUNT_W'(pop_list) + (join_valid_i ? join_count_i : '0);
+
+      if (join_valid_i && !list_left) begin
+        head_q <= join_head_i;
+        head_from_link_q <= 1'b0;
+      end else if (pop_list) begin
+        head_from_link_q <= 1'b1;
+      end else if (head_from_link_q) begin
+        head_q <= link_rd_next_i;
+        head_from_link_q <= 1'b0;
       end
 
-      if (push_valid_i && !pop_ring) begin
-        ring_count_q <= ring_count_q + 1'b1;
-      end else if (pop_ring && !push_valid_i) begin
-        ring_count_q <= ring_count_q - 1'b1;
+      if (join_valid_i) begin
+        tail_q <= join_tail_i;
       end
     end
   end
 
   assign pop_valid_o = pop_valid_q;
+  assign pop_page_o  = pop_page_q;
   assign check_ok_o  = check_ok_q;
-  assign pop_page_o  = from_ring_q ? ring_rd_data : fresh_page_q;
 
   // quota counts
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_used
     logic charge;
-    logic release_page;
+    logic uncharge;
 
-    assign charge = charge_valid_i && (charge_queue_i == QUEUE_W'(queue));
-    assign release_page = push_valid_i && (push_queue_i == QUEUE_W'(queue));
+    assign charge   = charge_valid_i && (charge_queue_i == QUEUE_W'(queue));
+    assign uncharge = join_valid_i && (join_queue_i == QUEUE_W'(queue));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         used_q[queue] <= '0;
-      end else if (charge || release_page) begin
-        used_q[queue] <= used_q[queue] + (charge ? COUNT_W'(charge_pages_i) : '0)
-                       - COUNT_W'(release_page);
+      end else if (charge) begin
+        used_q[queue] <= used_q[queue] + COUNT_W'(charge_pages_i);
+      end else if (uncharge) begin
+        used_q[queue] <= used_q[queue] - join_count_i;
       end
     end
 
-    `GDR_ASSERT(used_not_negative, release_page |-> (used_q[queue] != '0 || charge))
+    `GDR_ASSERT(used_not_negative, uncharge |-> (used_q[queue] >= join_count_i))
   end
 
   `GDR_ASSERT(pop_has_page, pop_i |-> (free_pages_o != '0))
-  `GDR_ASSERT(ring_not_full, push_valid_i |-> (ring_count_q < PAGE_LIMIT || pop_ring))
+  `GDR_ASSERT(join_not_empty, join_valid_i |-> (join_count_i != '0))
+  `GDR_ASSERT(
+      list_in_range,
+      join_valid_i |-> ({1'b0, list_count_q} + (COUNT_W + 1)'(join_count_i) <= (COUNT_W + 1)'(PAGE_LIMIT)))
+  `GDR_ASSERT(join_apart_from_charge, !(join_valid_i && charge_valid_i))
   `GDR_ASSERT(
       charge_within_quota,
       charge_valid_i |-> ({1'b0, used_q[charge_queue_i]} + (COUNT_W + 1)'(charge_pages_i) <= (COUNT_W + 1)'(quota_i[charge_queue_i])))

@@ -41,10 +41,9 @@ module gdr_harq_chain
     output logic [ HARQ_PAGE_W-1:0] first_page_o,
     output logic [ HARQ_PAGE_W-1:0] last_page_o,
 
-    // chain detached from its process
+    // chain detached from its process, with the jobs in flight on it
     input logic                   detach_i,
     input logic [    QUEUE_W-1:0] detach_queue_i,
-    input logic [     PROC_W-1:0] detach_proc_i,
     input logic [HARQ_PAGE_W-1:0] detach_head_i,
     input logic [HARQ_PAGE_W-1:0] detach_tail_i,
     input logic [    COUNT_W-1:0] detach_count_i,
@@ -54,18 +53,26 @@ module gdr_harq_chain
     input logic             release_valid_i,
     input logic [CTX_W-1:0] release_ctx_i,
 
-    // a parked-chain slot is open for the next detach
-    output logic slot_open_o,
+    // whole chain to the free list
+    output logic                   join_valid_o,
+    output logic [    QUEUE_W-1:0] join_queue_o,
+    output logic [HARQ_PAGE_W-1:0] join_head_o,
+    output logic [HARQ_PAGE_W-1:0] join_tail_o,
+    output logic [    COUNT_W-1:0] join_count_o,
 
-    output logic                   push_valid_o,
-    output logic [HARQ_PAGE_W-1:0] push_page_o,
-    output logic [    QUEUE_W-1:0] push_queue_o,
+    // free-list links of the allocator
+    input  logic                   link_rd_en_i,
+    input  logic [HARQ_PAGE_W-1:0] link_rd_page_i,
+    output logic [HARQ_PAGE_W-1:0] link_rd_next_o,
+    input  logic                   link_wr_en_i,
+    input  logic [HARQ_PAGE_W-1:0] link_wr_page_i,
+    input  logic [HARQ_PAGE_W-1:0] link_wr_next_i,
 
     output logic [COUNT_W-1:0] pending_pages_o
 );
 
-  // one detached chain per process with jobs in flight, plus the one being detached
-  localparam int unsigned SLOTS = NUM_CTX + 1;
+  // a parked chain has a job in flight that no other slot holds
+  localparam int unsigned SLOTS = NUM_CTX;
   localparam int unsigned PARK_W = $clog2(SLOTS);
   localparam int unsigned PAGE_AW = $clog2(PAGE_COUNT);
 
@@ -79,6 +86,7 @@ module gdr_harq_chain
     CH_WALK,
     CH_DRAIN,
     CH_FLAGS,
+    CH_ALLOC_TAIL,
     CH_ALLOC,
     CH_ALLOC_END
   } state_e;
@@ -96,40 +104,26 @@ module gdr_harq_chain
   logic [CB_PAGE_W-1:0] cb_pages_q;
   logic set_q;
   logic link_q;
+  logic tail_written_q;
   logic [HARQ_PAGE_W-1:0] tail_q;
   logic [HARQ_PAGE_W-1:0] first_q;
   logic [HARQ_PAGE_W-1:0] walk_page;
 
+  // parked chains
   logic [SLOTS-1:0] slot_valid_q, slot_valid_d;
   logic [QUEUE_W-1:0] slot_queue_q[SLOTS], slot_queue_d[SLOTS];
-  logic [PROC_W-1:0] slot_proc_q[SLOTS], slot_proc_d[SLOTS];
   logic [HARQ_PAGE_W-1:0] slot_head_q[SLOTS], slot_head_d[SLOTS];
+  logic [HARQ_PAGE_W-1:0] slot_tail_q[SLOTS], slot_tail_d[SLOTS];
   logic [COUNT_W-1:0] slot_count_q[SLOTS], slot_count_d[SLOTS];
   logic [NUM_CTX-1:0] slot_mask_q[SLOTS], slot_mask_d[SLOTS];
   logic [COUNT_W-1:0] pending_pages_q, pending_pages_d;
 
-  // freeing walk
-  logic free_active_q;
-  logic [PARK_W-1:0] free_slot_q;
-  logic [HARQ_PAGE_W-1:0] free_ptr_q;
-  logic free_from_ram_q;
-  logic [COUNT_W-1:0] free_count_q;
-  logic [QUEUE_W-1:0] free_queue_q;
-  logic [HARQ_PAGE_W-1:0] free_page;
-  logic free_start;
-  logic free_step;
-  logic free_done;
-
-  logic free_pick_valid;
-  logic [PARK_W-1:0] free_pick;
-  logic merge_valid;
-  logic [PARK_W-1:0] merge_slot;
+  logic done_valid;
+  logic [PARK_W-1:0] done_slot;
   logic open_valid;
   logic [PARK_W-1:0] open_slot;
-  logic link;
-  logic merge_write_q;
-  logic [HARQ_PAGE_W-1:0] merge_tail_q;
-  logic [HARQ_PAGE_W-1:0] merge_next_q;
+  logic join_now;
+  logic park;
 
   logic rd_en;
   logic [HARQ_PAGE_W-1:0] rd_addr;
@@ -143,7 +137,7 @@ module gdr_harq_chain
   logic [HARQ_PAGE_W-1:0] ram_wr_addr;
   link_t ram_wr_data;
 
-  // next page and written flag of every page
+  // next page and written flag of every page, free-list links included
   gdr_ram_1r1w #(
       .WIDTH($bits(link_t)),
       .DEPTH(PAGE_COUNT)
@@ -158,7 +152,6 @@ module gdr_harq_chain
       .wr_data_i(ram_wr_data)
   );
 
-  assign free_page = free_from_ram_q ? ram_rd_data.next : free_ptr_q;
   assign walk_page = from_ram_q ? ram_rd_data.next : ptr_q;
 
   // commands
@@ -183,7 +176,6 @@ module gdr_harq_chain
           rd_addr = walk_start_i;
         end
         if (append_i) begin
-          pop_o   = 1'b1;
           rd_en   = append_link_i;
           rd_addr = append_tail_i;
         end
@@ -219,6 +211,12 @@ module gdr_harq_chain
         done_o = (slot_q == flags_count_i);
       end
 
+      // The tail's flag is read before the first pop, because a pop reads the free-list link
+      // of the page it takes.
+      CH_ALLOC_TAIL: begin
+        pop_o = 1'b1;
+      end
+
       // link new pages behind the tail with their written flags clear
       CH_ALLOC: begin
         page_valid_o = 1'b1;
@@ -226,7 +224,7 @@ module gdr_harq_chain
         wr_en = (slot_q != '0) || link_q;
         if (slot_q == '0) begin
           wr_addr = tail_q;
-          wr_data = '{written: ram_rd_data.written, next: pop_page_i};
+          wr_data = '{written: tail_written_q, next: pop_page_i};
         end
         pop_o = (slot_q + 1'b1 < cb_pages_q);
       end
@@ -276,7 +274,7 @@ module gdr_harq_chain
             state_q <= CH_FLAGS;
           end else if (append_i) begin
             link_q  <= append_link_i;
-            state_q <= CH_ALLOC;
+            state_q <= CH_ALLOC_TAIL;
           end
         end
         CH_WALK: begin
@@ -306,6 +304,9 @@ module gdr_harq_chain
             state_q <= CH_IDLE;
           end
         end
+        CH_ALLOC_TAIL: begin
+          state_q <= CH_ALLOC;
+        end
         CH_ALLOC: begin
           slot_q <= slot_q + 1'b1;
           if (!pop_o) begin
@@ -327,6 +328,8 @@ module gdr_harq_chain
       tail_q <= append_tail_i;
     end else if (state_q == CH_WALK) begin
       ptr_q <= walk_page;
+    end else if (state_q == CH_ALLOC_TAIL) begin
+      tail_written_q <= ram_rd_data.written;
     end else if (state_q == CH_ALLOC) begin
       ptr_q <= pop_page_i;
       if (slot_q == '0) begin
@@ -335,51 +338,28 @@ module gdr_harq_chain
     end
   end
 
-  // A second chain of the same process is linked in front of the parked one. The link is
-  // written one cycle after the detach, for timing. No command writes in that cycle, and
-  // nothing reads the new tail's link before the cycle after it.
-  assign link = detach_i && merge_valid;
-
-  // The freeing walk reads the next-page table only in cycles in which no command reads it, so
-  // the other work of the process engine goes on during a walk. A page's link is read in the
-  // cycle it is pushed, before the page can be handed out and relinked.
-  assign free_step = free_active_q && !rd_en;
-
+  // The allocator reads and writes free-list links only in cycles in which no command uses
+  // that port of the table (pops in CH_ALLOC, joins in CH_IDLE).
   always_comb begin
-    ram_rd_en   = rd_en;
-    ram_rd_addr = rd_addr;
-    if (free_step) begin
-      ram_rd_en   = 1'b1;
-      ram_rd_addr = free_page;
-    end
-    ram_wr_en   = wr_en;
-    ram_wr_addr = wr_addr;
-    ram_wr_data = wr_data;
-    if (merge_write_q) begin
-      ram_wr_en   = 1'b1;
-      ram_wr_addr = merge_tail_q;
-      ram_wr_data = '{written: 1'b0, next: merge_next_q};
-    end
+    ram_rd_en   = rd_en || link_rd_en_i;
+    ram_rd_addr = link_rd_en_i ? link_rd_page_i : rd_addr;
+    ram_wr_en   = wr_en || link_wr_en_i;
+    ram_wr_addr = link_wr_en_i ? link_wr_page_i : wr_addr;
+    ram_wr_data = link_wr_en_i ? '{written: 1'b0, next: link_wr_next_i} : wr_data;
   end
 
-  // slot search; the slot being walked takes no more chains
+  assign link_rd_next_o = ram_rd_data.next;
+
+  // slot whose last job has completed, and the lowest open slot
   always_comb begin
-    free_pick_valid = 1'b0;
-    free_pick = '0;
-    merge_valid = 1'b0;
-    merge_slot = '0;
+    done_valid = 1'b0;
+    done_slot  = '0;
     open_valid = 1'b0;
-    open_slot = '0;
+    open_slot  = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (slot_valid_q[slot] && (slot_mask_q[slot] == '0)) begin
-        free_pick_valid = 1'b1;
-        free_pick = PARK_W'(slot);
-      end
-      if (slot_valid_q[slot] && (slot_queue_q[slot] == detach_queue_i)
-          && (slot_proc_q[slot] == detach_proc_i)
-          && !(free_active_q && (free_slot_q == PARK_W'(slot)))) begin
-        merge_valid = 1'b1;
-        merge_slot  = PARK_W'(slot);
+        done_valid = 1'b1;
+        done_slot  = PARK_W'(slot);
       end
       if (!slot_valid_q[slot]) begin
         open_valid = 1'b1;
@@ -388,29 +368,38 @@ module gdr_harq_chain
     end
   end
 
-  // a walk does not start in a detach cycle, which may merge into the slot it would take
-  assign free_start = free_pick_valid && !free_active_q && !detach_i;
-  assign free_done = free_step && (free_count_q == COUNT_W'(1));
-  assign slot_open_o = open_valid;
-  assign push_valid_o = free_step;
-  assign push_page_o = free_page;
-  assign push_queue_o = free_queue_q;
+  // a chain with no job in flight is joined at its detach, any other once its jobs are done
+  assign join_now = detach_i && (detach_mask_i == '0);
+  assign park = detach_i && (detach_mask_i != '0);
+
+  always_comb begin
+    join_valid_o = join_now || done_valid;
+    join_queue_o = slot_queue_q[done_slot];
+    join_head_o  = slot_head_q[done_slot];
+    join_tail_o  = slot_tail_q[done_slot];
+    join_count_o = slot_count_q[done_slot];
+    if (join_now) begin
+      join_queue_o = detach_queue_i;
+      join_head_o  = detach_head_i;
+      join_tail_o  = detach_tail_i;
+      join_count_o = detach_count_i;
+    end
+  end
+
   assign pending_pages_o = pending_pages_q;
 
   always_comb begin
     slot_valid_d = slot_valid_q;
     slot_queue_d = slot_queue_q;
-    slot_proc_d = slot_proc_q;
     slot_head_d = slot_head_q;
+    slot_tail_d = slot_tail_q;
     slot_count_d = slot_count_q;
     slot_mask_d = slot_mask_q;
     pending_pages_d = pending_pages_q;
 
-    if (free_step) begin
-      pending_pages_d = pending_pages_d - 1'b1;
-      if (free_done) begin
-        slot_valid_d[free_slot_q] = 1'b0;
-      end
+    if (done_valid) begin
+      slot_valid_d[done_slot] = 1'b0;
+      pending_pages_d = pending_pages_d - slot_count_q[done_slot];
     end
 
     if (release_valid_i) begin
@@ -420,20 +409,14 @@ module gdr_harq_chain
     end
 
     // park the chain until the jobs that use it are done
-    if (detach_i) begin
+    if (park) begin
       pending_pages_d = pending_pages_d + detach_count_i;
-      if (merge_valid) begin
-        slot_head_d[merge_slot]  = detach_head_i;
-        slot_count_d[merge_slot] = slot_count_q[merge_slot] + detach_count_i;
-        slot_mask_d[merge_slot]  = slot_mask_q[merge_slot] | detach_mask_i;
-      end else begin
-        slot_valid_d[open_slot] = 1'b1;
-        slot_queue_d[open_slot] = detach_queue_i;
-        slot_proc_d[open_slot]  = detach_proc_i;
-        slot_head_d[open_slot]  = detach_head_i;
-        slot_count_d[open_slot] = detach_count_i;
-        slot_mask_d[open_slot]  = detach_mask_i;
-      end
+      slot_valid_d[open_slot] = 1'b1;
+      slot_queue_d[open_slot] = detach_queue_i;
+      slot_head_d[open_slot] = detach_head_i;
+      slot_tail_d[open_slot] = detach_tail_i;
+      slot_count_d[open_slot] = detach_count_i;
+      slot_mask_d[open_slot] = detach_mask_i;
     end
   end
 
@@ -441,59 +424,78 @@ module gdr_harq_chain
     if (!rst_ni) begin
       slot_valid_q <= '0;
       pending_pages_q <= '0;
-      merge_write_q <= 1'b0;
-      free_active_q <= 1'b0;
-      free_slot_q <= '0;
-      free_from_ram_q <= 1'b0;
-      free_count_q <= '0;
-      free_queue_q <= '0;
     end else begin
       slot_valid_q <= slot_valid_d;
       pending_pages_q <= pending_pages_d;
-      merge_write_q <= link;
-      if (free_start) begin
-        free_active_q <= 1'b1;
-        free_slot_q <= free_pick;
-        free_from_ram_q <= 1'b0;
-        free_count_q <= slot_count_q[free_pick];
-        free_queue_q <= slot_queue_q[free_pick];
-      end else if (free_step) begin
-        free_from_ram_q <= 1'b1;
-        free_count_q <= free_count_q - 1'b1;
-        if (free_done) begin
-          free_active_q <= 1'b0;
+    end
+  end
+
+  // working data, meaningful only while its slot is valid
+  always_ff @(posedge clk_i) begin
+    slot_queue_q <= slot_queue_d;
+    slot_head_q  <= slot_head_d;
+    slot_tail_q  <= slot_tail_d;
+    slot_count_q <= slot_count_d;
+    slot_mask_q  <= slot_mask_d;
+  end
+
+`ifndef SYNTHESIS
+  // Pages held by chains, followed through a copy of the table. A joined chain must be exactly
+  // its page count of held pages, none twice, ending at its tail.
+  logic [PAGE_COUNT-1:0] page_held_q;
+  logic [HARQ_PAGE_W-1:0] shadow_next_q[PAGE_COUNT];
+  logic [PAGE_COUNT-1:0] join_pages;
+  logic join_chain_ok;
+
+  always_comb begin
+    logic [HARQ_PAGE_W-1:0] page;
+    join_pages = '0;
+    join_chain_ok = 1'b1;
+    page = join_head_o;
+    if (join_valid_o) begin
+      for (int step = 0; step < PAGE_COUNT; step++) begin
+        if (COUNT_W'(step) < join_count_o) begin
+          if (!page_held_q[page[PAGE_AW-1:0]] || join_pages[page[PAGE_AW-1:0]]) begin
+            join_chain_ok = 1'b0;
+          end
+          if ((COUNT_W'(step + 1) == join_count_o) && (page != join_tail_o)) begin
+            join_chain_ok = 1'b0;
+          end
+          join_pages[page[PAGE_AW-1:0]] = 1'b1;
+          page = shadow_next_q[page[PAGE_AW-1:0]];
         end
-      end else begin
-        // paused: the link read in the last step is kept in free_ptr_q
-        free_from_ram_q <= 1'b0;
       end
     end
   end
 
-  // working data, meaningful only while its slot or walk is valid
-  always_ff @(posedge clk_i) begin
-    slot_queue_q <= slot_queue_d;
-    slot_proc_q  <= slot_proc_d;
-    slot_head_q  <= slot_head_d;
-    slot_count_q <= slot_count_d;
-    slot_mask_q  <= slot_mask_d;
-    merge_tail_q <= detach_tail_i;
-    merge_next_q <= slot_head_q[merge_slot];
-    if (free_start) begin
-      free_ptr_q <= slot_head_q[free_pick];
-    end else if (free_active_q) begin
-      free_ptr_q <= free_page;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_held_q <= '0;
+    end else begin
+      page_held_q <= page_held_q & ~join_pages;
+      if (pop_valid_i) begin
+        page_held_q[pop_page_i[PAGE_AW-1:0]] <= 1'b1;
+      end
     end
   end
 
-  `GDR_ASSERT(slot_available, detach_i |-> (merge_valid || open_valid))
+  always_ff @(posedge clk_i) begin
+    if (ram_wr_en) begin
+      shadow_next_q[ram_wr_addr[PAGE_AW-1:0]] <= ram_wr_data.next;
+    end
+  end
+
+  `GDR_ASSERT(pop_of_free_page, pop_valid_i |-> !page_held_q[pop_page_i[PAGE_AW-1:0]])
+  `GDR_ASSERT(join_of_held_chain, join_valid_o |-> join_chain_ok)
+`endif
+
+  `GDR_ASSERT(slot_available, park |-> open_valid)
   `GDR_ASSERT(detach_not_empty, detach_i |-> (detach_count_i != '0))
-  `GDR_ASSERT(walk_slot_idle,
-              free_active_q |-> (slot_valid_q[free_slot_q] && (slot_mask_q[free_slot_q] == '0)))
-  `GDR_ASSERT(no_merge_into_walk, (link && free_active_q) |-> (merge_slot != free_slot_q))
-  `GDR_ASSERT(one_writer, merge_write_q |-> !wr_en)
-  `GDR_ASSERT(merge_written_before_walk,
-              merge_write_q |-> !(free_step && (free_page == merge_tail_q)))
+  `GDR_ASSERT(one_join, !(join_now && done_valid))
+  `GDR_ASSERT(join_when_idle, join_valid_o |-> (state_q == CH_IDLE))
+  `GDR_ASSERT(one_reader, !(rd_en && link_rd_en_i))
+  `GDR_ASSERT(one_writer, !(wr_en && link_wr_en_i))
+  `GDR_ASSERT(done_after_release, done_valid |-> $past(release_valid_i))
   `GDR_ASSERT(one_command, $countones({walk_i, flags_i, append_i}) <= 1)
   `GDR_ASSERT(command_when_idle, (walk_i || flags_i || append_i) |-> (state_q == CH_IDLE))
   `GDR_ASSERT(pop_in_alloc, pop_valid_i |-> (state_q == CH_ALLOC))
@@ -501,8 +503,6 @@ module gdr_harq_chain
               (walk_i || append_i) |-> (cb_pages_i != '0 && 32'(cb_pages_i) <= MAX_CB_PAGES))
   `GDR_ASSERT(walk_collects_whole_block,
               (state_q == CH_WALK && skip_q == '0) |-> (slot_q < cb_pages_q))
-  `GDR_ASSERT(free_walk_bounded, free_active_q |-> (free_count_q != '0))
-  `GDR_ASSERT(pending_covers_walk, free_active_q |-> (pending_pages_q != '0))
   `GDR_ASSERT(next_rd_in_range, ram_rd_en |-> (32'(ram_rd_addr) < PAGE_COUNT))
   `GDR_ASSERT(next_wr_in_range, ram_wr_en |-> (32'(ram_wr_addr) < PAGE_COUNT))
 

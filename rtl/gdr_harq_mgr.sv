@@ -169,10 +169,18 @@ module gdr_harq_mgr
   logic pop;
   logic pop_valid;
   logic [HARQ_PAGE_W-1:0] pop_page;
-  logic push_valid;
-  logic [HARQ_PAGE_W-1:0] push_page;
-  logic [QUEUE_W-1:0] push_queue;
-  logic [COUNT_W-1:0] ring_count;
+  logic join_valid;
+  logic [QUEUE_W-1:0] join_queue;
+  logic [HARQ_PAGE_W-1:0] join_head;
+  logic [HARQ_PAGE_W-1:0] join_tail;
+  logic [COUNT_W-1:0] join_count;
+  logic link_rd_en;
+  logic [HARQ_PAGE_W-1:0] link_rd_page;
+  logic [HARQ_PAGE_W-1:0] link_rd_next;
+  logic link_wr_en;
+  logic [HARQ_PAGE_W-1:0] link_wr_page;
+  logic [HARQ_PAGE_W-1:0] link_wr_next;
+  logic [COUNT_W-1:0] list_count;
   logic [COUNT_W-1:0] fresh_count;
 
   // job order queues
@@ -217,11 +225,19 @@ module gdr_harq_mgr
       .pop_i         (pop),
       .pop_valid_o   (pop_valid),
       .pop_page_o    (pop_page),
-      .push_valid_i  (push_valid),
-      .push_page_i   (push_page),
-      .push_queue_i  (push_queue),
+      .join_valid_i  (join_valid),
+      .join_queue_i  (join_queue),
+      .join_head_i   (join_head),
+      .join_tail_i   (join_tail),
+      .join_count_i  (join_count),
+      .link_rd_en_o  (link_rd_en),
+      .link_rd_page_o(link_rd_page),
+      .link_rd_next_i(link_rd_next),
+      .link_wr_en_o  (link_wr_en),
+      .link_wr_page_o(link_wr_page),
+      .link_wr_next_o(link_wr_next),
       .free_pages_o  (free_pages_o),
-      .ring_count_o  (ring_count),
+      .list_count_o  (list_count),
       .fresh_count_o (fresh_count)
   );
 
@@ -285,9 +301,17 @@ module gdr_harq_mgr
       .pop_o            (pop),
       .pop_valid_i      (pop_valid),
       .pop_page_i       (pop_page),
-      .push_valid_o     (push_valid),
-      .push_page_o      (push_page),
-      .push_queue_o     (push_queue),
+      .join_valid_o     (join_valid),
+      .join_queue_o     (join_queue),
+      .join_head_o      (join_head),
+      .join_tail_o      (join_tail),
+      .join_count_o     (join_count),
+      .link_rd_en_i     (link_rd_en),
+      .link_rd_page_i   (link_rd_page),
+      .link_rd_next_o   (link_rd_next),
+      .link_wr_en_i     (link_wr_en),
+      .link_wr_page_i   (link_wr_page),
+      .link_wr_next_i   (link_wr_next),
       .peek_valid_i     (peek_valid),
       .peek_ready_o     (peek_ready),
       .peek_i           (peek_req),
@@ -605,32 +629,9 @@ module gdr_harq_mgr
     end
   end
 
-  // every page handed out is on the free ring, in a chain or parked for freeing
-  `GDR_ASSERT(pages_conserved, (ring_count + chain_pages + pending_pages) == fresh_count)
+  // every page handed out is on the free list, in a chain or parked
+  `GDR_ASSERT(pages_conserved, (list_count + chain_pages + pending_pages) == fresh_count)
 
-`ifndef SYNTHESIS
-  // a page is handed out only while free and pushed back only while held by a chain
-  localparam int unsigned PAGE_AW = $clog2(PAGE_COUNT);
-
-  logic [PAGE_COUNT-1:0] page_held_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_held_q <= '0;
-    end else begin
-      if (pop_valid) begin
-        page_held_q[pop_page[PAGE_AW-1:0]] <= 1'b1;
-      end
-      if (push_valid) begin
-        page_held_q[push_page[PAGE_AW-1:0]] <= 1'b0;
-      end
-    end
-  end
-
-  `GDR_ASSERT(pop_of_free_page, pop_valid |-> !page_held_q[pop_page[PAGE_AW-1:0]])
-  `GDR_ASSERT(push_of_held_page, push_valid |-> page_held_q[push_page[PAGE_AW-1:0]])
-  `GDR_ASSERT(push_not_popped, (push_valid && pop_valid) |-> (push_page != pop_page))
-`endif
   `GDR_ASSERT(order_push_ok, alloc_valid |-> (pf_push_ready && wb_push_ready))
   `GDR_ASSERT(done_push_ok, done_push |-> (done_space && ctx_valid[release_ctx]))
   `GDR_ASSERT_HOLD(done_hold, done_valid_o, done_ready_i, done_o)

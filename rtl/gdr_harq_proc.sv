@@ -76,9 +76,17 @@ module gdr_harq_proc
     output logic                   pop_o,
     input  logic                   pop_valid_i,
     input  logic [HARQ_PAGE_W-1:0] pop_page_i,
-    output logic                   push_valid_o,
-    output logic [HARQ_PAGE_W-1:0] push_page_o,
-    output logic [    QUEUE_W-1:0] push_queue_o,
+    output logic                   join_valid_o,
+    output logic [    QUEUE_W-1:0] join_queue_o,
+    output logic [HARQ_PAGE_W-1:0] join_head_o,
+    output logic [HARQ_PAGE_W-1:0] join_tail_o,
+    output logic [    COUNT_W-1:0] join_count_o,
+    input  logic                   link_rd_en_i,
+    input  logic [HARQ_PAGE_W-1:0] link_rd_page_i,
+    output logic [HARQ_PAGE_W-1:0] link_rd_next_o,
+    input  logic                   link_wr_en_i,
+    input  logic [HARQ_PAGE_W-1:0] link_wr_page_i,
+    input  logic [HARQ_PAGE_W-1:0] link_wr_next_i,
 
     // process lookup for a prefetch ahead of dispatch, the table is not changed
     input  logic                             peek_valid_i,
@@ -119,10 +127,12 @@ module gdr_harq_proc
     ST_FIN_DROP,
     ST_FIN_SET,
     ST_FIN_DONE,
+    ST_FIN_JOIN,
     ST_LOOKUP,
     ST_TB_DECIDE,
     ST_FLUSH_DETACH,
     ST_RES_DECIDE,
+    ST_RES_WAIT,
     ST_RES_WALK,
     ST_RES_PREP,
     ST_RES_DIVIDE,
@@ -175,9 +185,7 @@ module gdr_harq_proc
   logic detach;
   logic [NUM_CTX-1:0] detach_mask;
 
-  logic slot_open;
-  logic fin_detach;
-  logic tb_detach;
+  logic [NUM_CTX-1:0] chain_jobs;
   logic res_detach;
   logic res_live_q, res_live_d;
   logic cols_start;
@@ -206,8 +214,9 @@ module gdr_harq_proc
   assign match_proc_o = op_proc_q;
   assign check_queue_o = req_i.jid.queue;
   assign check_pages_o = req_i.cb_pages;
-  assign res_busy_o = !peek_q && (state_q inside {ST_RES_DECIDE, ST_RES_WALK, ST_RES_PREP,
-                                                   ST_RES_DIVIDE, ST_RES_ALLOC, ST_RES_DONE});
+  assign res_busy_o = !peek_q && (state_q inside {ST_RES_DECIDE, ST_RES_WAIT, ST_RES_WALK,
+                                                   ST_RES_PREP, ST_RES_DIVIDE, ST_RES_ALLOC,
+                                                   ST_RES_DONE});
   assign res_queue_o = op_queue_q;
   assign chain_pages_o = chain_pages_q;
 
@@ -257,17 +266,23 @@ module gdr_harq_proc
       .last_page_o    (chain_last),
       .detach_i       (detach),
       .detach_queue_i (op_queue_q),
-      .detach_proc_i  (op_proc_q),
       .detach_head_i  (proc_rd_data.head),
       .detach_tail_i  (proc_rd_data.tail),
       .detach_count_i (proc_rd_data.pages),
       .detach_mask_i  (detach_mask),
       .release_valid_i(release_valid_o),
       .release_ctx_i  (release_ctx_o),
-      .slot_open_o    (slot_open),
-      .push_valid_o   (push_valid_o),
-      .push_page_o    (push_page_o),
-      .push_queue_o   (push_queue_o),
+      .join_valid_o   (join_valid_o),
+      .join_queue_o   (join_queue_o),
+      .join_head_o    (join_head_o),
+      .join_tail_o    (join_tail_o),
+      .join_count_o   (join_count_o),
+      .link_rd_en_i   (link_rd_en_i),
+      .link_rd_page_i (link_rd_page_i),
+      .link_rd_next_o (link_rd_next_o),
+      .link_wr_en_i   (link_wr_en_i),
+      .link_wr_page_i (link_wr_page_i),
+      .link_wr_next_i (link_wr_next_i),
       .pending_pages_o(pending_pages_o)
   );
 
@@ -330,7 +345,7 @@ module gdr_harq_proc
     append = 1'b0;
 
     detach = 1'b0;
-    detach_mask = match_mask_i;
+    detach_mask = chain_jobs;
     cols_start = 1'b0;
 
     req_ready_o = 1'b0;
@@ -357,11 +372,9 @@ module gdr_harq_proc
     res_live_d = res_live_q;
     stored_now = (res_live_q && (req_i.ndi == proc_rd_data.ndi)) ? proc_rd_data.stored : '0;
 
-    // Work that may detach a chain starts only while a parked-chain slot is open. Slots are
-    // freed by the walk, which runs beside every other operation, so nothing else waits.
     unique case (state_q)
       ST_IDLE: begin
-        if (finish_valid_i && done_space_i && !(fin_detach && !slot_open)) begin
+        if (finish_valid_i && done_space_i) begin
           op_ctx_d = finish_ctx_i;
           op_queue_d = ctx_jid_i[finish_ctx_i].queue;
           op_proc_d = ctx_proc_i[finish_ctx_i];
@@ -380,7 +393,7 @@ module gdr_harq_proc
           op_ctx_d = lookup_ctx_i;
           flags = 1'b1;
           state_d = ST_LOOKUP;
-        end else if (tb_valid_i && !(tb_detach && !slot_open)) begin
+        end else if (tb_valid_i) begin
           op_queue_d = tb_i.jid.queue;
           op_proc_d = tb_i.proc;
           proc_rd_addr = {tb_i.jid.queue, tb_i.proc};
@@ -390,7 +403,7 @@ module gdr_harq_proc
           end else begin
             tb_ready_o = 1'b1;
           end
-        end else if (flush_valid && !(flush_proc_valid && !slot_open)) begin
+        end else if (flush_valid) begin
           if (flush_proc_valid) begin
             op_queue_d = flush_queue;
             op_proc_d = flush_proc;
@@ -444,6 +457,11 @@ module gdr_harq_proc
       ST_FIN_DONE: begin
         done_valid_o = 1'b1;
         release_valid_o = 1'b1;
+        state_d = ST_FIN_JOIN;
+      end
+
+      // a parked chain whose last job this was is joined to the free list now
+      ST_FIN_JOIN: begin
         state_d = ST_IDLE;
       end
 
@@ -490,15 +508,14 @@ module gdr_harq_proc
         cols_d = '0;
         mask_d = '0;
 
-        // new data flushes the process; without an open slot the request is taken again later
-        if (res_detach && slot_open) begin
+        // New data flushes the process. The decision is taken again two cycles later, when the
+        // registered quota check has seen the pages of a chain joined here.
+        if (res_detach) begin
           detach = 1'b1;
           mark_valid_o = 1'b1;
           live_d[op_entry] = 1'b0;
-        end
-
-        if (res_detach && !slot_open) begin
-          state_d = ST_IDLE;
+          res_live_d = 1'b0;
+          state_d = ST_RES_WAIT;
         end else if (!req_i.harq_en) begin
           state_d = ST_RES_DONE;
         end else if (stored_now != '0 && ((proc_rd_data.bg != req_i.bg)
@@ -518,6 +535,10 @@ module gdr_harq_proc
         end else begin
           state_d = ST_RES_DONE;
         end
+      end
+
+      ST_RES_WAIT: begin
+        state_d = ST_RES_DECIDE;
       end
 
       // the chain unit walks to the code block and collects its pages
@@ -605,10 +626,8 @@ module gdr_harq_proc
     end
   end
 
-  // A failed job's finish and a transport-block end with a passing CRC wait for an open slot
-  // whether or not they detach, which keeps the process-table flags out of the gate.
-  assign fin_detach = ctx_error_i[finish_ctx_i];
-  assign tb_detach = tb_i.crc_ok;
+  // jobs reserved on the current chain; those of a detached chain are stale
+  assign chain_jobs = match_mask_i & ~ctx_stale_i;
   assign res_detach = req_i.harq_en && res_live_q && (req_i.ndi != proc_rd_data.ndi);
 
   // a walk starts at the cursor when the code block lies at or beyond it
@@ -688,7 +707,9 @@ module gdr_harq_proc
       (state_q == ST_RES_ALLOC && entry_q.stored != '0) |-> (req_i.cb_pages == entry_q.cb_pages))
   `GDR_ASSERT(pop_in_alloc, pop_valid_i |-> (state_q == ST_RES_ALLOC))
   `GDR_ASSERT(walk_within_chain, walk |-> (walk_cb < proc_rd_data.stored))
-  `GDR_ASSERT(detach_has_slot, detach |-> slot_open)
+  `GDR_ASSERT(
+      drop_mask_on_chain,
+      (state_q == ST_FIN_DROP && drop_chain_q) |-> (drop_mask == (chain_jobs & ~(NUM_CTX'(1) << op_ctx_q))))
   `GDR_ASSERT(lookup_from_combine, (state_q == ST_LOOKUP) |-> (ctx_act_i[op_ctx_q] == HARQ_COMBINE))
   `GDR_ASSERT_KNOWN(state_known, state_q)
 

@@ -38,7 +38,7 @@ FORMAL_SIMS := \
   crc24a_w8:gdr_crc_prop:-GCRC_W=24,-GPOLY=24\'h864CFB,-GDATA_W=8:rtl/gdr_crc.sv \
   crc24b_w256:gdr_crc_prop:-GCRC_W=24,-GPOLY=24\'h800063,-GDATA_W=256:rtl/gdr_crc.sv \
   crc16_w256:gdr_crc_prop:-GCRC_W=16,-GPOLY=16\'h1021,-GDATA_W=256:rtl/gdr_crc.sv \
-  harq_alloc_p8:gdr_harq_alloc_prop:-GPAGE_COUNT=8:rtl/gdr_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_harq_alloc.sv \
+  harq_alloc_p8:gdr_harq_alloc_prop:-GPAGE_COUNT=8:rtl/gdr_pkg.sv,rtl/gdr_harq_alloc.sv \
   pool_alloc_p8:gdr_pool_alloc_prop:-GPAGE_COUNT=8,-GPREFETCH=4:rtl/gdr_pkg.sv,rtl/gdr_pool_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_fifo.sv,rtl/gdr_pool_alloc.sv \
   out_order:gdr_out_order_prop::rtl/gdr_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_out_order.sv
 

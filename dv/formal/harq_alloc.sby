@@ -9,13 +9,12 @@ depth 12
 abc bmc3
 
 [script]
-pages4: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_ram_1r1w.sv gdr_harq_alloc.sv gdr_harq_alloc_prop.sv --top gdr_harq_alloc_prop -G PAGE_COUNT=4
+pages4: read_slang -DSYNTHESIS -I. gdr_pkg.sv gdr_harq_alloc.sv gdr_harq_alloc_prop.sv --top gdr_harq_alloc_prop -G PAGE_COUNT=4
 prep -top gdr_harq_alloc_prop
 
 [files]
 ../../rtl/gdr_pkg.sv
 ../../rtl/gdr_assert.svh
-../../rtl/gdr_ram_1r1w.sv
 ../../rtl/gdr_harq_alloc.sv
 gdr_prove.svh
 gdr_harq_alloc_prop.sv
