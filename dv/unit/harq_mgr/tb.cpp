@@ -185,8 +185,10 @@ struct AckOp {
   bool error;
 };
 
+// a chain detached while jobs of its process were in flight; the design joins it to the free
+// list once the jobs reserved on it have completed
 struct LagFree {
-  int queue, pages;
+  int queue, pages, chain;
   std::set<int> jobs;
   uint64_t settled;
 };
@@ -387,19 +389,13 @@ class Bench {
   // quota counts and parked chains of the design, read through public signals
   long used(int queue) const { return top_->rootp->gdr_harq_mgr__DOT__u_alloc__DOT__used_q[queue]; }
   uint32_t parked_slots() const { return top_->rootp->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__slot_valid_q; }
-  bool walking() const { return top_->rootp->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_active_q; }
-  long walk_left() const { return top_->rootp->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_count_q; }
-  uint64_t walk_detach_meetings() const { return walk_detach_meetings_; }
-  uint64_t charge_release_meetings() const { return charge_release_meetings_; }
-  uint64_t last_slot_meetings() const { return last_slot_meetings_; }
+  uint64_t most_parked() const { return most_parked_; }
 
-  // Every parked chain is walked first, so each queue count must equal the pages of the model's
-  // chains of that queue, and the free count the rest of the pool. The written pages of the
-  // chains must all differ.
+  // With every job done no chain may stay parked, so each queue count must equal the pages of the
+  // model's chains of that queue, and the free count the rest of the pool. The written pages of
+  // the chains must all differ.
   void check_counts(const char* what) {
-    int guard = 0;
-    while ((parked_slots() != 0 || walking()) && guard++ < 4 * kPages + 1000) step();
-    stats.expect(parked_slots() == 0 && !walking(), "parked chains walked", cycle_, parked_slots());
+    stats.expect(parked_slots() == 0, "no chain parked once its jobs are done", cycle_, parked_slots());
     long total = 0;
     for (int q = 0; q < kQueues; ++q) {
       stats.expect(used(q) == held_[q], what, cycle_, q * 100000L + used(q), held_[q]);
@@ -424,6 +420,7 @@ class Bench {
   uint64_t appends() const { return appends_; }
   uint64_t refusals() const { return refusals_; }
   uint64_t errors() const { return errors_; }
+  uint64_t either_actions() const { return either_actions_; }
 
  private:
   Vgdr_harq_mgr* top_;
@@ -480,7 +477,7 @@ class Bench {
   std::map<uint32_t, Word> mem_;
 
   uint64_t jobs_done_ = 0, combines_ = 0, appends_ = 0, refusals_ = 0, errors_ = 0;
-  uint64_t walk_detach_meetings_ = 0, charge_release_meetings_ = 0, last_slot_meetings_ = 0;
+  uint64_t most_parked_ = 0, either_actions_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   // the decode estimate a job carries on ahead_* and gone_*
@@ -584,7 +581,7 @@ class Bench {
     if (!p.live) return;
     int pages = p.stored * p.pages;
     held_[queue] -= pages;
-    lag_.push_back(LagFree{queue, pages, users, 0});
+    if (!users.empty()) lag_.push_back(LagFree{queue, pages, p.chain, users, 0});
     for (auto it = page_of_.begin(); it != page_of_.end();) {
       if (std::get<0>(it->first) == queue && std::get<1>(it->first) == proc && std::get<2>(it->first) == p.chain) {
         owner_of_.erase(it->second);
@@ -611,22 +608,76 @@ class Bench {
     for (int p = 0; p < kProcs; ++p) release_chain(queue, p, users_of(queue, p));
   }
 
-  // pages freed by the model that the design may still hold for jobs in flight
-  int lag_pages(int queue) {
-    int pages = 0;
+  // A job whose completion the design may already have served: everything but the completion
+  // itself has happened.
+  bool finishable(const Job& j) const { return j.done || (j.pf_done && j.wb_done && j.acks_pending == 0); }
+
+  // Pages that the design may still count for a queue beyond the model's live chains. A detached
+  // chain is surely still counted while a job reserved on it cannot have completed, and surely
+  // joined once its last user's completion appeared before the request was presented. A failed
+  // job may have dropped its chain before its completion appears.
+  void count_bounds(int queue, uint64_t presented, long& low, long& high) {
+    low = held_[queue];
+    high = held_[queue];
+    for (const auto& lag : lag_) {
+      if (lag.queue != queue) continue;
+      bool pinned = false;
+      for (int id : lag.jobs) {
+        const Job& j = jobs_[id];
+        if (!finishable(j) && j.chain == lag.chain && j.act != kActNone) pinned = true;
+      }
+      if (pinned) low += lag.pages;
+      if (lag.settled == 0 || lag.settled >= presented) high += lag.pages;
+    }
+    for (int proc : failed_procs(queue)) low -= procs_[queue][proc].stored * procs_[queue][proc].pages;
+  }
+
+  // live processes of a queue (all queues with -1) whose current chain a failed job in flight
+  // may have dropped
+  std::set<int> failed_procs(int queue) const {
+    std::set<int> procs;
+    for (const auto& [jid, id] : live_jid_) {
+      const Job& j = jobs_[id];
+      if (queue >= 0 && j.queue != queue) continue;
+      const Proc& p = procs_[j.queue][j.proc];
+      if (j.error && p.live && j.chain == p.chain) procs.insert(j.queue * kProcs + j.proc);
+    }
+    if (queue < 0) return procs;
+    std::set<int> local;
+    for (int key : procs) local.insert(key % kProcs);
+    return local;
+  }
+
+  // a detached chain settles with the completion of its last user; settled ones are dropped later
+  void settle_lag(int id) {
     for (auto it = lag_.begin(); it != lag_.end();) {
-      bool running = false;
-      for (int id : it->jobs)
-        if (!jobs_[id].done) running = true;
-      if (!running && it->settled == 0) it->settled = cycle_;
-      if (!running && cycle_ > it->settled + 500) {
+      if (it->jobs.count(id) && it->settled == 0) {
+        bool running = false;
+        for (int user : it->jobs)
+          if (!jobs_[user].done) running = true;
+        if (!running) it->settled = cycle_;
+      }
+      if (it->settled != 0 && cycle_ > it->settled + 20000) {
         it = lag_.erase(it);
         continue;
       }
-      if (it->queue == queue) pages += it->pages;
       ++it;
     }
-    return pages;
+  }
+
+  // chains that the design may still hold parked: detached ones with a user whose completion has
+  // not appeared, and live ones that a failed job may have detached already
+  long parked_bound() const {
+    long bound = 0;
+    for (const auto& lag : lag_)
+      if (lag.settled == 0) ++bound;
+    // the reservation being served detaches before the model sees its response
+    if (req_job_ >= 0) {
+      const Job& j = jobs_[req_job_];
+      const Proc& p = procs_[j.queue][j.proc];
+      if (j.harq_en && p.live && p.ndi != j.ndi) ++bound;
+    }
+    return bound + static_cast<long>(failed_procs(-1).size());
   }
 
   uint32_t block_mask(int chain, int cb) const {
@@ -995,10 +1046,11 @@ class Bench {
       } else if (j.cb < p.stored) {
         expect_act = kActCombine;
       } else if (j.cb == p.stored) {
-        int held = held_[j.queue];
-        append_allowed = held + j.pages <= quota_[j.queue];
-        none_allowed = !append_allowed || held + lag_pages(j.queue) + j.pages > quota_[j.queue] ||
-                       j.min_free < j.pages;
+        long low = 0, high = 0;
+        count_bounds(j.queue, j.req_cycle, low, high);
+        append_allowed = low + j.pages <= quota_[j.queue];
+        none_allowed = high + j.pages > quota_[j.queue] || j.min_free < j.pages;
+        if (append_allowed && high + j.pages > quota_[j.queue] && j.min_free >= j.pages) ++either_actions_;
         expect_act = act == kActAppend && append_allowed ? kActAppend : (none_allowed ? kActNone : kActAppend);
       }
     }
@@ -1197,6 +1249,7 @@ class Bench {
     stats.expect(stored == expect_stored, "done stored", cycle_, stored, expect_stored);
     j.done = true;
     ++jobs_done_;
+    settle_lag(j.id);
     if (j.error) {
       Proc& p = procs_[j.queue][j.proc];
       if (p.live && p.chain == j.chain) release_chain(j.queue, j.proc, users_of(j.queue, j.proc));
@@ -1219,33 +1272,22 @@ class Bench {
     if (newest) d.busy = false;
   }
 
-  // same-cycle meetings on the parked chains and the quota counts, sampled before the edge
-  void sample_meetings() {
-    const auto* root = top_->rootp;
-    bool detach = root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__detach_i;
-    bool would_start = root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_pick_valid &&
-                       !root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_active_q;
-    bool merge = root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__merge_valid;
-    if (detach && would_start && merge &&
-        root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__merge_slot ==
-            root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__free_pick) {
-      ++walk_detach_meetings_;
-    }
-    if (root->gdr_harq_mgr__DOT__u_alloc__DOT__charge_valid_i && root->gdr_harq_mgr__DOT__u_alloc__DOT__push_valid_i &&
-        root->gdr_harq_mgr__DOT__u_alloc__DOT__charge_queue_i == root->gdr_harq_mgr__DOT__u_alloc__DOT__push_queue_i) {
-      ++charge_release_meetings_;
-    }
-    uint32_t open = ~root->gdr_harq_mgr__DOT__u_proc__DOT__u_chain__DOT__slot_valid_q & 0x1ffffu;
-    if (detach && __builtin_popcount(open) == 1 && top_->tb_valid_i && top_->req_valid_i) ++last_slot_meetings_;
+  // A parked chain must be joined by the cycle after its last job's completion appears, so the
+  // slots in use never exceed the model's chains that may still be parked.
+  void check_parked() {
+    uint64_t parked = __builtin_popcount(parked_slots());
+    most_parked_ = std::max(most_parked_, parked);
+    long bound = parked_bound();
+    stats.expect(long(parked) <= bound, "parked chain joined after its last completion", cycle_, long(parked), bound);
   }
 
   void step() {
+    check_parked();
     drive_stimulus();
     cycle_drive();
     top_->clk_i = 0;
     top_->eval();
     cycle_observe();
-    sample_meetings();
     top_->clk_i = 1;
     top_->eval();
     ++cycle_;
@@ -1325,8 +1367,8 @@ int main(int argc, char** argv) {
   bench.reset_in_traffic();
   bench.run(30000, calm);
   bench.flush_all();
-  // a chain detached while the previous chain of its process is still parked is linked in front
-  // of it, and the pages of both return to the free list once each, so the four-page block
+  // a chain detached while the previous chain of its process is still parked takes a slot of its
+  // own, and the pages of both return to the free list once each, so the four-page block
   // allocated after them gets four distinct pages
   {
     bench.reset(5);
@@ -1352,178 +1394,123 @@ int main(int argc, char** argv) {
   }
   bench.flush_all();
 
-  // A queue flush frees a long parked chain while another queue reserves. Queues 15 and 5 carry
-  // no jobs reported ahead of dispatch later, whose ring order starts from reset. Each reservation must
-  // be answered within 64 cycles of being presented, while the walk still has more than half of
-  // the flushed pages to free, which the walk before took about one cycle per page to allow.
+  // Flood and flush. Queue 15 holds a long chain on each of its 16 processes, with a quota of
+  // exactly those pages, and queue 5 a two-page chain on processes 1 to 6. Queue 15 is flushed,
+  // and two rounds of new data on queue 5 follow with the first write-back held, so the first
+  // round joins chains with no job in flight and the second parks six. Queues 15 and 5
+  // carry no jobs reported ahead of dispatch later, whose ring order starts from reset.
   {
     bench.stop_drivers();
     Knobs directed = calm;
     directed.random_traffic = false;
     bench.run(0, directed);
-    const int long_pages = kPages >= 1024 ? std::min(4000, kPages - 200) : kPages - 24;
-    const int long_cbs = long_pages / kMaxCbPages;
-    int ncb = 66 * 384;
+    const int chain_pages = kPages >= 8192 ? 400 : (kPages >= 1024 ? 50 : 2);
+    const int cb_pages = std::min(chain_pages, kMaxCbPages);
+    const int cbs = chain_pages / cb_pages;
+    const int small = 2 * kPageLlrs;
+    // an APPEND of two pages that detaches a chain, see Operation order
+    const uint64_t bound = 2 + 6;
+    bench.set_quota(15, kProcs * chain_pages);
     std::vector<int> long_txs;
-    // one chain per process, so the flush parks 16 chains and the transport-block ends of the other
-    // queue find every parked-chain slot in use for part of the walk
-    for (int proc = 0; proc < kProcs; ++proc) {
-      int cbs = long_cbs / kProcs + (proc < long_cbs % kProcs ? 1 : 0);
-      if (cbs == 0) continue;
-      std::vector<std::vector<int>> unwritten(cbs);
-      long_txs.push_back(bench.post_tx(15, proc, 1, 384, ncb, unwritten, {}, false));
-    }
+    for (int proc = 0; proc < kProcs; ++proc)
+      long_txs.push_back(bench.post_tx(15, proc, 1, 384, cb_pages * kPageLlrs,
+                                       std::vector<std::vector<int>>(cbs), {}, false));
+    std::vector<int> old_txs;
+    for (int proc = 1; proc <= 6; ++proc) old_txs.push_back(bench.post_tx(5, proc, 0, 384, small, {{0, 1}}, {}, false));
     for (int t : long_txs) bench.wait_tx(t, 400000);
+    for (int t : old_txs) bench.wait_tx(t, 40000);
     bench.run(100, directed);
-    bench.stats.expect(long(bench.free_pages()) == kPages - long_cbs * kMaxCbPages, "long chains held", bench.cycle(),
-                       long(bench.free_pages()));
+    bench.stats.expect(bench.used(15) == kProcs * chain_pages, "flooding queue at its quota", bench.cycle(),
+                       bench.used(15));
     bench.hold_reservations(true);
-    const int others = kPages >= 1024 ? 16 : 4;
-    std::vector<int> other_txs;
-    for (int i = 0; i < others; ++i)
-      other_txs.push_back(bench.post_tx(5, i % 8, 1, 384, 2 * kPageLlrs, {{0}}, {}, true));
+    std::vector<int> rounds;
+    for (int proc = 1; proc <= 6; ++proc) rounds.push_back(bench.post_tx(5, proc, 1, 384, small, {{0, 1}}, {}, false));
+    for (int proc = 1; proc <= 6; ++proc) rounds.push_back(bench.post_tx(5, proc, 0, 384, small, {{0, 1}}, {}, false));
+    int refill = bench.post_tx(15, 0, 0, 384, cb_pages * kPageLlrs, {{0}}, {}, false);
+    bench.hold_write_back(bench.tx(rounds[0]).jobs[0]);
     bench.flush_queue(15);
-    uint64_t flushed = bench.cycle();
+    bench.run(2 * kProcs + 1, directed);
+    bench.stats.expect(long(bench.free_pages()) == kPages - 6 * 2, "flushed chains free in two cycles each",
+                       bench.cycle(), long(bench.free_pages()));
     bench.hold_reservations(false);
-    for (int t : other_txs) bench.wait_tx(t, 40000);
+    for (int t : rounds) bench.wait_reserved(bench.tx(t).jobs[0], 2000);
+    bench.wait_reserved(bench.tx(refill).jobs[0], 2000);
     uint64_t longest = 0;
-    int during = 0;
-    for (int t : other_txs) {
+    for (int t : rounds) {
       const Job& j = bench.job(bench.tx(t).jobs[0]);
       uint64_t latency = j.rsp_cycle - j.req_cycle;
       longest = std::max(longest, latency);
-      bench.stats.expect(latency <= 64, "reservation latency during a free walk", j.rsp_cycle, long(latency));
-      if (j.free_at_rsp < kPages - long_pages / 2) ++during;
+      bench.stats.expect(latency <= bound, "new-data reservation after a flood", j.rsp_cycle, long(latency),
+                         long(bound));
+      bench.stats.expect(j.act == kActAppend, "new data after a flood appends", j.rsp_cycle, t);
     }
-    int guard = 0;
-    while (long(bench.free_pages()) < kPages && guard++ < 2 * long_pages + 1000) bench.run(1, directed);
-    std::printf("harq_mgr %d pages: %d pages flushed, every page free %llu cycles later, "
-                "%d of %d reservations answered during the walk, longest %llu cycles\n",
-                kPages, long_cbs * kMaxCbPages, (unsigned long long)(bench.cycle() - flushed), during, others,
-                (unsigned long long)longest);
-    bench.stats.expect(during >= (kPages >= 1024 ? 8 : 1), "reservations answered during the walk", bench.cycle(),
-                       during);
-    bench.stats.expect(long(bench.free_pages()) == kPages, "every page free after the walk", bench.cycle(),
-                       long(bench.free_pages()));
+    bench.stats.expect(bench.job(bench.tx(refill).jobs[0]).act == kActAppend,
+                       "flushed queue appends again at its quota", bench.cycle());
+    bench.stats.expect(__builtin_popcount(bench.parked_slots()) == 6, "second round parked", bench.cycle(),
+                       __builtin_popcount(bench.parked_slots()));
+    bench.release_write_back();
+    for (int t : rounds) bench.wait_tx(t, 40000);
+    bench.wait_tx(refill, 40000);
+    bench.run(10, directed);
+    std::printf("harq_mgr %d pages: %d pages flushed and free at once, 12 new-data reservations answered in at most "
+                "%llu cycles, %llu chains parked at most\n",
+                kPages, kProcs * chain_pages, (unsigned long long)longest,
+                (unsigned long long)bench.most_parked());
+    bench.check_counts("queue count after a flood and flush");
   }
   bench.flush_all();
 
-  // The walk would start on the parked chain C1 of process 2 of queue 7 in the cycle in which new
-  // data of that process detaches its chain C2. Queue 6 is flushed first, so the walk of its
-  // chain holds C1 back, and the reservation that detaches C2 is released as that walk ends.
-  // The trials sweep the release point until the two meet.
+  // A transport block of two 10-page blocks ends with its CRC passed on queue 8, whose quota is
+  // 20 pages, and new data on another process of the queue follows at once. The chain is joined
+  // by the end itself, so both new blocks get APPEND.
   {
     Knobs directed = calm;
     directed.random_traffic = false;
     bench.run(0, directed);
-    const int x_cbs = kPages >= 1024 ? 8 : 3;
     const int ncb = 66 * 384;
-    const int small = 2 * kPageLlrs;
-    int trials = 0;
-    for (; trials < 64 && bench.walk_detach_meetings() == 0; ++trials) {
-      int x = bench.post_tx(6, 0, 1, 384, ncb, std::vector<std::vector<int>>(x_cbs, {0, 1}), {}, false);
-      int c1 = bench.post_tx(7, 2, 0, 384, small, {{0, 1}}, {}, false);
-      bench.wait_tx(x, 40000);
-      bench.wait_tx(c1, 40000);
-      bench.check_counts("queue count before the walk meets a detach");
-      bench.hold_reservations(true);
-      int c2 = bench.post_tx(7, 2, 1, 384, small, {{0, 1}}, {}, false);
-      int c3 = bench.post_tx(7, 2, 0, 384, small, {{0, 1}}, {}, true);
+    bench.set_quota(8, 20);
+    int first = bench.post_tx(8, 0, 1, 384, ncb, {{0}, {0}}, {}, true);
+    bench.wait_tx(first, 40000);
+    int next = bench.post_tx(8, 1, 1, 384, ncb, {{0}, {0}}, {}, false);
+    bench.wait_tx(next, 40000);
+    for (int id : bench.tx(next).jobs)
+      bench.stats.expect(bench.job(id).act == kActAppend, "append after a freed chain within the quota", bench.cycle(), id);
+    bench.check_counts("queue count after a freed chain");
+    bench.set_quota(8, std::min(kPages, 8191));
+  }
+  bench.flush_all();
+
+  // Every page of the 64-page pool is in a chain, and the free list is empty or holds one page,
+  // when new data on process 0 of queue 6 detaches its 20-page chain. The chain is joined before
+  // the decision, so both blocks of the new transport block get APPEND within the quota of 20.
+  if (kPages == 64) {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int ten = 66 * 384;
+    bench.set_quota(6, 20);
+    for (int list_pages = 0; list_pages <= 1; ++list_pages) {
+      std::vector<int> fill;
+      fill.push_back(bench.post_tx(6, 0, 1, 384, ten, {{0}, {0}}, {}, false));
+      for (int proc = 0; proc < 4; ++proc) fill.push_back(bench.post_tx(7, proc, 1, 384, ten, {{0}}, {}, false));
+      fill.push_back(bench.post_tx(7, 4, 1, 384, 3 * kPageLlrs, {{0}}, {}, false));
+      fill.push_back(bench.post_tx(7, 5, 1, 384, kPageLlrs, {{0}}, {}, list_pages == 1));
+      for (int t : fill) bench.wait_tx(t, 40000);
+      bench.run(20, directed);
+      bench.stats.expect(long(bench.free_pages()) == list_pages, "pool used up before the join", bench.cycle(),
+                         long(bench.free_pages()), list_pages);
+      int fresh = bench.post_tx(6, 0, 0, 384, ten, {{0}, {0}}, {}, false);
+      bench.wait_tx(fresh, 40000);
+      for (int id : bench.tx(fresh).jobs)
+        bench.stats.expect(bench.job(id).act == kActAppend, "append from a chain joined at the end of the pool",
+                           bench.cycle(), id, list_pages);
+      bench.check_counts("queue count after a join at the end of the pool");
       bench.flush_queue(6);
-      bench.hold_reservations(false);
-      bench.wait_reserved(bench.tx(c2).jobs[0], 1000);
-      bench.hold_reservations(true);
-      int guard = 0;
-      while (bench.walking() && bench.walk_left() > trials % 6 && guard++ < 2000) bench.run(1, directed);
-      bench.hold_reservations(false);
-      for (int t : {c2, c3}) bench.wait_tx(t, 40000);
-      bench.stats.expect(bench.job(bench.tx(c3).jobs[0]).act == kActAppend, "new data after a walk meeting appends",
-                         bench.cycle());
-      bench.check_counts("queue count after the walk meets a detach");
+      bench.flush_queue(7);
+      bench.run(100, directed);
+      bench.check_counts("queue count after the pool case");
     }
-    std::printf("harq_mgr %d pages: walk start met a detach of the same process after %d trials\n", kPages, trials);
-    bench.stats.expect(bench.walk_detach_meetings() > 0, "walk start meets a detach of its process", bench.cycle());
-  }
-  bench.flush_all();
-
-  // Queue 8 appends on processes 1 to 8 while its own flushed chain is walked, so quota charges
-  // and page returns of one queue fall in the same cycle, and neither may be lost. Queues 0 to 3
-  // and 9 to 14 stay clear of directed jobs here, because the prefetch part below reports their
-  // jobs in ring order from reset.
-  {
-    Knobs directed = calm;
-    directed.random_traffic = false;
-    bench.run(0, directed);
-    const int y_cbs = kPages >= 1024 ? 40 : 3;
-    const int ncb = 66 * 384;
-    int rounds = 0;
-    for (; rounds < 16 && (bench.charge_release_meetings() < 4 || rounds < 2); ++rounds) {
-      int y = bench.post_tx(8, 0, 1, 384, ncb, std::vector<std::vector<int>>(y_cbs, {0}), {}, false);
-      bench.wait_tx(y, 400000);
-      bench.hold_reservations(true);
-      std::vector<int> small;
-      for (int proc = 1; proc <= 8; ++proc)
-        small.push_back(bench.post_tx(8, proc, rounds & 1, 384, kPageLlrs, {{0}, {0}}, {}, proc % 2 == 0));
-      bench.flush_queue(8);
-      bench.hold_reservations(false);
-      for (int t : small) bench.wait_tx(t, 40000);
-      bench.check_counts("queue count after charges meet page returns");
-    }
-    std::printf("harq_mgr %d pages: %llu cycles with a charge and a page return of one queue in %d rounds\n", kPages,
-                (unsigned long long)bench.charge_release_meetings(), rounds);
-    bench.stats.expect(bench.charge_release_meetings() > 0, "charge meets a page return of its queue",
-                       bench.cycle());
-  }
-  bench.flush_all();
-
-  // Queue 15 parks one chain on each of its 16 processes, so the flush leaves at most one slot
-  // open while the walk frees them in turn. Six new-data reservations of queue 5 and a
-  // transport-block end of queue 5 then compete for each slot the walk frees. The end follows a
-  // held write-back, released earlier in each attempt, until the two meet. The 64-page build walks
-  // a chain faster than the flush parks the next, so the case runs at 1,024 and 8,192 pages.
-  if (kPages >= 1024) {
-    Knobs directed = calm;
-    directed.random_traffic = false;
-    bench.run(0, directed);
-    const int z_cbs = kPages >= 8192 ? 40 : 5;
-    const int ncb = 66 * 384;
-    const int small = 2 * kPageLlrs;
-    int attempts = 0;
-    uint64_t longest = 0;
-    for (; attempts < 10 && bench.last_slot_meetings() == 0; ++attempts) {
-      std::vector<int> zs;
-      for (int proc = 0; proc < kProcs; ++proc)
-        zs.push_back(bench.post_tx(15, proc, 1, 384, ncb, std::vector<std::vector<int>>(z_cbs, {0}), {}, false));
-      std::vector<int> firsts;
-      for (int proc = 1; proc <= 7; ++proc) firsts.push_back(bench.post_tx(5, proc, 0, 384, small, {{0, 1}}, {}, false));
-      for (int t : zs) bench.wait_tx(t, 400000);
-      for (int t : firsts) bench.wait_tx(t, 40000);
-      bench.check_counts("queue count before the last slot is contested");
-      int ends = bench.post_tx(5, 1, 0, 384, small, {{}, {0, 1}}, {}, true);
-      bench.hold_write_back(bench.tx(ends).jobs[1]);
-      bench.wait_reserved(bench.tx(ends).jobs[1], 1000);
-      bench.hold_reservations(true);
-      bench.release_write_back();
-      bench.run(150 + 25 * attempts, directed);
-      bench.flush_queue(15);
-      bench.run(60, directed);
-      std::vector<int> fresh;
-      for (int proc = 2; proc <= 7; ++proc) fresh.push_back(bench.post_tx(5, proc, 1, 384, small, {{0, 1}}, {}, false));
-      bench.hold_reservations(false);
-      bench.wait_tx(ends, 400000);
-      for (int t : fresh) {
-        bench.wait_tx(t, 400000);
-        const Job& j = bench.job(bench.tx(t).jobs[0]);
-        longest = std::max<uint64_t>(longest, j.rsp_cycle - j.req_cycle);
-        bench.stats.expect(j.act == kActAppend, "new data after the last slot appends", bench.cycle(), t);
-      }
-      bench.check_counts("queue count after the last slot is contested");
-    }
-    std::printf("harq_mgr %d pages: detaching operations met on the last open slot after %d attempts, "
-                "longest new-data reservation %llu cycles\n",
-                kPages, attempts, (unsigned long long)longest);
-    bench.stats.expect(bench.last_slot_meetings() > 0, "detaching operations meet on the last open slot",
-                       bench.cycle());
+    bench.set_quota(6, std::min(kPages, 8191));
   }
   bench.flush_all();
 
@@ -1742,6 +1729,9 @@ int main(int argc, char** argv) {
   bool enough = bench.jobs_done() > 1000 && bench.combines() > 100 && bench.appends() > 100 && bench.errors() > 5 &&
                 bench.refusals() > 10;
   bench.stats.expect(enough, "traffic covered every action", bench.cycle());
+  std::printf("harq_mgr %d pages: %llu reservations whose action depends on the order of a completion, "
+              "%llu chains parked at most\n",
+              kPages, (unsigned long long)bench.either_actions(), (unsigned long long)bench.most_parked());
   std::printf("unit-harq_mgr: %llu checks, %llu mismatches\n", (unsigned long long)bench.stats.checks,
               (unsigned long long)bench.stats.mismatches);
   top->final();

@@ -10,14 +10,4 @@ lint_off -rule SYMRSVDWORD -file "*gdr_pkg.sv"
 
 // quota counts and parked-chain state read by the testbench
 public_flat_rd -module "gdr_harq_alloc" -var "used_q"
-public_flat_rd -module "gdr_harq_alloc" -var "charge_valid_i"
-public_flat_rd -module "gdr_harq_alloc" -var "charge_queue_i"
-public_flat_rd -module "gdr_harq_alloc" -var "push_valid_i"
-public_flat_rd -module "gdr_harq_alloc" -var "push_queue_i"
-public_flat_rd -module "gdr_harq_chain" -var "detach_i"
-public_flat_rd -module "gdr_harq_chain" -var "merge_valid"
-public_flat_rd -module "gdr_harq_chain" -var "merge_slot"
-public_flat_rd -module "gdr_harq_chain" -var "free_pick_valid"
-public_flat_rd -module "gdr_harq_chain" -var "free_pick"
-public_flat_rd -module "gdr_harq_chain" -var "free_active_q"
 public_flat_rd -module "gdr_harq_chain" -var "slot_valid_q"
