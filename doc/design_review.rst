@@ -262,12 +262,14 @@ that test has run on the design as it stands and what it showed.
      - ``unit-harq_mgr`` measuring reservation latency during the free walk
        of a 4,000-page flush; top-level ``flush`` with the second queue's
        latency checked against the budget
-     - fixed in the manager: the walk runs beside every other operation and
-       takes the next-page table only in cycles no operation reads it;
-       work that would detach a chain waits while all 17 slots are in use.
-       ``unit-harq_mgr`` case passes at 64, 1,024 and 8,192 pages (every
-       reservation within 64 cycles during a 4,000-page walk, against 4,054
-       cycles before); the top-level ``flush`` latency check was not added
+     - fixed: the freeing walk is gone. The free list runs through the
+       next-page table, and a whole chain is joined to it in one cycle by
+       linking the list's tail to the chain's head (R4-2). ``unit-harq_mgr``
+       flushes 16 chains of 400 pages at 8,192 pages (50 at 1,024, 2 at 64),
+       every flushed page is free 33 cycles after the flush, and every
+       new-data reservation presented after that is answered within 8
+       cycles; the top-level ``harq_free_flush`` checks the other queue's
+       reservation latency across the flush
    * - R3-4
      - The prefetch ahead can deadlock the whole block. Queue A has two
        complete entries of 10 pages each, but its head waits for an output
@@ -468,12 +470,17 @@ review and the model is not kept in the project.
        expected for both blocks), and a new transport block of the flushed
        queue reserved 500 cycles after a 4,000-page flush (APPEND
        expected); the reference model applies the stated rule
-     - open: the RTL grants an APPEND from the count and the free pages of the
-       decision cycle, as now stated under Quotas in the HARQ chapter, and the
-       unit test accepts APPEND or NONE while pages of the queue are parked.
-       Taking the pages from the queue's own walk list changes the chain
-       unit and the allocator together and was not made; the directed case
-       was not written
+     - fixed another way: no walk is left whose progress could decide. A
+       chain with no job in flight is joined, and leaves its queue's count,
+       in the operation that detaches it, and a parked chain in the
+       completion of its last job. A new-data reservation decides its APPEND
+       two cycles after its own join. The events are listed under Quotas in
+       the HARQ chapter. ``unit-harq_mgr`` has the directed case above on
+       queue 8 (APPEND for both blocks) and a flushed queue whose quota equals
+       its flushed pages getting APPEND right after the flush; its model
+       accepts either action only for a reservation presented before the
+       completion of the last job on a parked chain of its queue has appeared
+       on ``done_*`` (0, 1 and 5 reservations at 64, 1,024 and 8,192 pages)
 
    * - R4-2
      - The stall of R3-3 returns when the 17 slots are full, which one flush
@@ -514,11 +521,16 @@ review and the model is not kept in the project.
        transport-block end in the cycle of one of them; every
        reservation answered within 64 cycles; an assertion that no work
        waits for a slot
-     - open: the stall is stated under Freeing pages in the HARQ chapter.
-       The last-slot case of ``unit-harq_mgr`` measures a new-data
-       reservation answered after 408 cycles at 8,192 pages (400-page
-       chains) and 43 cycles at 1,024; the per-queue walk lists were not
-       made and the 64-cycle case with a 1,000-page chain was not written
+     - fixed: a detached chain with no job in flight takes no slot and is
+       joined at once, and parked chains no longer merge, so every job is
+       in the set of at most one slot and a detach that parks finds one of
+       the 16 slots free. A slot is released in the cycle after the
+       completion of its last job is queued, whatever the chain's length.
+       ``unit-harq_mgr`` floods 16 processes of 400-page chains (8,192
+       pages), flushes, and sends two rounds of new data that join six
+       chains and park six; every reservation is answered within 8 cycles
+       (408 before), and in every cycle the slots in use must not exceed the
+       model's chains with a completion still to appear
 
    * - R4-3
      - The per-queue share does not give the dominant queue the pages that
@@ -658,4 +670,78 @@ review and the model is not kept in the project.
        model after each walk, and checks every count at zero after each
        final flush. It passes at 64, 1,024 and 8,192 pages (the last-slot case
        at 1,024 and 8,192 only). The count is compared after the walks by the
-       testbench, not by an RTL assertion in every cycle
+       testbench, not by an RTL assertion in every cycle. Since the walk was
+       removed (R4-2), none of the three meetings can occur, and their
+       directed cases and table rows were replaced by those of the join
+
+Fifth review
+------------
+
+A fifth review, written from the specification only, worked cases through
+the join of whole chains to the free list and added R5-1 to R5-4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 26 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+     - status
+   * - R5-1
+     - A new-data reservation both joins and allocates, which the statement
+       that joins are made only in operations that allocate nothing
+       forbids. With the 64-page pool used up, the free list empty and a
+       20-page chain of queue 3 (quota 20) with no job in flight, new data
+       on that process gets APPEND by the Quotas rule and NONE by the other
+       statement, so a whole transport block may go unstored. If the
+       allocation read the list entry in the cycle the join wrote it, the
+       read would return the old link.
+     - ambiguity
+     - State which operations join, that only the reservation also
+       allocates, and that its first read of the free list comes at least
+       one cycle after the join's write
+     - ``unit-harq_mgr`` at 64 pages with the pool used up, the list empty
+       and then holding one page, APPEND expected for both blocks
+     - fixed in the HARQ chapter; the RTL already joins in the cycle after
+       the reservation is taken, decides two cycles later and takes its
+       first page three cycles after the join. The unit case is written
+   * - R5-2
+     - The operation order serves a pending transport-block end before a
+       pending reservation, while Where requests meet said that an end and a
+       reservation of one process are served in arrival order. A
+       retransmission of block 0 waiting behind a completion and a later
+       end with ``crc_ok`` get COMBINE or APPEND depending on the reading.
+     - ambiguity
+     - Keep the priority order and state it in the row
+     - ``unit-harq_mgr`` random traffic, whose model follows the order in
+       which the end and the response appear at the ports
+     - fixed in the HARQ chapter; no directed case with the end arriving
+       while the reservation waits was written
+   * - R5-3
+     - A read error ahead of dispatch had two outcomes. The HARQ chapter
+       keeps the entry, so its job fails and its process is dropped, and
+       the interface chapter discarded an entry not yet bound, so the job
+       read the card memory again and completed ``OK``.
+     - ambiguity
+     - Choose one outcome
+     - none; ``unit-harq_mgr`` injects no read errors ahead of dispatch
+     - fixed in the interface chapter to the HARQ chapter's outcome, which
+       the RTL gives (a read error marks the buffer page and never discards
+       the entry). Not covered by a test
+   * - R5-4
+     - The stated wait of another queue's reservation behind a flush (2
+       cycles for each process) is one cycle short of the operation table
+       (2 for each process that holds a chain, then 1), leaves out pending
+       completions and flag lookups, and the directed case's 8-cycle bound
+       holds only for a reservation presented after the flush is served.
+     - ambiguity
+     - State the wait as 2 cycles for each process that holds a chain, plus
+       1, plus the completions and lookups pending, and present the first
+       reservation after the flush
+     - ``unit-harq_mgr`` flood case, first reservation 33 cycles after the
+       flush pulse
+     - fixed in both chapters and in the test
+

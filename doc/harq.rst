@@ -565,11 +565,17 @@ An APPEND writes the next-page entry of every page it links into a chain with
 the flag clear, so a page never carries a flag from an earlier chain. The
 tail of the chain that the APPEND extends keeps its flag.
 
-Joins are made only in operations that allocate nothing, so a join and an
-allocation never fall in the same cycle. The allocator still gives them an
-order. The page is taken first and the chain is joined behind the pages left.
-When the page taken was the last one on the list, the chain becomes the whole
-list and the entry of the page taken is not written.
+Chains are joined by a completion, a transport-block end, a queue flush, a
+failed access and the new-data step of a reservation. Only the reservation
+also allocates. It joins the old chain in the cycle after it is taken, decides
+its action two cycles later with the chain's pages returned, and takes its
+first page at least three cycles after the join. A join and an allocation
+therefore never fall in the same cycle, and the first read of a free-list
+entry that a join has written comes at least one cycle after the write. The
+allocator still gives a join and a page taken in one cycle an order. The page
+is taken first and the chain is joined behind the pages left. When the page
+taken was the last one on the list, the chain becomes the whole list and the
+entry of the page taken is not written.
 
 Every page handed out by the counter is, at all times, on the free list, in
 exactly one chain or in exactly one parked chain. This and the quota limit
@@ -615,8 +621,10 @@ Where requests meet
      - the old jobs keep their pages, combine and store normally, and the old chain is freed after them
    * - queue flush and a job in flight of that queue
      - the job is dropped and its pages are freed after it completes
-   * - two transport-block ends, or an end and a reservation, of one process
-     - served one at a time in arrival order, and the end frees the chain only when no job was admitted after its last block
+   * - two transport-block ends of one process
+     - served one at a time in arrival order, and an end frees the chain only when no job was admitted after its last block
+   * - transport-block end and a reservation of one process
+     - a reservation already taken is served first; when both are pending the end is served first (see Operation order), and the reservation then finds the process as the end left it
    * - flush pulse and a reservation of the same queue
      - the flush is served first, and the reservation waits while it is pending
    * - read and write of the same SRAM bank in one cycle
@@ -768,23 +776,28 @@ cycle after that completion appears.
 A directed case floods the pool. It builds a chain on each of the 16
 processes of queue 15 (400 pages each at 8,192 pages, 50 at 1,024 and 2 at
 64) with a quota of exactly those pages, and a two-page chain on each of
-processes 1 to 7 of queue 5. It flushes queue 15 and then sends two rounds of
-new-data reservations on processes 1 to 7 of queue 5. The write-back of the
+processes 1 to 6 of queue 5. It flushes queue 15, and every page of the
+flushed chains must be free 33 cycles later. It then presents two rounds of
+new-data reservations on processes 1 to 6 of queue 5, the first once those
+33 cycles have passed. The write-back of the
 first job is held, so the first round detaches chains with no job in flight
-and the second round parks seven chains. Every reservation must be answered
+and the second round parks six chains. Every reservation must be answered
 within P + 6 cycles of being presented (8 cycles here), and a new transport
 block of queue 15 must get APPEND right after the flush. Once the write-back
 is released every slot must be free, and the counts and the free pages must
-match the model. A second directed case gives queue 3 a quota of 20 pages,
+match the model. A second directed case gives queue 8 a quota of 20 pages,
 ends a transport block of two 10-page blocks on process 0 with ``crc_ok``,
 and reserves a transport block of two 10-page blocks with new data on
 process 1 at once, and both blocks must get APPEND. A third case detaches a
 chain while the chain before it on the same process is still parked, and the
 four-page block allocated after both chains are free must get four distinct
-pages. After each case the counts of the queues must equal the pages of the
+pages. At 64 pages a fourth case puts every page of the pool in a chain, 20
+of them on process 0 of queue 6 with a quota of 20, and sends new data on that
+process with the free list empty and then holding one page. Both blocks of
+the new transport block must get APPEND. After each case the counts of the queues must equal the pages of the
 model's chains, the free pages must equal the rest of the pool, and no
 written page may belong to two chains. The assertions ``pop_of_free_page``
-and ``join_of_held_chain`` of ``gdr_harq_mgr`` follow every chain in a copy
+and ``join_of_held_chain`` of ``gdr_harq_chain`` follow every chain in a copy
 of the next-page table in simulation and check that no page is handed out
 while held and that a joined chain has exactly its page count of held pages
 and ends at its tail.

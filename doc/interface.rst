@@ -823,11 +823,11 @@ must accept either order.
      - the prefetched data is discarded and its buffer pages are freed after
        its reads return; no HARQ page is freed twice or leaked
    * - an error response on a HARQ read ahead of dispatch (look-aside build)
-     - if the prefetch is already bound to its dispatched job, the job
+     - the prefetch is kept; when its job is dispatched with it, the job
        completes with ``ERR_HARQ_BUS`` and its process is dropped, as for an
-       error on a read at dispatch. Otherwise the prefetch is discarded, the
-       error is not reported, and the job reads the card memory again at
-       dispatch
+       error on a read at dispatch. A prefetch discarded for another reason
+       before its job is reserved reports nothing, and the job reads the card
+       memory again at dispatch
    * - a new-data flush of a process and an in-flight job of it
      - the pages are freed only after the in-flight job's writes are
        acknowledged, in the cycle after its completion is queued, whatever
@@ -841,7 +841,9 @@ must accept either order.
        completion appears on the completion interface may see them or not
    * - a queue flush of long HARQ chains and the dispatches of other queues
      - every chain is freed in one cycle; a reservation of another queue
-       waits at most 2 cycles for each process of the flush
+       waits at most 2 cycles for each process of the flush that holds a
+       chain, plus 1, plus the job completions and flag lookups pending, and
+       never for the length of a chain
    * - a transport-block CRC pass and a later admitted job of the process
      - the pages are not freed
    * - an input beat for a slot whose job has completed

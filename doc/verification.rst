@@ -1214,14 +1214,17 @@ fails.
      - ``gdr_harq_alloc``, 4 pages, queues 0 and 15, quotas 0 to 15, page
        count register 0 to 15
      - page ownership: no page is handed out while a chain holds it, pages
-       come from the usable range, the free count equals the usable pages
-       less those taken, ``check_ok_o`` one cycle after a request matches
-       the quota and pool rule for that request and the counts of its
-       cycle, no queue holds more than its quota, reserved pages are always
-       free
+       come from the usable range in the order of a reference free list
+       (chains joined whole behind the pages left), the free count and the
+       list length match, the free list and the chains never share a page
+       after a join, a join writes only the link of the list's tail, a pop
+       reads only the link of its head, ``check_ok_o`` one cycle after a
+       request matches the quota and pool rule for that request and the
+       counts of its cycle, no queue holds more than its quota, reserved
+       pages are always free
      - bounded, 12 cycles
-     - no failure up to 12 cycles, 11 s; a run to 20 cycles passed 16
-       cycles in 6 minutes and was stopped
+     - no failure up to 12 cycles, 96 s (30 s of process time) on a loaded
+       machine
    * - ``pool_alloc``
      - ``gdr_pool_alloc``, 4 pages, prefetch of 2, two chains
      - page ownership as above, free count, next-page lookups return the
@@ -1240,8 +1243,11 @@ fails.
 
 The environments keep these rules of the surrounding units. The HARQ
 allocator gets one reservation at a time whose pages are popped before the
-next, as the process table issues them, and a page is returned only by the
-queue that holds it. Because the allocator registers its quota check, a
+next, as the process table issues them. The wrapper links the pages of each of
+two chains in a next-page table of its own and joins a chain whole, in any
+cycle but one with a charge and never while a page of it is still to come. The
+table returns read data only in the cycle after the read and a free value
+otherwise, as other readers share the port. Because the allocator registers its quota check, a
 reservation is charged only when its request was presented unchanged in the
 cycle before and no page moved and nothing was charged in that cycle, as the
 process table holds a request until its decision. Quotas and the page count are fixed after reset. The
