@@ -30,13 +30,17 @@ module gdr_equiv_chain
     input logic [ HARQ_PAGE_W-1:0]                  pop_page_i,
     input logic                                     detach_i,
     input logic [     QUEUE_W-1:0]                  detach_queue_i,
-    input logic [      PROC_W-1:0]                  detach_proc_i,
     input logic [ HARQ_PAGE_W-1:0]                  detach_head_i,
     input logic [ HARQ_PAGE_W-1:0]                  detach_tail_i,
     input logic [     COUNT_W-1:0]                  detach_count_i,
     input logic [     NUM_CTX-1:0]                  detach_mask_i,
     input logic                                     release_valid_i,
-    input logic [       CTX_W-1:0]                  release_ctx_i
+    input logic [       CTX_W-1:0]                  release_ctx_i,
+    input logic                                     link_rd_en_i,
+    input logic [ HARQ_PAGE_W-1:0]                  link_rd_page_i,
+    input logic                                     link_wr_en_i,
+    input logic [ HARQ_PAGE_W-1:0]                  link_wr_page_i,
+    input logic [ HARQ_PAGE_W-1:0]                  link_wr_next_i
 );
 
   typedef struct packed {
@@ -48,10 +52,12 @@ module gdr_equiv_chain
     logic [MAX_CB_PAGES-1:0] mask;
     logic [HARQ_PAGE_W-1:0]  first_page;
     logic [HARQ_PAGE_W-1:0]  last_page;
-    logic                    slot_open;
-    logic                    push_valid;
-    logic [HARQ_PAGE_W-1:0]  push_page;
-    logic [QUEUE_W-1:0]      push_queue;
+    logic                    join_valid;
+    logic [QUEUE_W-1:0]      join_queue;
+    logic [HARQ_PAGE_W-1:0]  join_head;
+    logic [HARQ_PAGE_W-1:0]  join_tail;
+    logic [COUNT_W-1:0]      join_count;
+    logic [HARQ_PAGE_W-1:0]  link_rd_next;
     logic [COUNT_W-1:0]      pending_pages;
   } chain_out_t;
 
@@ -105,17 +111,23 @@ module gdr_equiv_chain
       .last_page_o    (gold.last_page),
       .detach_i       (detach_i),
       .detach_queue_i (detach_queue_i),
-      .detach_proc_i  (detach_proc_i),
       .detach_head_i  (detach_head_i),
       .detach_tail_i  (detach_tail_i),
       .detach_count_i (detach_count_i),
       .detach_mask_i  (detach_mask_i),
       .release_valid_i(release_valid_i),
       .release_ctx_i  (release_ctx_i),
-      .slot_open_o    (gold.slot_open),
-      .push_valid_o   (gold.push_valid),
-      .push_page_o    (gold.push_page),
-      .push_queue_o   (gold.push_queue),
+      .join_valid_o   (gold.join_valid),
+      .join_queue_o   (gold.join_queue),
+      .join_head_o    (gold.join_head),
+      .join_tail_o    (gold.join_tail),
+      .join_count_o   (gold.join_count),
+      .link_rd_en_i   (link_rd_en_i),
+      .link_rd_page_i (link_rd_page_i),
+      .link_rd_next_o (gold.link_rd_next),
+      .link_wr_en_i   (link_wr_en_i),
+      .link_wr_page_i (link_wr_page_i),
+      .link_wr_next_i (link_wr_next_i),
       .pending_pages_o(gold.pending_pages)
   );
 
@@ -150,17 +162,23 @@ module gdr_equiv_chain
       .last_page_o    (gate.last_page),
       .detach_i       (detach_i),
       .detach_queue_i (detach_queue_i),
-      .detach_proc_i  (detach_proc_i),
       .detach_head_i  (detach_head_i),
       .detach_tail_i  (detach_tail_i),
       .detach_count_i (detach_count_i),
       .detach_mask_i  (detach_mask_i),
       .release_valid_i(release_valid_i),
       .release_ctx_i  (release_ctx_i),
-      .slot_open_o    (gate.slot_open),
-      .push_valid_o   (gate.push_valid),
-      .push_page_o    (gate.push_page),
-      .push_queue_o   (gate.push_queue),
+      .join_valid_o   (gate.join_valid),
+      .join_queue_o   (gate.join_queue),
+      .join_head_o    (gate.join_head),
+      .join_tail_o    (gate.join_tail),
+      .join_count_o   (gate.join_count),
+      .link_rd_en_i   (link_rd_en_i),
+      .link_rd_page_i (link_rd_page_i),
+      .link_rd_next_o (gate.link_rd_next),
+      .link_wr_en_i   (link_wr_en_i),
+      .link_wr_page_i (link_wr_page_i),
+      .link_wr_next_i (link_wr_next_i),
       .pending_pages_o(gate.pending_pages)
   );
 
@@ -179,13 +197,11 @@ module gdr_equiv_chain
       assume (u_gold.ptr_q == u_gate.ptr_q);
       assume (u_gold.tail_q == u_gate.tail_q);
       assume (u_gold.first_q == u_gate.first_q);
-      assume (u_gold.free_ptr_q == u_gate.free_ptr_q);
-      assume (u_gold.merge_tail_q == u_gate.merge_tail_q);
-      assume (u_gold.merge_next_q == u_gate.merge_next_q);
-      for (int slot = 0; slot <= NUM_CTX; slot++) begin
+      assume (u_gold.tail_written_q == u_gate.tail_written_q);
+      for (int slot = 0; slot < NUM_CTX; slot++) begin
         assume (u_gold.slot_queue_q[slot] == u_gate.slot_queue_q[slot]);
-        assume (u_gold.slot_proc_q[slot] == u_gate.slot_proc_q[slot]);
         assume (u_gold.slot_head_q[slot] == u_gate.slot_head_q[slot]);
+        assume (u_gold.slot_tail_q[slot] == u_gate.slot_tail_q[slot]);
         assume (u_gold.slot_count_q[slot] == u_gate.slot_count_q[slot]);
         assume (u_gold.slot_mask_q[slot] == u_gate.slot_mask_q[slot]);
       end
@@ -214,19 +230,11 @@ module gdr_equiv_chain
     assert (u_gold.first_q == u_gate.first_q);
     assert (u_gold.slot_valid_q == u_gate.slot_valid_q);
     assert (u_gold.pending_pages_q == u_gate.pending_pages_q);
-    assert (u_gold.free_active_q == u_gate.free_active_q);
-    assert (u_gold.free_slot_q == u_gate.free_slot_q);
-    assert (u_gold.free_ptr_q == u_gate.free_ptr_q);
-    assert (u_gold.free_from_ram_q == u_gate.free_from_ram_q);
-    assert (u_gold.free_count_q == u_gate.free_count_q);
-    assert (u_gold.free_queue_q == u_gate.free_queue_q);
-    assert (u_gold.merge_write_q == u_gate.merge_write_q);
-    assert (u_gold.merge_tail_q == u_gate.merge_tail_q);
-    assert (u_gold.merge_next_q == u_gate.merge_next_q);
-    for (int slot = 0; slot <= NUM_CTX; slot++) begin
+    assert (u_gold.tail_written_q == u_gate.tail_written_q);
+    for (int slot = 0; slot < NUM_CTX; slot++) begin
       assert (u_gold.slot_queue_q[slot] == u_gate.slot_queue_q[slot]);
-      assert (u_gold.slot_proc_q[slot] == u_gate.slot_proc_q[slot]);
       assert (u_gold.slot_head_q[slot] == u_gate.slot_head_q[slot]);
+      assert (u_gold.slot_tail_q[slot] == u_gate.slot_tail_q[slot]);
       assert (u_gold.slot_count_q[slot] == u_gate.slot_count_q[slot]);
       assert (u_gold.slot_mask_q[slot] == u_gate.slot_mask_q[slot]);
     end
