@@ -118,12 +118,19 @@ module gdr_harq_chain
   logic [NUM_CTX-1:0] slot_mask_q[SLOTS], slot_mask_d[SLOTS];
   logic [COUNT_W-1:0] pending_pages_q, pending_pages_d;
 
+  logic [SLOTS-1:0] done_q;
   logic done_valid;
-  logic [PARK_W-1:0] done_slot;
   logic open_valid;
   logic [PARK_W-1:0] open_slot;
   logic join_now;
   logic park;
+
+  // chain detached with no job in flight, joined in the next cycle
+  logic now_q;
+  logic [QUEUE_W-1:0] now_queue_q;
+  logic [HARQ_PAGE_W-1:0] now_head_q;
+  logic [HARQ_PAGE_W-1:0] now_tail_q;
+  logic [COUNT_W-1:0] now_count_q;
 
   logic rd_en;
   logic [HARQ_PAGE_W-1:0] rd_addr;
@@ -339,7 +346,7 @@ module gdr_harq_chain
   end
 
   // The allocator reads and writes free-list links only in cycles in which no command uses
-  // that port of the table (pops in CH_ALLOC, joins in CH_IDLE).
+  // that port of the table (pops while allocating, joins in CH_IDLE).
   always_comb begin
     ram_rd_en   = rd_en || link_rd_en_i;
     ram_rd_addr = link_rd_en_i ? link_rd_page_i : rd_addr;
@@ -350,17 +357,11 @@ module gdr_harq_chain
 
   assign link_rd_next_o = ram_rd_data.next;
 
-  // slot whose last job has completed, and the lowest open slot
+  // lowest open slot
   always_comb begin
-    done_valid = 1'b0;
-    done_slot  = '0;
     open_valid = 1'b0;
     open_slot  = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (slot_valid_q[slot] && (slot_mask_q[slot] == '0)) begin
-        done_valid = 1'b1;
-        done_slot  = PARK_W'(slot);
-      end
       if (!slot_valid_q[slot]) begin
         open_valid = 1'b1;
         open_slot  = PARK_W'(slot);
@@ -368,21 +369,32 @@ module gdr_harq_chain
     end
   end
 
-  // a chain with no job in flight is joined at its detach, any other once its jobs are done
+  // A chain with no job in flight is joined in the cycle after its detach, any other in the
+  // cycle after the completion of its last job. Both are registered to keep the quota counts
+  // off the job match and the slot search.
   assign join_now = detach_i && (detach_mask_i == '0);
   assign park = detach_i && (detach_mask_i != '0);
+  assign done_valid = (done_q != '0);
 
   always_comb begin
-    join_valid_o = join_now || done_valid;
-    join_queue_o = slot_queue_q[done_slot];
-    join_head_o  = slot_head_q[done_slot];
-    join_tail_o  = slot_tail_q[done_slot];
-    join_count_o = slot_count_q[done_slot];
-    if (join_now) begin
-      join_queue_o = detach_queue_i;
-      join_head_o  = detach_head_i;
-      join_tail_o  = detach_tail_i;
-      join_count_o = detach_count_i;
+    join_valid_o = now_q || done_valid;
+    join_queue_o = now_queue_q;
+    join_head_o  = now_head_q;
+    join_tail_o  = now_tail_q;
+    join_count_o = now_count_q;
+    if (!now_q) begin
+      join_queue_o = '0;
+      join_head_o  = '0;
+      join_tail_o  = '0;
+      join_count_o = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (done_q[slot]) begin
+          join_queue_o = join_queue_o | slot_queue_q[slot];
+          join_head_o  = join_head_o | slot_head_q[slot];
+          join_tail_o  = join_tail_o | slot_tail_q[slot];
+          join_count_o = join_count_o | slot_count_q[slot];
+        end
+      end
     end
   end
 
@@ -395,12 +407,9 @@ module gdr_harq_chain
     slot_tail_d = slot_tail_q;
     slot_count_d = slot_count_q;
     slot_mask_d = slot_mask_q;
-    pending_pages_d = pending_pages_q;
-
-    if (done_valid) begin
-      slot_valid_d[done_slot] = 1'b0;
-      pending_pages_d = pending_pages_d - slot_count_q[done_slot];
-    end
+    pending_pages_d = pending_pages_q + (detach_i ? detach_count_i : '0)
+                    - (join_valid_o ? join_count_o : '0);
+    slot_valid_d = slot_valid_q & ~done_q;
 
     if (release_valid_i) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -410,23 +419,28 @@ module gdr_harq_chain
 
     // park the chain until the jobs that use it are done
     if (park) begin
-      pending_pages_d = pending_pages_d + detach_count_i;
       slot_valid_d[open_slot] = 1'b1;
       slot_queue_d[open_slot] = detach_queue_i;
-      slot_head_d[open_slot] = detach_head_i;
-      slot_tail_d[open_slot] = detach_tail_i;
+      slot_head_d[open_slot]  = detach_head_i;
+      slot_tail_d[open_slot]  = detach_tail_i;
       slot_count_d[open_slot] = detach_count_i;
-      slot_mask_d[open_slot] = detach_mask_i;
+      slot_mask_d[open_slot]  = detach_mask_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
+      done_q <= '0;
       pending_pages_q <= '0;
+      now_q <= 1'b0;
     end else begin
       slot_valid_q <= slot_valid_d;
       pending_pages_q <= pending_pages_d;
+      now_q <= join_now;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        done_q[slot] <= slot_valid_d[slot] && (slot_mask_d[slot] == '0);
+      end
     end
   end
 
@@ -437,6 +451,12 @@ module gdr_harq_chain
     slot_tail_q  <= slot_tail_d;
     slot_count_q <= slot_count_d;
     slot_mask_q  <= slot_mask_d;
+    if (detach_i) begin
+      now_queue_q <= detach_queue_i;
+      now_head_q  <= detach_head_i;
+      now_tail_q  <= detach_tail_i;
+      now_count_q <= detach_count_i;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -491,7 +511,8 @@ module gdr_harq_chain
 
   `GDR_ASSERT(slot_available, park |-> open_valid)
   `GDR_ASSERT(detach_not_empty, detach_i |-> (detach_count_i != '0))
-  `GDR_ASSERT(one_join, !(join_now && done_valid))
+  `GDR_ASSERT(one_join, !(now_q && done_valid))
+  `GDR_ASSERT(one_done, $onehot0(done_q))
   `GDR_ASSERT(join_when_idle, join_valid_o |-> (state_q == CH_IDLE))
   `GDR_ASSERT(one_reader, !(rd_en && link_rd_en_i))
   `GDR_ASSERT(one_writer, !(wr_en && link_wr_en_i))

@@ -128,10 +128,12 @@ module gdr_harq_proc
     ST_FIN_SET,
     ST_FIN_DONE,
     ST_FIN_JOIN,
+    ST_JOIN,
     ST_LOOKUP,
     ST_TB_DECIDE,
     ST_FLUSH_DETACH,
     ST_RES_DECIDE,
+    ST_RES_JOIN,
     ST_RES_WAIT,
     ST_RES_WALK,
     ST_RES_PREP,
@@ -214,9 +216,9 @@ module gdr_harq_proc
   assign match_proc_o = op_proc_q;
   assign check_queue_o = req_i.jid.queue;
   assign check_pages_o = req_i.cb_pages;
-  assign res_busy_o = !peek_q && (state_q inside {ST_RES_DECIDE, ST_RES_WAIT, ST_RES_WALK,
-                                                   ST_RES_PREP, ST_RES_DIVIDE, ST_RES_ALLOC,
-                                                   ST_RES_DONE});
+  assign res_busy_o = !peek_q && (state_q inside {ST_RES_DECIDE, ST_RES_JOIN, ST_RES_WAIT,
+                                                   ST_RES_WALK, ST_RES_PREP, ST_RES_DIVIDE,
+                                                   ST_RES_ALLOC, ST_RES_DONE});
   assign res_queue_o = op_queue_q;
   assign chain_pages_o = chain_pages_q;
 
@@ -465,6 +467,11 @@ module gdr_harq_proc
         state_d = ST_IDLE;
       end
 
+      // the chain detached in the cycle before is joined now, ahead of the next operation
+      ST_JOIN: begin
+        state_d = ST_IDLE;
+      end
+
       ST_LOOKUP: begin
         if (chain_done) begin
           lookup_done_o = 1'b1;
@@ -476,12 +483,13 @@ module gdr_harq_proc
       // free on a crc pass unless a later job was admitted
       ST_TB_DECIDE: begin
         tb_ready_o = 1'b1;
+        state_d = ST_IDLE;
         if (proc_rd_data.last_jid == tb_i.jid) begin
           detach = 1'b1;
           mark_valid_o = 1'b1;
           live_d[op_entry] = 1'b0;
+          state_d = ST_JOIN;
         end
-        state_d = ST_IDLE;
       end
 
       ST_FLUSH_DETACH: begin
@@ -489,7 +497,7 @@ module gdr_harq_proc
         mark_valid_o = 1'b1;
         mark_drop_o = 1'b1;
         live_d[op_entry] = 1'b0;
-        state_d = ST_IDLE;
+        state_d = ST_JOIN;
       end
 
       ST_RES_DECIDE: begin
@@ -508,14 +516,14 @@ module gdr_harq_proc
         cols_d = '0;
         mask_d = '0;
 
-        // New data flushes the process. The decision is taken again two cycles later, when the
-        // registered quota check has seen the pages of a chain joined here.
+        // New data flushes the process. The chain is joined in the next cycle, and the decision is
+        // taken again once the registered quota check has seen its pages.
         if (res_detach) begin
           detach = 1'b1;
           mark_valid_o = 1'b1;
           live_d[op_entry] = 1'b0;
           res_live_d = 1'b0;
-          state_d = ST_RES_WAIT;
+          state_d = ST_RES_JOIN;
         end else if (!req_i.harq_en) begin
           state_d = ST_RES_DONE;
         end else if (stored_now != '0 && ((proc_rd_data.bg != req_i.bg)
@@ -535,6 +543,10 @@ module gdr_harq_proc
         end else begin
           state_d = ST_RES_DONE;
         end
+      end
+
+      ST_RES_JOIN: begin
+        state_d = ST_RES_WAIT;
       end
 
       ST_RES_WAIT: begin
