@@ -266,8 +266,8 @@ that test has run on the design as it stands and what it showed.
        next-page table, and a whole chain is joined to it in one cycle by
        linking the list's tail to the chain's head (R4-2). ``unit-harq_mgr``
        flushes 16 chains of 400 pages at 8,192 pages (50 at 1,024, 2 at 64),
-       every flushed page is free 33 cycles after the flush, and every
-       new-data reservation presented after that is answered within 8
+       every flushed page is free 49 cycles after the flush, and every
+       new-data reservation presented after that is answered within 9
        cycles; the top-level ``harq_free_flush`` checks the other queue's
        reservation latency across the flush
    * - R3-4
@@ -480,7 +480,7 @@ review and the model is not kept in the project.
        its flushed pages getting APPEND right after the flush; its model
        accepts either action only for a reservation presented before the
        completion of the last job on a parked chain of its queue has appeared
-       on ``done_*`` (0, 1 and 5 reservations at 64, 1,024 and 8,192 pages)
+       on ``done_*`` (0, 1 and 3 reservations at 64, 1,024 and 8,192 pages)
 
    * - R4-2
      - The stall of R3-3 returns when the 17 slots are full, which one flush
@@ -528,7 +528,7 @@ review and the model is not kept in the project.
        completion of its last job is queued, whatever the chain's length.
        ``unit-harq_mgr`` floods 16 processes of 400-page chains (8,192
        pages), flushes, and sends two rounds of new data that join six
-       chains and park six; every reservation is answered within 8 cycles
+       chains and park six; every reservation is answered within 9 cycles
        (408 before), and in every cycle the slots in use must not exceed the
        model's chains with a completion still to appear
 
@@ -705,9 +705,9 @@ the join of whole chains to the free list and added R5-1 to R5-4.
        one cycle after the join's write
      - ``unit-harq_mgr`` at 64 pages with the pool used up, the list empty
        and then holding one page, APPEND expected for both blocks
-     - fixed in the HARQ chapter; the RTL already joins in the cycle after
-       the reservation is taken, decides two cycles later and takes its
-       first page three cycles after the join. The unit case is written
+     - fixed in the HARQ chapter; the RTL joins two cycles after the
+       reservation is taken, decides two cycles after the join and takes
+       its first page three cycles after the join. The unit case is written
    * - R5-2
      - The operation order serves a pending transport-block end before a
        pending reservation, while Where requests meet said that an end and a
@@ -737,11 +737,13 @@ the join of whole chains to the free list and added R5-1 to R5-4.
        (2 for each process that holds a chain, then 1), leaves out pending
        completions and flag lookups, and the directed case's 8-cycle bound
        holds only for a reservation presented after the flush is served.
+       (The join was later registered for timing, which makes these 3
+       cycles per process and 9 cycles.)
      - ambiguity
-     - State the wait as 2 cycles for each process that holds a chain, plus
-       1, plus the completions and lookups pending, and present the first
-       reservation after the flush
-     - ``unit-harq_mgr`` flood case, first reservation 33 cycles after the
+     - State the wait per process that holds a chain, plus 1, plus the
+       completions and lookups pending, and present the first reservation
+       after the flush
+     - ``unit-harq_mgr`` flood case, first reservation 49 cycles after the
        flush pulse
      - fixed in both chapters and in the test
 

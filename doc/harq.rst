@@ -194,9 +194,9 @@ taken, where P is cb_pages of the job.
    * - lookup of written flags
      - P + 2
    * - transport-block end
-     - 2
+     - 3 when it frees the chain, 1 or 2 otherwise
    * - queue flush
-     - 2 for every process that holds a chain, then 1
+     - 3 for every process that holds a chain, then 1
    * - reservation with act NONE, with ``geom_error`` or without ``harq_en``
      - 3
    * - reservation with act APPEND
@@ -205,11 +205,11 @@ taken, where P is cb_pages of the job.
      - P + 6 plus the pages skipped by the chain walk, and up to 13 more for
        the stored-column division
    * - new-data flush by a reservation
-     - adds 2 to the reservation
+     - adds 3 to the reservation
 
 ``rsp_valid_o`` pulses in the last cycle of a reservation, so a reservation
 that is taken in the cycle it is presented is answered P + 4 cycles later
-when it appends (P + 6 when it also detaches a chain). A reservation waits
+when it appends (P + 7 when it also detaches a chain). A reservation waits
 only for the operations taken before it, and no operation waits for pages, a
 parked-chain slot or the release of a chain.
 
@@ -544,7 +544,8 @@ list in exactly these cases: a new-data flush, a transport-block end with
 ``crc_ok``, a queue flush, and a failed access.
 
 A detached chain on which no job is in flight is joined in the operation that
-detaches it. A chain with jobs in flight is parked in one of 16 slots until
+detaches it, in the cycle after the detach, and the operation ends with the
+join. A chain with jobs in flight is parked in one of 16 slots until
 they have completed, because those jobs may still read or write its pages. A
 slot holds the chain's queue, head, tail and page count and the set of jobs
 reserved on the chain before the detach. The set only loses jobs, and a job
@@ -567,9 +568,10 @@ tail of the chain that the APPEND extends keeps its flag.
 
 Chains are joined by a completion, a transport-block end, a queue flush, a
 failed access and the new-data step of a reservation. Only the reservation
-also allocates. It joins the old chain in the cycle after it is taken, decides
-its action two cycles later with the chain's pages returned, and takes its
-first page at least three cycles after the join. A join and an allocation
+also allocates. It detaches the old chain in the cycle after it is taken and
+joins it in the next, decides its action two cycles after the join with the
+chain's pages returned, and takes its first page at least three cycles after
+the join. A join and an allocation
 therefore never fall in the same cycle, and the first read of a free-list
 entry that a join has written comes at least one cycle after the write. The
 allocator still gives a join and a page taken in one cycle an order. The page
@@ -777,12 +779,12 @@ A directed case floods the pool. It builds a chain on each of the 16
 processes of queue 15 (400 pages each at 8,192 pages, 50 at 1,024 and 2 at
 64) with a quota of exactly those pages, and a two-page chain on each of
 processes 1 to 6 of queue 5. It flushes queue 15, and every page of the
-flushed chains must be free 33 cycles later. It then presents two rounds of
+flushed chains must be free 49 cycles later. It then presents two rounds of
 new-data reservations on processes 1 to 6 of queue 5, the first once those
-33 cycles have passed. The write-back of the
+49 cycles have passed. The write-back of the
 first job is held, so the first round detaches chains with no job in flight
 and the second round parks six chains. Every reservation must be answered
-within P + 6 cycles of being presented (8 cycles here), and a new transport
+within P + 7 cycles of being presented (9 cycles here), and a new transport
 block of queue 15 must get APPEND right after the flush. Once the write-back
 is released every slot must be free, and the counts and the free pages must
 match the model. A second directed case gives queue 8 a quota of 20 pages,

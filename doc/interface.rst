@@ -841,7 +841,7 @@ must accept either order.
        completion appears on the completion interface may see them or not
    * - a queue flush of long HARQ chains and the dispatches of other queues
      - every chain is freed in one cycle; a reservation of another queue
-       waits at most 2 cycles for each process of the flush that holds a
+       waits at most 3 cycles for each process of the flush that holds a
        chain, plus 1, plus the job completions and flag lookups pending, and
        never for the length of a chain
    * - a transport-block CRC pass and a later admitted job of the process

@@ -198,6 +198,10 @@ module gdr_equiv_chain
       assume (u_gold.tail_q == u_gate.tail_q);
       assume (u_gold.first_q == u_gate.first_q);
       assume (u_gold.tail_written_q == u_gate.tail_written_q);
+      assume (u_gold.now_queue_q == u_gate.now_queue_q);
+      assume (u_gold.now_head_q == u_gate.now_head_q);
+      assume (u_gold.now_tail_q == u_gate.now_tail_q);
+      assume (u_gold.now_count_q == u_gate.now_count_q);
       for (int slot = 0; slot < NUM_CTX; slot++) begin
         assume (u_gold.slot_queue_q[slot] == u_gate.slot_queue_q[slot]);
         assume (u_gold.slot_head_q[slot] == u_gate.slot_head_q[slot]);
@@ -231,6 +235,12 @@ module gdr_equiv_chain
     assert (u_gold.slot_valid_q == u_gate.slot_valid_q);
     assert (u_gold.pending_pages_q == u_gate.pending_pages_q);
     assert (u_gold.tail_written_q == u_gate.tail_written_q);
+    assert (u_gold.done_q == u_gate.done_q);
+    assert (u_gold.now_q == u_gate.now_q);
+    assert (u_gold.now_queue_q == u_gate.now_queue_q);
+    assert (u_gold.now_head_q == u_gate.now_head_q);
+    assert (u_gold.now_tail_q == u_gate.now_tail_q);
+    assert (u_gold.now_count_q == u_gate.now_count_q);
     for (int slot = 0; slot < NUM_CTX; slot++) begin
       assert (u_gold.slot_queue_q[slot] == u_gate.slot_queue_q[slot]);
       assert (u_gold.slot_head_q[slot] == u_gate.slot_head_q[slot]);

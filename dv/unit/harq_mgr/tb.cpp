@@ -1252,7 +1252,14 @@ class Bench {
     settle_lag(j.id);
     if (j.error) {
       Proc& p = procs_[j.queue][j.proc];
-      if (p.live && p.chain == j.chain) release_chain(j.queue, j.proc, users_of(j.queue, j.proc));
+      // every job still in flight on the failed job's chain is dropped, older ones included
+      bool stale = !(p.live && p.chain == j.chain);
+      for (const auto& [jid, other] : live_jid_) {
+        Job& b = jobs_[other];
+        if (b.queue != j.queue || b.proc != j.proc) continue;
+        if (!(p.live && p.chain == b.chain) == stale) b.drop_expected = true;
+      }
+      if (!stale) release_chain(j.queue, j.proc, users_of(j.queue, j.proc));
     }
   }
 
@@ -1409,7 +1416,7 @@ int main(int argc, char** argv) {
     const int cbs = chain_pages / cb_pages;
     const int small = 2 * kPageLlrs;
     // an APPEND of two pages that detaches a chain, see Operation order
-    const uint64_t bound = 2 + 6;
+    const uint64_t bound = 2 + 7;
     bench.set_quota(15, kProcs * chain_pages);
     std::vector<int> long_txs;
     for (int proc = 0; proc < kProcs; ++proc)
@@ -1429,8 +1436,8 @@ int main(int argc, char** argv) {
     int refill = bench.post_tx(15, 0, 0, 384, cb_pages * kPageLlrs, {{0}}, {}, false);
     bench.hold_write_back(bench.tx(rounds[0]).jobs[0]);
     bench.flush_queue(15);
-    bench.run(2 * kProcs + 1, directed);
-    bench.stats.expect(long(bench.free_pages()) == kPages - 6 * 2, "flushed chains free in two cycles each",
+    bench.run(3 * kProcs + 1, directed);
+    bench.stats.expect(long(bench.free_pages()) == kPages - 6 * 2, "flushed chains free in three cycles each",
                        bench.cycle(), long(bench.free_pages()));
     bench.hold_reservations(false);
     for (int t : rounds) bench.wait_reserved(bench.tx(t).jobs[0], 2000);
