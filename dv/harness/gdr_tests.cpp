@@ -1544,6 +1544,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : sched_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : harq_free_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

@@ -60,6 +60,8 @@ void add_cover_tests(std::vector<TestCase>& tests);
 std::vector<TestCase> spec_tests();
 // tests of the dispatch order, estimate scale and placement margin, in gdr_tests_sched.cpp
 std::vector<TestCase> sched_tests();
+// flush of long HARQ chains beside another queue, in gdr_tests_harq_free.cpp
+std::vector<TestCase> harq_free_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -6,7 +6,7 @@ HARNESS_RUN_ARGS := +verilator+rand+reset+2
 
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
   gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_tests_cover.cpp gdr_traffic.cpp \
-  gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp gdr_tests_sched.cpp)
+  gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp gdr_tests_sched.cpp gdr_tests_harq_free.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
@@ -80,6 +80,8 @@ HARNESS_COMMON_TESTS += spec_registers spec_error_status spec_irq_rules spec_flu
 HARNESS_IN_TESTS += spec_in_window_read
 # dispatch order and placement with backlogged queues
 HARNESS_COMMON_TESTS += sched_short_long sched_scale_swing
+# freeing of HARQ chains beside another queue's dispatches
+HARNESS_COMMON_TESTS += harq_free_flush
 
 $(foreach v,la in,$(foreach t,$(HARNESS_COMMON_TESTS),$(eval $(call HARNESS_TOP_TEST,$(v),$(t),$(t),$(HARNESS_SEED),))))
 $(foreach t,$(HARNESS_LA_TESTS),$(eval $(call HARNESS_TOP_TEST,la,$(t),$(t),$(HARNESS_SEED),)))
