@@ -268,8 +268,10 @@ that test has run on the design as it stands and what it showed.
        flushes 16 chains of 400 pages at 8,192 pages (50 at 1,024, 2 at 64),
        every flushed page is free 49 cycles after the flush, and every
        new-data reservation presented after that is answered within 9
-       cycles; the top-level ``harq_free_flush`` checks the other queue's
-       reservation latency across the flush
+       cycles. The top-level ``harq_free_flush`` flushes 320 pages of
+       queue 0 while queue 1 dispatches new data, and every queue-1
+       reservation from the flush request on is answered within 9 cycles on
+       the inline build and 11 on the look-aside build (bound 120)
    * - R3-4
      - The prefetch ahead can deadlock the whole block. Queue A has two
        complete entries of 10 pages each, but its head waits for an output
