@@ -1550,6 +1550,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : flush_flag_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : harq_free_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

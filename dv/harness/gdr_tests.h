@@ -64,6 +64,8 @@ std::vector<TestCase> sched_tests();
 std::vector<TestCase> reverse_tests();
 // the HARQ-stored flag of flushed jobs, in gdr_tests_flush_flag.cpp
 std::vector<TestCase> flush_flag_tests();
+// flush of long HARQ chains beside another queue, in gdr_tests_harq_free.cpp
+std::vector<TestCase> harq_free_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line
