@@ -370,7 +370,7 @@ Results
 Figures are after the fixes below. Cells are counted after synthesis, before
 buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``,
-``gdr_harq_sram``, the INLINE=1 row of ``gdr_queue_mgr`` and ``gdr_sched`` come from their own
+``gdr_harq_sram``, ``gdr_harq_mgr``, the INLINE=1 row of ``gdr_queue_mgr`` and ``gdr_sched`` come from their own
 ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
 ``make synth-unit-<top>_la``, on the current RTL, except that the INLINE=1
 row of ``gdr_sched`` still had the placement margin, whose start-time compares
@@ -427,10 +427,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_harq_buf.cv_wr_data_q``
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
-     - 65,682
-     - 193
-     - ``u_proc.op_queue_q``
-     - ``u_proc.u_chain.slot_count_q``
+     - 74,122
+     - 278
+     - process-table macro
+     - ``u_alloc.used_q``
    * - ``gdr_harq_la_synth``
      - PAGE_COUNT=8192, PREFETCH_PAGES=24
      - 103,898
