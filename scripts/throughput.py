@@ -4,7 +4,8 @@ the look-aside shortfall against the target of 5%.
 
 The look-aside build runs with 400 cycles of latency on both AXI masters, and
 the inline stream offers one beat per cycle. A run that fails or prints no
-figure fails the comparison.
+figure fails the comparison. The customer's vector command is timed on both
+builds as well and reported beside the mixes.
 """
 import argparse
 import concurrent.futures
@@ -12,26 +13,65 @@ import re
 import subprocess
 import sys
 
-MIXES = ['retx89', 'rate13', 'mixed']
+# name, harness mix, weights
+MIXES = {
+    'retx89': ('retx89', None),
+    'rate13': ('rate13', None),
+    'mixed': ('mixed', None),
+    'retx13-w4': ('retx13', '4,1,1,1,1,1,1,1'),
+    'retx13-w255': ('retx13', '255,1'),
+}
 TARGET = 0.05
+LATENCY = 400
+VECTORS = ['--vectors', 'vec/bg1_z384_qm8_rv0rv2.bin', '--queues', '8', '--weights', '4,1,1,1,1,1,1,1',
+           '--seed', '7']
+VECTORS_GAP = ('each rv2 is posted only after its rv0 has completed, so the run follows the latency '
+               'of single jobs through host and card memory, not a backlogged rate')
 
 
-def measure(build, mix, args):
+def run(command):
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    return result.returncode, result.stdout
+
+
+def no_figure(build, name, code, output):
+    tail = '\n    '.join(output.strip().splitlines()[-10:])
+    print(f'{build} {name}: no figure (exit {code})\n    {tail}', flush=True)
+
+
+def measure(build, name, args):
+    mix, weights = MIXES[name]
     command = [f'build/{build}/gdr_harness', '--throughput', mix, '--seed', str(args.seed),
                '+verilator+rand+reset+2']
+    if weights:
+        command += ['--weights', weights]
     if build == 'la':
-        command += ['--latency', '400']
+        command += ['--latency', str(LATENCY)]
     if args.blocks:
         command += ['--blocks', str(args.blocks)]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    match = re.search(r'^throughput \S+ ([0-9.]+) code blocks per 1000 cycles', result.stdout, re.M)
-    busy = re.search(r'^engines busy (\S+) and (\S+) of', result.stdout, re.M)
-    if result.returncode != 0 or not match or not busy:
-        tail = '\n    '.join(result.stdout.strip().splitlines()[-10:])
-        print(f'{build} {mix}: no figure (exit {result.returncode})\n    {tail}', flush=True)
+    code, output = run(command)
+    rate = re.search(r'^throughput \S+ ([0-9.]+) code blocks per 1000 cycles', output, re.M)
+    span = re.search(r'^mix \S+: .*, ([0-9]+) cycles$', output, re.M)
+    busy = re.search(r'^engines busy (\S+) and (\S+) of', output, re.M)
+    combined = re.search(r"^combined ([0-9]+) of ([0-9]+) retransmissions, .*, ([0-9]+) served from", output, re.M)
+    if code != 0 or not rate or not span or not busy or (weights and not combined):
+        no_figure(build, name, code, output)
         return None
-    return float(match.group(1)), f'{busy.group(1)}/{busy.group(2)}'
+    return {'rate': float(rate.group(1)), 'cycles': int(span.group(1)),
+            'busy': f'{busy.group(1)}/{busy.group(2)}',
+            'combined': combined.group(1) if combined else '-'}
 
+
+def measure_vectors(build):
+    command = [f'build/{build}/gdr_harness'] + VECTORS
+    if build == 'la':
+        command += ['--latency', str(LATENCY)]
+    code, output = run(command)
+    cycles = re.search(r'^PASS vectors on \S+, seed \d+: ([0-9]+) cycles', output, re.M)
+    if code != 0 or not cycles:
+        no_figure(build, 'vectors', code, output)
+        return None
+    return int(cycles.group(1))
 
 
 def main():
@@ -39,27 +79,44 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--blocks', type=int, default=0)
     parser.add_argument('--jobs', type=int, default=2)
-    parser.add_argument('mixes', nargs='*', default=MIXES)
+    parser.add_argument('--no-vectors', action='store_true')
+    parser.add_argument('mixes', nargs='*', default=list(MIXES), choices=list(MIXES))
     args = parser.parse_args()
 
-    runs = [(build, mix) for mix in args.mixes for build in ('in', 'la')]
+    runs = [(build, name) for name in args.mixes for build in ('in', 'la')]
+    tasks = [lambda run=run: measure(*run, args) for run in runs]
+    if not args.no_vectors:
+        tasks += [lambda build=build: measure_vectors(build) for build in ('in', 'la')]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        figures = dict(zip(runs, pool.map(lambda run: measure(*run, args), runs)))
+        results = list(pool.map(lambda task: task(), tasks))
+    figures = dict(zip(runs, results))
 
     print('code blocks per 1,000 cycles, LA target within 5% of IN')
-    print('mix      IN      LA      shortfall          engines busy IN, LA')
+    print('mix          IN      LA      shortfall         cycles IN, LA    combined IN, LA   engines busy IN, LA')
     failed = False
-    for mix in args.mixes:
-        inline, look_aside = figures[('in', mix)], figures[('la', mix)]
+    for name in args.mixes:
+        inline, look_aside = figures[('in', name)], figures[('la', name)]
         if inline is None or look_aside is None:
-            print(f'{mix:8} not measured')
+            print(f'{name:12} not measured')
             failed = True
             continue
-        shortfall = 1.0 - look_aside[0] / inline[0]
+        shortfall = 1.0 - look_aside['rate'] / inline['rate']
         verdict = 'met' if shortfall <= TARGET else 'missed'
         failed = failed or shortfall > TARGET
-        print(f'{mix:8} {inline[0]:6.3f}  {look_aside[0]:6.3f}  {100.0 * shortfall:6.1f}% {verdict:6}   '
-              f'{inline[1]}, {look_aside[1]}')
+        print(f'{name:12} {inline["rate"]:6.3f}  {look_aside["rate"]:6.3f}  {100.0 * shortfall:6.1f}% {verdict:6}  '
+              f'{inline["cycles"]:8d}, {look_aside["cycles"]:8d}  {inline["combined"]:>8}, {look_aside["combined"]:>4}'
+              f'   {inline["busy"]}, {look_aside["busy"]}')
+
+    if not args.no_vectors:
+        inline, look_aside = results[len(runs):]
+        print(f'customer vectors: gdr_harness {" ".join(VECTORS)}, LA with --latency {LATENCY}')
+        if inline is None or look_aside is None:
+            print('  not measured')
+            failed = True
+        else:
+            longer = look_aside / inline - 1.0
+            print(f'  IN {inline} cycles, LA {look_aside} cycles, LA {100.0 * longer:.1f}% longer')
+            print(f'  gap: {VECTORS_GAP}')
     return 1 if failed else 0
 
 

@@ -32,6 +32,7 @@ struct CoreProbes {
   bool has_ahead = false;
   uint32_t ahead_pending = 0;
   uint32_t ahead_pages = 0;
+  bool ahead_hit = false;  // a dispatched job starts to take its soft bits from the buffer
   // handshakes for the core trace (CoreTrace)
   uint32_t trace = 0;
   uint32_t trace_rd_jid = 0;

@@ -11,6 +11,7 @@ namespace {
 
 GDR_OPTIONAL_NET(read_ahead_pending, gdr_top_la__DOT__u_core__DOT__harq_prefetch_pending)
 GDR_OPTIONAL_NET(read_ahead_pages, gdr_top_la__DOT__u_core__DOT__harq_prefetch_pages)
+GDR_OPTIONAL_NET(read_ahead_hit, gdr_top_la__DOT__u_core__DOT__harq_prefetch_hit)
 
 template <class Wide>
 void copy_in(const Beat& beat, Wide& port) {

@@ -30,11 +30,13 @@ const char* kUsage =
     "  --bler --model-only            BLER of the model against the float decoder, every\n"
     "                                 configuration of the target unless --bg, --rate,\n"
     "                                 --qm or --harq picks one\n"
-    "  --throughput MIX               code blocks per 1,000 cycles (retx89, rate13, mixed)\n"
+    "  --throughput MIX               code blocks per 1,000 cycles (retx89, retx13, rate13, mixed)\n"
     "  --trace FIRST-LAST             with --throughput, print the core handshakes in those cycles\n"
     "options:\n"
     "  --seed N  --latency N  --backpressure P  --watchdog CYCLES  --verbose  --keep-going\n"
     "  --queues N  --weights W0,W1,...        (--vectors)\n"
+    "  --weights W0,W1,...  --blocks N        (--throughput, one weight per queue of the mix,\n"
+    "                                          retx13 takes one queue per weight)\n"
     "  --flood-queue Q  --offered X  --blocks N  --iterations N  --no-flood   (--fair)\n"
     "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq  --search\n"
     "  --iterations N  --threads N  --gap-limit DB  --reference-offset LLR   (--bler)\n";
@@ -380,7 +382,8 @@ int main(int argc, char** argv) {
       }
       status = run_fair(*env, run);
     } else if (args.mode == "throughput") {
-      status = run_throughput(*env, ThroughputRun{args.mix, args.blocks, args.trace_first, args.trace_last});
+      status = run_throughput(*env,
+                              ThroughputRun{args.mix, args.blocks, args.trace_first, args.trace_last, args.weights});
     }
   } catch (const TestFailure& failure) {
     status = 1;

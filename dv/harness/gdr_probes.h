@@ -68,6 +68,7 @@ class CoreWatch : public Agent {
         pending[probes.harq_jid] = kNoHeader;
       }
     }
+    ahead_hits[probes.pf_hdr_jid >> 5] += probes.ahead_hit;
     if (probes.pf_hdr) {
       const int words = 64 * static_cast<int>(std::bitset<16>(probes.pf_written).count());
       header_mask[probes.pf_hdr_jid] = probes.pf_written;
@@ -127,6 +128,8 @@ class CoreWatch : public Agent {
   std::map<uint32_t, uint64_t> header_cycle;
   uint64_t accepted[16] = {};
   uint64_t combines[16] = {};
+  // combining jobs served from the prefetch buffer, by the queue of the last header
+  uint64_t ahead_hits[16] = {};
   uint64_t busy_cycles[2] = {0, 0};
   uint64_t both_busy_cycles = 0;
   uint64_t flush_cycle[16] = {};
@@ -180,6 +183,7 @@ class CoreWatch : public Agent {
     (probes).ahead_pending = static_cast<uint32_t>(optional);                                  \
     read_ahead_pages(*top_->rootp, optional, 0);                                               \
     (probes).ahead_pages = static_cast<uint32_t>(optional);                                    \
+    (probes).ahead_hit = read_ahead_hit(*top_->rootp, optional, 0) && optional != 0;           \
   } while (0)
 
 #define GDR_TRACE_BIT(probes, bit, value) (probes).trace |= (value) ? (1u << (bit)) : 0u

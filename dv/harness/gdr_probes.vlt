@@ -20,6 +20,7 @@ public_flat_rd -module "gdr_core" -var "desc_jid"
 // the prefetch ahead of dispatch, where the core has it; a name the core lacks is ignored
 public_flat_rd -module "gdr_core" -var "harq_prefetch_pending"
 public_flat_rd -module "gdr_core" -var "harq_prefetch_pages"
+public_flat_rd -module "gdr_core" -var "harq_prefetch_hit"
 // handshakes that the core trace prints
 public_flat_rd -module "gdr_core" -var "job_valid"
 public_flat_rd -module "gdr_core" -var "job_ready"

@@ -80,13 +80,15 @@ struct FairRun {
 };
 int run_fair(Env& env, const FairRun& run);
 
-// decoded code blocks per 1,000 cycles for one job mix: retx89, rate13 or mixed
+// decoded code blocks per 1,000 cycles for one job mix: retx89, retx13, rate13 or mixed
 struct ThroughputRun {
   std::string mix;
   int blocks = 0;
   // core handshakes printed between these cycles, none when last is zero
   uint64_t trace_first = 0;
   uint64_t trace_last = 0;
+  // one per queue of the mix, weight 1 on every queue when empty
+  std::vector<int> weights;
 };
 int run_throughput(Env& env, const ThroughputRun& run);
 

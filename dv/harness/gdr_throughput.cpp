@@ -11,6 +11,9 @@ namespace gdr_tb {
 
 namespace {
 
+constexpr int kPoolPages = 512;
+constexpr int kHarqPages = 1024;
+
 // traffic of one queue: transport blocks on rotating HARQ processes
 struct Flow {
   int queue = 0;
@@ -25,23 +28,40 @@ struct Flow {
   bool retransmit = false;
   int processes = 16;
   int depth = 16;
+  int weight = 1;
   JobFields fields;
 
   // state
   std::unique_ptr<TestBench> bench;
   int pool_pages = 0;
+  int pool_share = 0;
   std::vector<const TransportBlock*> tb;
   std::vector<bool> ndi;
   std::vector<int> holder;
   std::vector<int> ids;
+  // job of the same process posted before each job, -1 for a fresh one
+  std::vector<int> previous;
   int sent = 0;
   int total = 0;
   int warmup = 0;
 };
 
-std::vector<Flow> mix_flows(const std::string& mix) {
+std::vector<Flow> mix_flows(const std::string& mix, const std::vector<int>& weights) {
   std::vector<Flow> flows;
-  if (mix == "retx89") {
+  if (mix == "retx13") {
+    // one backlogged queue per weight
+    const int queues = std::max(1, static_cast<int>(weights.size()));
+    for (int q = 0; q < queues; q++) {
+      Flow flow;
+      flow.queue = q;
+      flow.rate = 1.0 / 3.0;
+      flow.snr_db = -8.0;
+      flow.retransmit = true;
+      flow.fields.et_en = false;
+      flow.fields.iter_limit = 4;
+      flows.push_back(std::move(flow));
+    }
+  } else if (mix == "retx89") {
     Flow flow;
     flow.rate = 8.0 / 9.0;
     flow.qm = 8;
@@ -88,7 +108,14 @@ std::vector<Flow> mix_flows(const std::string& mix) {
       flows.push_back(std::move(flow));
     }
   } else {
-    throw std::invalid_argument("unknown mix " + mix + " (retx89, rate13 or mixed)");
+    throw std::invalid_argument("unknown mix " + mix + " (retx89, retx13, rate13 or mixed)");
+  }
+  if (!weights.empty() && weights.size() != flows.size()) {
+    throw std::invalid_argument("mix " + mix + " has " + std::to_string(flows.size()) + " queues, so --weights takes " +
+                                std::to_string(flows.size()) + " values");
+  }
+  for (size_t q = 0; q < weights.size(); q++) {
+    flows[q].weight = weights[q];
   }
   return flows;
 }
@@ -116,25 +143,55 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   if (run.trace_last > 0) {
     trace.reset(new CoreTrace(env.sim(), run.trace_first, run.trace_last));
   }
-  std::vector<Flow> flows = mix_flows(run.mix);
-  const int pool_share = 512 / static_cast<int>(flows.size());
+  std::vector<Flow> flows = mix_flows(run.mix, run.weights);
+  const int queues = static_cast<int>(flows.size());
+  const int harq_quota = kHarqPages / queues;
   const int blocks = run.blocks > 0 ? run.blocks : (run.mix == "mixed" ? 256 : 160);
+  // At unequal weights a queue posts while the run has blocks left, so every queue stays
+  // backlogged and the heavier queue decodes more of them.
+  const bool shared_budget = !run.weights.empty();
+  int budget = blocks;
+  int weight_total = 0;
   for (Flow& flow : flows) {
-    QueueSetup setup;
-    setup.harq_quota = 1024 / static_cast<int>(flows.size());
-    setup.pool_share = pool_share;
-    setup.slot_limit = 8;
-    env.setup_queue(flow.queue, setup);
+    weight_total += flow.weight;
     flow.tb.assign(static_cast<size_t>(flow.processes), nullptr);
     flow.ndi.assign(static_cast<size_t>(flow.processes), false);
     flow.holder.assign(static_cast<size_t>(flow.processes), -1);
-    flow.total = blocks / static_cast<int>(flows.size());
+    flow.total = blocks / queues;
     flow.warmup = flow.retransmit ? flow.processes : 0;
     // each queue draws its own blocks and noise, so both builds see the same jobs
     flow.bench.reset(new TestBench(env));
     flow.bench->rng = Rng(env.options().seed * 104729 + static_cast<uint64_t>(flow.queue));
     const TransportBlock& sample = flow.bench->tb_for_zc(flow.bg, flow.zc, 1);
     flow.pool_pages = (e_for_rate(sample, flow.rate, flow.qm) + gdr::kPoolPageLlrs - 1) / gdr::kPoolPageLlrs;
+    // every process of a retransmitting queue keeps its pages, so the processes fit the quota
+    if (flow.retransmit) {
+      const int pages = (sample.n() + gdr::kHarqPageLlrs - 1) / gdr::kHarqPageLlrs;
+      flow.processes = std::min(flow.processes, harq_quota / pages);
+      flow.warmup = flow.processes;
+    }
+  }
+
+  // The pool is split evenly at equal weights. At unequal weights every queue keeps room for two
+  // jobs and the rest follows the weights, so a heavier queue holds enough jobs to use its weight.
+  int floor_pages = kPoolPages / queues;
+  if (shared_budget) {
+    floor_pages = 0;
+    for (const Flow& flow : flows) {
+      floor_pages = std::max(floor_pages, 2 * flow.pool_pages);
+    }
+  }
+  for (Flow& flow : flows) {
+    flow.pool_share = floor_pages;
+    if (shared_budget) {
+      flow.pool_share += (kPoolPages - queues * floor_pages) * flow.weight / weight_total;
+    }
+    QueueSetup setup;
+    setup.weight = flow.weight;
+    setup.harq_quota = harq_quota;
+    setup.pool_share = flow.pool_share;
+    setup.slot_limit = 8;
+    env.setup_queue(flow.queue, setup);
   }
 
   auto post_next = [&](Flow& flow) {
@@ -157,7 +214,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     for (int id : flow.ids) {
       in_flight += !env.job(id).done;
     }
-    if (in_flight >= flow.depth || (in_flight + 1) * flow.pool_pages > pool_share) {
+    if (in_flight >= flow.depth || (in_flight + 1) * flow.pool_pages > flow.pool_share) {
       return false;
     }
     const bool fresh = flow.retransmit ? k < flow.warmup : rv_index == 0;
@@ -175,6 +232,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     fields.harq_proc = process;
     fields.ndi = flow.ndi[p];
     const int id = env.submit(flow.bench->make_job(flow.queue, tb, 0, tx, fields));
+    flow.previous.push_back(fresh ? -1 : holder);
     flow.holder[p] = id;
     flow.ids.push_back(id);
     flow.sent++;
@@ -204,10 +262,19 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   const uint64_t busy_before[2] = {watch.busy_cycles[0], watch.busy_cycles[1]};
   const uint64_t both_before = watch.both_busy_cycles;
   std::vector<uint64_t> combines_before(watch.combines, watch.combines + 16);
+  std::vector<uint64_t> hits_before(watch.ahead_hits, watch.ahead_hits + 16);
   bool left = true;
   while (left) {
     left = false;
     for (Flow& flow : flows) {
+      if (shared_budget) {
+        while (budget > 0 && post_next(flow)) {
+          measured.push_back(flow.ids.back());
+          budget--;
+        }
+        left = budget > 0;
+        continue;
+      }
       while (flow.sent < flow.warmup + flow.total && post_next(flow)) {
         measured.push_back(flow.ids.back());
       }
@@ -230,14 +297,39 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     not_ok += job.cpl.status != gdr::kStOk;
   }
   std::sort(done.begin(), done.end());
+
+  // A retransmission combined when its process held the soft bits of the transmission before
+  // it and it stored in place. The model combines exactly then, and the decoded bits are
+  // compared with it. The manager's COMBINE answers are counted over all queues, because the
+  // probe names the job of the request bus, which may have moved on when the answer comes.
+  int retransmissions = 0;
+  int combined = 0;
+  uint64_t answered = 0;
+  uint64_t hits = 0;
   for (const Flow& flow : flows) {
     if (!flow.retransmit) {
       continue;
     }
-    const int combined = static_cast<int>(watch.combines[flow.queue] - combines_before[flow.queue]);
-    std::printf("queue %d: %d of %zu retransmissions combined with stored soft bits\n", flow.queue, combined,
-                flow.ids.size() - static_cast<size_t>(flow.warmup));
-    if (combined != static_cast<int>(flow.ids.size()) - flow.warmup) {
+    int queue_combined = 0;
+    for (size_t k = static_cast<size_t>(flow.warmup); k < flow.ids.size(); k++) {
+      const int before = flow.previous[k];
+      const Job& job = env.job(flow.ids[k]);
+      queue_combined += before >= 0 && env.job(before).cpl.status == gdr::kStOk && env.job(before).cpl.harq_stored &&
+                        job.cpl.status == gdr::kStOk && job.cpl.harq_stored;
+    }
+    const int queue_total = static_cast<int>(flow.ids.size()) - flow.warmup;
+    std::printf("queue %d weight %d: %d of %d retransmissions combined with stored soft bits\n", flow.queue,
+                flow.weight, queue_combined, queue_total);
+    retransmissions += queue_total;
+    combined += queue_combined;
+    answered += watch.combines[flow.queue] - combines_before[flow.queue];
+    hits += watch.ahead_hits[flow.queue] - hits_before[flow.queue];
+  }
+  if (retransmissions > 0) {
+    std::printf("combined %d of %d retransmissions, %llu COMBINE answers, %llu served from the prefetch buffer\n",
+                combined, retransmissions, static_cast<unsigned long long>(answered),
+                static_cast<unsigned long long>(hits));
+    if (combined != retransmissions || answered != static_cast<uint64_t>(retransmissions)) {
       env.sim().fail("a retransmission of the mix did not combine, so the mix is not the one specified");
       return 1;
     }
