@@ -564,17 +564,33 @@ Throughput
 ~~~~~~~~~~
 
 ``make throughput``, which is not part of CI, runs ``gdr_harness --throughput
-MIX`` on both builds for three job mixes and prints the decoded code blocks per 1,000 cycles and the
+MIX`` on both builds for five job mixes and prints the decoded code blocks per 1,000 cycles and the
 look-aside shortfall. The look-aside build has 400 cycles of latency on both
 masters, and the inline stream offers one beat per cycle. Each queue draws its
 blocks and noise from its own seed, so both builds decode the same jobs.
 Queues keep at most one job per HARQ process in flight and no more jobs than
 fit in their LLR pool share. The rate is taken from the completion times of
 the measured blocks, leaving out the first tenth, and every block must
-complete ``OK`` against the model. In ``retx89`` every measured job must be
-granted COMBINE, counted from the probes. The run also prints how long each
-engine decoded and how long both decoded at once. The run fails when any mix misses the
-target of 5%.
+complete ``OK`` against the model. In the retransmission mixes every measured
+job must have combined: its completion and that of the transmission before it
+on the same process must both report the soft bits stored, which is when the
+model combines, and the decoded bits are compared with the model. The COMBINE
+answers seen by the core probe and the jobs served from the look-aside
+prefetch buffer (``harq_prefetch_hit``) are printed beside the count. The run
+also prints how long each engine decoded and how long both decoded at once.
+The run fails when any mix misses the target of 5%.
+
+With ``--weights`` the queues of a mix get those weights and post while the
+run has blocks left, so every queue stays backlogged and a heavier queue
+decodes more of the blocks. Each queue then keeps LLR pool room for two jobs,
+and the rest of the pool is divided by weight. The HARQ quota is divided
+evenly, and a retransmitting queue uses no more processes than its quota holds
+at 10 pages each. ``make throughput`` also times the customer's vector command
+(``--vectors vec/bg1_z384_qm8_rv0rv2.bin --queues 8 --weights
+4,1,1,1,1,1,1,1 --seed 7``) on both builds and prints the cycles and the
+reason for the gap. That file posts each rv2 only after its rv0 has
+completed, so its run measures the latency of single jobs rather than a rate,
+and it is not held to the target.
 
 .. list-table::
    :header-rows: 1
@@ -593,6 +609,13 @@ target of 5%.
      - eight queues of different graphs, lifting sizes (64 to 384), rates
        (1/3 to 3/4) and Qm, each sending rv0 and then rv2 of every transport
        block on 12 processes
+   * - ``retx13-w4``
+     - ``--throughput retx13 --weights 4,1,1,1,1,1,1,1``: eight queues of
+       BG1 Zc 384 rate 1/3 QPSK rv0 retransmissions of 10 pages, otherwise as
+       ``retx89``, on 12 processes per queue
+   * - ``retx13-w255``
+     - ``--throughput retx13 --weights 255,1``: the same jobs on two queues,
+       16 processes per queue
 
 Not in CI
 ~~~~~~~~~

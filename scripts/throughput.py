@@ -59,7 +59,8 @@ def measure(build, name, args):
         return None
     return {'rate': float(rate.group(1)), 'cycles': int(span.group(1)),
             'busy': f'{busy.group(1)}/{busy.group(2)}',
-            'combined': combined.group(1) if combined else '-'}
+            'combined': f'{combined.group(1)}/{combined.group(2)}' if combined else '-',
+            'hits': combined.group(3) if combined else '-'}
 
 
 def measure_vectors(build):
@@ -92,7 +93,8 @@ def main():
     figures = dict(zip(runs, results))
 
     print('code blocks per 1,000 cycles, LA target within 5% of IN')
-    print('mix          IN      LA      shortfall         cycles IN, LA    combined IN, LA   engines busy IN, LA')
+    print('mix          IN      LA      shortfall        cycles IN, LA  combined IN, LA  LA buffer hits'
+          '  engines busy IN, LA')
     failed = False
     for name in args.mixes:
         inline, look_aside = figures[('in', name)], figures[('la', name)]
@@ -104,8 +106,8 @@ def main():
         verdict = 'met' if shortfall <= TARGET else 'missed'
         failed = failed or shortfall > TARGET
         print(f'{name:12} {inline["rate"]:6.3f}  {look_aside["rate"]:6.3f}  {100.0 * shortfall:6.1f}% {verdict:6}  '
-              f'{inline["cycles"]:8d}, {look_aside["cycles"]:8d}  {inline["combined"]:>8}, {look_aside["combined"]:>4}'
-              f'   {inline["busy"]}, {look_aside["busy"]}')
+              f'{inline["cycles"]:7d}, {look_aside["cycles"]:7d}  {inline["combined"]:>7}, {look_aside["combined"]:>7}'
+              f'  {look_aside["hits"]:>14}  {inline["busy"]}, {look_aside["busy"]}')
 
     if not args.no_vectors:
         inline, look_aside = results[len(runs):]

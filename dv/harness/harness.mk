@@ -126,7 +126,8 @@ endef
 $(eval $(call HARNESS_VECTOR_TEST,la))
 $(eval $(call HARNESS_VECTOR_TEST,in))
 
-# look-aside against inline throughput at 400 cycles of memory latency, outside CI
+# look-aside against inline throughput at 400 cycles of memory latency, and the
+# customer's vector command on both builds, outside CI
 .PHONY: throughput
-throughput: build/la/gdr_harness build/in/gdr_harness
+throughput: build/la/gdr_harness build/in/gdr_harness vec/bg2_single.bin
 	$(PYTHON) scripts/throughput.py
