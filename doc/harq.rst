@@ -305,13 +305,16 @@ entries behind it. Only the lookup of step 2, a few cycles long, holds back
 the entries picked after it.
 
 When the scheduler reserves the job, the entry is bound to the job's context
-if it is still valid, has taken its pages and issued every read, and the
-action is COMBINE. Otherwise it is discarded and the job reads the card
-memory at dispatch. An entry still in step 1, 2 or 3 at the reservation is
-discarded in this way, so a reserved job does not wait for buffer pages. When
+if it is still valid, the action is COMBINE and the entry has taken its pages,
+that is, it is issuing its reads in step 3 or has issued every read.
+Otherwise it is discarded and the job reads the card memory at dispatch. An
+entry still in step 1 or 2, or set aside in step 3, at the reservation is
+discarded in this way, so a reserved job does not wait for buffer pages. A
+bound entry that is still issuing goes on until every read is issued. When
 the job comes to the head of the prefetch order, a bound entry supplies the
 header (its written mask) and then its pages from the buffer in page-slot
-order, each page as soon as all its words have returned. A buffer page is freed after its last word has been sent. A job
+order, each page as soon as its read has been issued and all its words have
+returned. A buffer page is freed after its last word has been sent. A job
 without a valid bound entry is served from the card memory as described under
 Prefetch.
 
@@ -324,7 +327,7 @@ An entry that is not yet bound is discarded when:
   job, transport-block end, queue flush, failed access),
 * another job of its queue, process and code block is reserved,
 * ``flush_active_i`` of its queue is high,
-* its job is reserved before the entry has issued every read, with an action
+* its job is reserved before the entry has taken its pages, with an action
   other than COMBINE or with ``geom_error``, or leaves the scheduler without a
   reservation.
 

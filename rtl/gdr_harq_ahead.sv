@@ -327,11 +327,15 @@ module gdr_harq_ahead
     logic mine;
     logic kill;
     logic bind_here;
+    logic issuing;
 
     assign mine = valid_q[ent] && !bound_q[ent];
     assign bound_now[ent] = bind_here;
+    // An entry that has its pages and is still issuing reads is bound as well. Its stream waits
+    // for each page to be issued and to land, and it never waits for pages.
+    assign issuing = (stage_q == ENT_W'(ent)) && ((state_q == ST_ISSUE) || (state_q == ST_END));
     assign bind_here = mine && res_valid_i && (res_i.jid == req_q[ent].jid) && res_combine_i
-               && !discard_q[ent] && !staged_q[ent];
+               && !discard_q[ent] && (!staged_q[ent] || issuing);
     // events that may change the soft bits the entry read
     assign kill = mine && (
         (detach_valid_i && (detach_queue_i == req_q[ent].jid.queue)
@@ -405,7 +409,9 @@ module gdr_harq_ahead
       end
     end
 
-    `GDR_ASSERT(bind_after_issue, bind_here |-> issued_q[ent])
+    `GDR_ASSERT(bind_with_pages,
+                bind_here |-> (issued_q[ent] || ((stage_q == ENT_W'(ent))
+                                                 && ((state_q == ST_ISSUE) || (state_q == ST_END)))))
     `GDR_ASSERT(outstanding_bounded, 32'(outstanding_q[ent]) <= MAX_CB_PAGES)
     `GDR_ASSERT(held_after_release, !valid_q[ent] |-> (held[ent] == '0))
   end

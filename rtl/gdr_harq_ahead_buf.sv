@@ -62,6 +62,7 @@ module gdr_harq_ahead_buf
   // pages of each entry
   logic [PAGES-1:0] held_q[ENTRIES];
   logic [MAX_CB_PAGES-1:0][BUF_W-1:0] buf_q[ENTRIES];
+  logic [MAX_CB_PAGES-1:0] slot_issued_q[ENTRIES];
 
   // stream
   logic stream_q;
@@ -146,6 +147,17 @@ module gdr_harq_ahead_buf
       end
     end
 
+    // a bound entry may be streamed while it still issues, so a slot is read only once issued
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_issued_q[ent] <= '0;
+      end else if (release_valid_i && (release_ent_i == ENT_W'(ent))) begin
+        slot_issued_q[ent] <= '0;
+      end else if (issue_i && (issue_ent_i == ENT_W'(ent))) begin
+        slot_issued_q[ent][issue_slot_i] <= 1'b1;
+      end
+    end
+
     assign held_o[ent] = held_q[ent];
   end
 
@@ -160,7 +172,8 @@ module gdr_harq_ahead_buf
   end
 
   assign stream_page = buf_q[stream_ent_q][stream_slot];
-  assign stream_rd = stream_q && landed_q[stream_page] && (!out_valid_q || data_ready_i);
+  assign stream_rd = stream_q && slot_issued_q[stream_ent_q][stream_slot] && landed_q[stream_page]
+                  && (!out_valid_q || data_ready_i);
   assign stream_page_end = (stream_word_q == 6'd63);
   assign page_sent_o = stream_rd && stream_page_end;
   assign stream_end_o = page_sent_o && ((stream_left_q & ~(MAX_CB_PAGES'(1) << stream_slot)) == '0);
@@ -254,6 +267,7 @@ module gdr_harq_ahead_buf
   `GDR_ASSERT(issue_has_page, issue_i |-> free_map_q[free_page_o])
   `GDR_ASSERT(return_to_held_page, ret_valid_i |-> held_q[ret_owner_o][ret_buf_i])
   `GDR_ASSERT(stream_landed_only, stream_rd |-> landed_q[stream_page])
+  `GDR_ASSERT(issue_once, issue_i |-> !slot_issued_q[issue_ent_i][issue_slot_i])
   `GDR_ASSERT(take_when_idle, take_i |-> !stream_q)
   `GDR_ASSERT_HOLD(data_hold, data_valid_o, data_ready_i, {data_o, data_error_o, data_last_o})
   `GDR_ASSERT_KNOWN(data_valid_known, data_valid_o)
