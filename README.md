@@ -128,7 +128,7 @@ build unless stated.
 |---|---|---|---|
 | engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | at most 1.15 x circulants | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers) | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
-| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +245 ps worst slack (shift reduction of the fetcher; write select +322 ps, read select +357 ps or more), 237,506 cells, 115 register-file macros | `make synth-engine` |
+| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
@@ -138,21 +138,21 @@ build unless stated.
 | same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,207 IN, 4,230 LA) | missed: 6,886 to 9,171 cycles (IN, five of seven queues above 7,135), 6,773 to 10,693 (LA, four above 7,158); the run prints the split per part | same command |
 | same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
-| BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (20,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations (BG1 rate 3/4 -0.114 dB, BG2 rate 1/3 -0.230, BG2 rate 3/4 -0.065, BG1 rate 3/4 rv0+rv2 -0.232, BG2 rate 3/4 rv0+rv2 -0.086); missed for BG1 rate 1/3 (model -0.769 dB, reference -0.452 dB Es/N0, gap -0.317 dB) and BG1 rate 1/2 (1.488, 1.750, -0.262 dB), the model being better; per configuration in `doc/verification.rst` | `./build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 20000` (the first two configurations; the other five one per process with `--bg`, `--rate`, `--harq` and `--search`) |
-| BLER at 10%, Zc 384, QPSK, 8 iterations: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (2,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met in five configurations; missed for BG1 rate 1/3 (-0.32 dB) and BG1 rate 1/2 (-0.2504 dB, on the limit), the model being better; per configuration in `doc/verification.rst` | `make bler BLER_BLOCKS=2000` |
-| float BLER reference against py3gpp's `nrLDPCDecode` ('Normalized min-sum') | same decisions | every decision equal on 24 blocks, 20 of them decoded with errors | `make bler-reference` (12 blocks in CI) |
+| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' (Offset 0.5, the model's one LSB, which py3gpp 0.6.0 does not apply): BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met for BG2 rate 3/4 (-0.131 dB); missed in six, the model being better: BG1 rate 1/3 -1.276 dB, BG1 rate 3/4 -0.463, BG2 rate 1/3 -0.935, BG1 rate 3/4 rv0+rv2 -0.898, BG2 rate 3/4 rv0+rv2 -0.330, BG1 rate 1/2 -0.926; gaps to the normalized min-sum -0.058 to -0.319 dB (information) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` |
+| the same at 20,000 blocks per point | the same | BG2 rate 3/4 -0.148 dB (met), BG2 rate 3/4 rv0+rv2 -0.324 dB (missed); the other five not run at this size (about 13 hours) | `./build/la/gdr_harness --bler --model-only --bg 2 --rate 0.75 [--harq] --search --snr 0.5:0.25:3.0 --blocks 20000` |
+| float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum', 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 7 with errors under 'Offset min-sum' | `make bler-reference` |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified, on the RTL before the scheduler's ratio order and estimate scale and the prefetch's dispatch-order pick (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
-| whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 19) | `make gatesim-top-in-xcheck` (outside CI) |
+| whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 18) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,892 cycles, on the current RTL except for the later removal of the scheduler's placement margin (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in all three mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.1%, BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1%, eight mixed queues 1.598 / 1.577 / 1.3%; not met for the customer's `--vectors` command with weights 4,1,1,1,1,1,1,1 at 400 cycles, which takes 7.2% longer on LA than on IN (known issue 6) | `make throughput`, `gdr_harness --vectors ... --latency 400` |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.05%, eight mixed queues 1.598 / 1.577 / 1.3%, backlogged BG1 rate-1/3 rv0 retransmissions of 10 pages at weights 4,1,1,1,1,1,1,1 1.344 / 1.317 / 2.0%, and BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1% (before the prefetch change, not rerun); missed for the same retransmissions at weights 255,1 (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command at 400 cycles (27,307 / 29,276 cycles, 7.2% longer on LA); every retransmission of the weighted mixes combined (160 of 160) (known issue 6) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (30 drawn, one removed with its line, 11 more over changed logic) | every fault caught, at most two waived | met: 31 killed by their tests, 7 proved equivalent (eqy, sby or ABC), 2 waived with reasons; the whole table passes | `make mutants` (in CI, 1,641 s), `python3 dv/mutants/equiv/prove.py 3 4 11 19 20 37 40` (outside CI) |
-| complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC | proved | proved, 197 s for the 12 tasks | `make formal-short` (in CI) |
-| bounded proofs: HARQ page allocator, LLR-pool allocator (no page handed out twice, free count, quota), output order lists (in order per queue, never twice) | no failure | none up to 12, 12 and 10 cycles after reset (the HARQ allocator rerun alone in 11 s after its reference changed) | `make formal`, `make formal-harq_alloc.pages4` (outside CI) |
+| deliberate one-line faults (55 rows: 30 drawn, two removed with their lines, 27 more over changed logic) | every fault caught, at most two waived | rows 1 to 41 as before the latest changes (the whole-table run of 1,641 s predates them); rows 42 to 57 each run alone on the changed logic, all killed except row 55 (see known issue 19); rows 37 and 40 proved equivalent again on the current RTL, row 19 not (known issue 19); 2 waived with reasons | `make mutants` (in CI), `python3 scripts/mutants.py run --ids ...`, `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
+| complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages and output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator and 24 to 187 s for the order lists | `make formal-short` (in CI) |
+| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 58 of the 65 units with line points; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch`, `gdr_pool_store` and `gdr_sched_dwrr` only by points listed with their reasons; all units 98.8% of lines, 98.8% of branches, 90.5% of the toggles of the unit builds; per unit in `doc/verification.rst` | `make coverage` (outside CI, 5,472 s) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 146 of 169 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_all_held` of `formal-sim-harq_alloc_p8` never hit | same |
@@ -212,42 +212,40 @@ which the test runner reads so they do not fail CI.
    decode and a loaded spare of the long queue, the long queue's larger
    load let it meet the margin first whenever a bank freed, and as the only
    ready queue it was given rounds until it dispatched.
-4. The BLER target is missed for BG1 rate 1/3 (gap -0.317 dB) and BG1 rate
-   1/2 (-0.262 dB) at 20,000 blocks per point, and met in the other five
-   configurations. The fixed-point model reaches 10% BLER at a lower SNR
-   than py3gpp's normalized min-sum. Against a floating-point offset
-   min-sum the gap is -0.06 dB, so the difference lies in the algorithm.
+4. The BLER target is missed in six of seven configurations. The reference
+   is py3gpp 0.6.0's `nrLDPCDecode` with 'Offset min-sum' and an `Offset` of
+   0.5, the model's offset of one LSB in the reference's LLR units. That
+   release accepts the argument but never applies it, so the reference is a
+   plain min-sum, and the model reaches 10% BLER 0.13 to 1.28 dB earlier
+   (`make bler BLER_BLOCKS=1000 BLER_THREADS=3`; BG2 rate 3/4 meets the target
+   at -0.131 dB). At 20,000 blocks per point BG2 rate 3/4 gives -0.148 dB and
+   BG2 rate 3/4 rv0+rv2 -0.324 dB. The other five configurations were not run
+   at 20,000 blocks per point (about 13 hours). Against a floating-point
+   offset min-sum that does subtract 0.5 (`--applied-offset 0.5`) the gap is
+   -0.06 dB, so the misses lie in the reference's algorithm, not in the fixed
+   point. The best figures against py3gpp's normalized min-sum, the reference
+   before, were -0.317 dB (BG1 rate 1/3) and -0.262 dB (BG1 rate 1/2) at
+   20,000 blocks per point, with the other five configurations met.
 5. In the rate-8/9 retransmission mix of `make throughput` each engine
    decodes 72% of the time, and the two front-end prefetch slots set the
    rate: the soft bits of job n+2 wait for the write-back of job n. A third
    slot (about 152 kbit more slot RAM) would move the limit to phase A.
-6. The HARQ prefetch ahead of dispatch picks jobs in the order the deficit
-   rules are expected to dispatch them and no longer divides its buffer by
-   weight (third review R3-7, fourth review R4-3), but LA still misses the
-   5% target on backlogged 10-page retransmissions at unequal weights. The
-   runs that R4-3 asks for cannot be made in the project, because
-   `--throughput` takes no weights. A local copy of the harness with weights
-   added (not committed) measured BG1 rate-1/3 rv0 retransmissions of 10
-   pages at LA 8.9% below IN with weights 4,1,...,1 (12.4% before the
-   change) and 6.2% below with 255,1 (12.8% before), and 4-page rate-8/9
-   ones at 255,1 equal to IN before and after. Its 4-page run at
-   4,1,...,1 did not combine every retransmission, probably because 16
-   processes of 10 allocated pages exceed the mix's 128-page quota, and
-   gave no figure. The customer's `--vectors` command at latency 400 still takes
-   7.2% longer on LA than on IN, and 15.2% longer on two queues with weights
-   255 and 1, the same as before the change. That file posts each rv2 only
-   after its rv0 has completed, so the run is set by the latency of each job
-   through host and card memory rather than by a backlogged rate, and the
-   pick order does not change it.
-   A parked chain is freed beside the other work of the HARQ manager
-   (R3-3), but work that would detach a chain waits while all 17
-   parked-chain slots are in use, and the scheduler dispatches nothing
-   meanwhile (fourth review, R4-2). After a 16-process flush of 400-page
-   chains `make unit-harq_mgr` measures a new-data reservation answered
-   after 408 cycles, and a longer chain holds it longer. An APPEND of a
-   queue whose own chain is being walked is refused until enough of its
-   pages have been walked (R4-1), so the outcome depends on walk progress
-   that no port shows.
+6. LA misses the 5% target in the `retx13-w255` mix of `make throughput`
+   (BG1 rate-1/3 rv0 retransmissions of 10 pages on two backlogged queues at
+   weights 255 and 1): 1.274 code blocks per 1,000 cycles against 1.344 on
+   IN, 5.2% short (5.9% before entries still issuing their reads were bound
+   at reservation). 107 of 160 combining jobs are served from the prefetch
+   buffer, and the rest read card memory when they reach the front end,
+   where the two front-end prefetch slots (known issue 5) leave too little
+   time to hide 400 cycles. Picking a queue only while its spare banks are
+   not taken did not change this mix and cut `retx13-w4` to 7.0% short, so
+   it was not kept. `retx13-w4` is 2.0% short. The customer's `--vectors`
+   command at latency 400 takes 29,276 cycles on LA and 27,307 on IN (7.2%
+   longer), because the file posts each rv2 only after its rv0 has
+   completed, so the run is set by the latency of single jobs through host
+   and card memory rather than by a backlogged rate. The weighted mixes were
+   measured with binaries built by hand and `make throughput` was not run as
+   a whole.
 7. `make pnr` does not pass. Of the 28 modules of the layout list, eight
    are routed and meet their target (`make pnr-<module>`), and `gdr_pool_share`
    is routed with its timing met and two DRC violations left. Six more
@@ -270,29 +268,40 @@ which the test runner reads so they do not fail CI.
    parent modules' own logic is not laid out, and the submodule runs were
    made on the RTL before the scheduler's ratio order and estimate scale
    and the prefetch's dispatch-order pick
-   (`doc/timing.rst`, Layout results).
-8. Both tops miss timing before placement. The LA top on the current RTL
-   is at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
-   -951 ps in the first). Of its worst 2,000 endpoints 130 fail: the
-   engine's write select (49, down to -208 ps in engine 1, although the same
-   logic is at +245 ps in `make synth-engine`), engine 0's fetch stage (11,
-   -70 ps) and the scheduler's look-aside fetch stage (70, -18 ps). The host
-   address adds, the output order release, the deficit update and the
-   LLR-pool reservation that failed in the second run now pass. The IN top
-   (`make synth-top-in`) was run on older RTL and is at -293 ps, all in the
-   engine's read select, which was changed since. The 384-lane engine was
-   not synthesized, because the shared machine never had the 10 GiB of free
-   memory the run is started with.
+   (`doc/timing.rst`, Layout results). The HARQ storage now registers each
+   bank's read data beside its macro, and the queue ring registers its window
+   request at the port, for the two misses above. Neither was laid out again.
+   The requirements ask for the engine at a 96-lane build. The 96-lane engine
+   is 246,925 cells after synthesis (`make synth-engine`), about four times
+   what detailed routing fits in this machine's memory (26,000 to 33,000 cells
+   took 7.2 to 8.7 GB), so it is laid out as its four submodules, the lane
+   array and readout at LANES=16, and the engine as a whole has no layout.
+8. Both tops miss timing before placement in their last runs. The LA top
+   was at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
+   -951 ps in the first), in the engine's write select (down to -208 ps in
+   engine 1, although the same logic was at +245 ps in `make synth-engine`),
+   engine 0's fetch stage (-70 ps) and the scheduler's look-aside fetch stage
+   (-18 ps). The IN top was run on older RTL and was at -293 ps in the
+   engine's read select. Since then the write select, the fetch walk, the
+   shift reduction and the look-aside fetch's share check have been
+   registered (`doc/timing.rst`): `make synth-engine` is at +504 ps (+245 ps
+   before) and the look-aside fetch paths of `make synth-unit-gdr_sched_la`
+   at 473 ps or more (263 ps before). Neither top has been synthesized since,
+   and the 384-lane engine has not been synthesized, because each of these
+   runs needs the machine alone and the layout run had it this time.
 9. The gate-level check covers three unit netlists (`make gatesim`), with
     behavioural flip-flop models because Verilator evaluates the platform's
     flip-flop tables out of order, the reset of the whole LA netlist at two
     lanes (`make gatesim-top-la-xcheck`) and one top-level test on that
     netlist (`make gatesim-top-la-test`). The IN netlist has not been
-    checked (known issue 19).
-10. The proofs of the HARQ and LLR-pool page allocators and of the output
-    order lists are bounded (12, 12 and 10 cycles after reset, at 4 pages
-    and two queues). The per-queue share of the LLR pool and the page
-    chains of `gdr_harq_proc` and `gdr_llr_pool` are not proved.
+    checked (known issue 18).
+10. The HARQ page allocator proof is bounded (12 cycles after reset, 4
+    pages). The LLR-pool allocator is proved complete at 4 pages only (an
+    8-page induction did not finish in 15 minutes), and the output order lists
+    only with the package cut to 2 queues, 4 ring slots and 4 output slots.
+    Larger sizes run in `make formal-sim` only. The per-queue share of the
+    LLR pool and the page chains of `gdr_harq_proc` and `gdr_llr_pool` are not
+    proved.
 11. Coverage misses the 90% line and branch target in seven units, each only
     by points listed with their reasons in `doc/verification.rst`
     (elaboration-only functions, arms ending in `return` that Verilator
@@ -319,18 +328,21 @@ which the test runner reads so they do not fail CI.
 15. The HARQ back-end test's read-rate floor (0.9 words per cycle at 400
     cycles of latency) is met at the fixed seed, but the rate moves by about
     0.02 with the seed and misses on some seeds.
-16. A flushed job whose write-back finished before the flush completes
-    `FLUSHED` with the HARQ-stored flag set; the interface says a flushed
-    dispatched job stores nothing new, which is true, but the flag's meaning
-    on a `FLUSHED` completion is not specified.
-17. Verilator 5.052 shares the `$past` state of an assertion placed in a
+16. Verilator 5.052 shares the `$past` state of an assertion placed in a
     generate loop across iterations. Handshake-hold checks inside generate
     loops in `gdr_axi_rd` and `gdr_out_slots` are written as explicit
     registered checks instead of the macro.
-18. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
+17. py3gpp 0.6.0 cannot encode BG2 blocks of 640 bits or fewer with the right
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-19. The IN netlist (`gatesim-top-in-xcheck`) was not checked, because
+18. The IN netlist (`gatesim-top-in-xcheck`) was not checked, because
     its synthesis was stopped in its last step when the free memory fell to
     3 GB. The LA netlist runs a single top-level test, at two lanes.
+19. Two rows of the deliberate-fault table are open. Row 55
+    (`gdr_harq_ahead.sv`, an entry bound while another entry issues) survives
+    `unit-harq_mgr`, which has no case that reserves a job whose entry is set
+    aside while another entry issues. Row 19 was proved equivalent on the chain
+    unit before the join to the free list was registered. On the current RTL
+    its proof's base case passes but the induction step did not finish in 60
+    minutes, and `dv/mutants/resolved.tsv` still lists it as equivalent.
