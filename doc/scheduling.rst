@@ -172,10 +172,13 @@ Deficit round robin
 -------------------
 
 Every queue has two signed deficits, one in engine cycles (De) and one in
-front-end cycles (Df). Both are 32-bit and saturate at -2\ :sup:`31` and
-2\ :sup:`31` - 1, and both are zero after reset. The credit of one round is
-Ce = w x ``quantum_i`` and Cf = w x ``fe_quantum_i``, where w is the queue's
-weight and a weight of zero counts as one.
+front-end cycles (Df). Both are 32-bit, both are zero after reset, and a debt
+saturates at -2\ :sup:`31`. The credit of one round is Ce = w x
+``quantum_i`` and Cf = w x ``fe_quantum_i``, where w is the queue's weight
+and a weight of zero counts as one. A balance is capped at Ce + 32,768 for De
+and at Cf + 32,768 for Df. The margin of 32,768 cycles holds the charge
+corrections of two decodes at the largest estimate (11,346 cycles for BG1 at
+31 iterations), one on each engine.
 
 .. list-table::
    :header-rows: 1
@@ -186,67 +189,111 @@ weight and a weight of zero counts as one.
      - the head is eligible for dispatch (see `Queue order`_)
    * - ready
      - eligible, and a bank and an output slot can be reserved for the queue
+       (see `Admission`_)
    * - entitled
-     - De >= 0 and Df >= 0
-   * - waiting
-     - the queue stores at least one parsed job
+     - De >= 0 and Df >= 0; such a queue is said to hold credit
+   * - active
+     - the queue stores at least one parsed job, or a bank of either engine
+       is reserved, loaded or decoding for it
+   * - short of work
+     - an engine none of whose three banks was reserved or loaded in any of
+       the eight cycles before the decision
 
-The rules are applied at every decision:
+At every decision the first of these rules that applies is taken:
 
-#. When at least one ready queue is entitled, the one with the largest De / Ce
-   is dispatched. Queues with equal ratios are taken in order after the queue
-   served last, counting upward and wrapping from 15 to 0.
-#. When queues are ready but none is entitled, a round is added. Every
-   queue, whether it is waiting or not, sets De to min(De, 0) + Ce and Df to
-   min(Df, 0) + Cf, so a debt is reduced by one credit and a positive balance
-   is replaced by exactly one credit.
-#. A dispatch charges the job's scaled estimate (see `Estimate scale`_) to De
-   and its ``fe_estimate`` to Df. The charge reaches the deficits one cycle
-   after the HARQ response, ahead of the next decision.
-#. When the engine reports the job done, De is corrected by the charged
-   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
-   used. Loading and readout are not charged. Corrections of both engines in
-   one cycle are applied in consecutive cycles, engine 0 first, and each
-   reaches the deficit one cycle after it is presented.
-#. A queue that is not waiting has a positive De or Df set to zero. A debt is
-   kept and is repaid by the rounds that pass while the queue is idle.
+#. When at least one ready queue is entitled, the one with the largest
+   De / Ce is dispatched. Queues with equal ratios are taken in order after
+   the queue served last, counting upward and wrapping from 15 to 0.
+#. When at least one queue is ready and no eligible queue is entitled, a
+   round is added. Every queue, active or not, sets De to
+   min(De + Ce, Ce + 32,768) and Df to min(Df + Cf, Cf + 32,768).
+#. When the job of a ready queue would be placed on an engine that is short
+   of work (the engine chosen under `Admission`_), that queue is dispatched
+   although it is not entitled. Among several such queues the order of rule 1
+   is used.
+#. Otherwise nothing is dispatched and no round is added. A queue with an
+   eligible head that holds credit but is not ready, because it waits for a
+   bank, an output slot or its engine, holds rounds back in this way.
+
+The deficits change as follows:
+
+* A dispatch charges the job's scaled estimate (see `Estimate scale`_) to De
+  and its ``fe_estimate`` to Df, whichever rule dispatched it. The charge
+  reaches the deficits one cycle after the HARQ response, ahead of the next
+  decision.
+* When the engine reports the job done, De is corrected by the charged
+  estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
+  used. Loading and readout are not charged. Corrections of both engines in
+  one cycle are applied in consecutive cycles, engine 0 first, and each
+  reaches the deficit one cycle after it is presented.
+* No charge, correction or round leaves De above Ce + 32,768 or Df above
+  Cf + 32,768. A correction that would raise De above its cap sets it to the
+  cap.
+* A queue that is not active has a positive De or Df set to zero. A debt is
+  kept and is repaid by the rounds that pass while the queue is idle.
+
+A change of weight or quantum reaches the credits and caps within three
+cycles, and a balance above a lowered cap is set to the cap.
 
 The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
 prefetch of the LA build uses them to read ahead in the order in which the
 queues will be dispatched (see the HARQ chapter).
 
-The ratio in rule 1 is compared as a difference of base-2 logarithms, because
-Ce / Cf differ between queues only by the weight. The logarithm of De and of
-w is the position of the highest one followed by the next four bits as the
-fraction, and a negative De counts as zero. Two ratios within about 6% of
+The ratio in rules 1 and 3 is compared as a difference of base-2 logarithms,
+because Ce / Cf differ between queues only by the weight. The logarithm of De
+and of w is the position of the highest one followed by the next four bits as
+the fraction, and a negative De counts as zero. Two ratios within about 6% of
 each other can therefore be taken in either order. The keys and their order
 are registered, so the order reflects a deficit two cycles after it changes.
 No queue is chosen in the three cycles after a charge reaches the deficits
 or a round is decided, so every choice sees the latest charge and all rounds.
-One round is added every fourth cycle until a ready queue is entitled.
+One round is added every fourth cycle while rule 2 applies.
+
+Shares
+~~~~~~
+
+Every round gives each queue the credit of its weight, and a queue spends
+credit only on the engine cycles its decodes used. A round is never added
+while a queue that could use the credit it holds is only waiting for a bank,
+a slot or its engine, and its positive balance is kept while it waits, so
+rounds follow the service of the queues with credit rather than the clock.
+Backlogged queues of equal weight therefore get equal engine cycles over any
+long window, whatever their decode lengths, and unequal weights get cycles in
+proportion. In a window the engine cycles of a queue differ from its charges
+by the jobs it has in banks at the window's ends (at most two decoding and
+two loaded or reserved).
+
+Rule 3 keeps the engines busy while rounds are held back. A queue that
+dispatches by it goes further into debt and repays the cycles through later
+rounds, while the queues with credit are served, so the rule changes the
+order of service but not the shares. The eight cycles in the definition of
+short of work exceed the four cycles that the admission of a queue takes to
+follow a bank change, so a queue with credit whose spare bank has just
+started is admitted again before another queue can take its engine by rule 3.
 
 Serving the largest ratio first lets a heavy queue take several jobs in a row
 where a round robin would give every entitled queue one job per visit. With
 bank and spare limits that hold the heavy queue back, the round robin moved
 the shares toward equal.
 
-A queue that is idle therefore pays off its debt at the pace of a queue that
-is always waiting, and never saves credit for later. A queue that offers no
-more than its share usually finds its debt repaid when its next job arrives,
-while a queue that offers more stays in debt. A queue that floods the shared
-front end with long jobs that decode quickly is held back by Df even while its
-De allows dispatch.
+A queue that is idle pays off its debt at the pace of the rounds, and keeps
+no credit. A queue that offers no more than its share usually finds its debt
+repaid when its next job arrives, while a queue that offers more stays in
+debt. A queue that floods the shared front end with long jobs that decode
+quickly is held back by Df even while its De allows dispatch.
 
 A decision that adds rounds waits four cycles per round, and a queue in debt
-by its largest estimate (11,346 cycles for BG1 at 31 iterations) needs at most
-11,346 / Ce of them. ``quantum_i`` and ``fe_quantum_i`` should therefore be
-1,024 or more, which keeps a decision within 12 rounds (48 cycles). Smaller
-values are used as written. With a ``quantum_i`` of 16, a weight-1 queue that
-is the only ready queue waits 710 rounds (2,840 cycles) after a job at the
-iteration cap, and the engines can run empty. No lower limit is enforced,
-because a credit of 1,024 times a weight of 255 is about 90 maximum decodes,
-and shares measured over short windows then follow the weights only
-coarsely.
+by its largest estimate (11,346 cycles) needs at most 11,346 / Ce of them.
+``quantum_i`` and ``fe_quantum_i`` should therefore be 1,024 or more, which
+keeps a decision within 12 rounds (48 cycles). Smaller values are used as
+written. With a ``quantum_i`` of 16, a weight-1 queue that is the only ready
+queue waits 710 rounds (2,840 cycles) after a job at the iteration cap, and
+the engines can run empty. No lower limit is enforced, because a credit of 1,024 times a weight of 255 is
+about 90 maximum decodes, and shares measured over short windows then follow
+the weights only coarsely.
+
+Sparse jobs
+~~~~~~~~~~~
 
 A job is marked sparse at dispatch in two cases. The first is that its queue
 has no other job that waits to start: no other job is stored for the queue,
@@ -436,6 +483,17 @@ Requests that meet
      - the dispatch completes and the job runs to the end
    * - a charge, a correction and a round for one queue in one cycle
      - a charge never coincides with a round; a correction is added to either
+   * - a ready queue in debt and an eligible queue with credit that is not
+       ready
+     - no round; the queue in debt is dispatched only by rule 3
+   * - a correction that would raise De above Ce + 32,768
+     - De is set to Ce + 32,768
+   * - the last job of a queue with a positive balance leaves its bank
+     - the queue is no longer active, and its positive De and Df are set to
+       zero
+   * - a queue flushed while it has loaded banks
+     - its heads are retired and never eligible, so it holds no round back;
+       its balance is kept until its last bank leaves decoding
 
 HARQ prefetch
 -------------
