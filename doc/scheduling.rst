@@ -259,7 +259,7 @@ a slot or its engine, and its positive balance is kept while it waits, so
 rounds follow the service of the queues with credit rather than the clock.
 Backlogged queues of equal weight therefore get equal engine cycles over any
 long window, whatever their decode lengths, and unequal weights get cycles in
-proportion. In a window the engine cycles of a queue differ from its charges
+proportion. In a window the engine cycles of a queue differ from its corrected charges
 by the jobs it has in banks at the window's ends (at most two decoding and
 two loaded or reserved).
 
