@@ -99,7 +99,8 @@ Output slot
    One of 32 slots, returned on ``slot_free_*``. A queue takes a slot only
    while it holds fewer than its ``slot_limit`` and while the free slots
    outnumber the other enabled queues that hold none, so every such queue
-   can still get one. The job takes the lowest free slot.
+   can still get one. The job takes the lowest free slot. A queue whose
+   ``slot_limit`` is zero takes no slot, and its jobs wait.
 
 HARQ decision
    ``harq_req_*`` carries the job identity, process, code-block index,
@@ -172,13 +173,13 @@ Deficit round robin
 -------------------
 
 Every queue has two signed deficits, one in engine cycles (De) and one in
-front-end cycles (Df). Both are 32-bit, both are zero after reset, and a debt
-saturates at -2\ :sup:`31`. The credit of one round is Ce = w x
-``quantum_i`` and Cf = w x ``fe_quantum_i``, where w is the queue's weight
-and a weight of zero counts as one. A balance is capped at Ce + 32,768 for De
-and at Cf + 32,768 for Df. The margin of 32,768 cycles holds the charge
-corrections of two decodes at the largest estimate (11,346 cycles for BG1 at
-31 iterations), one on each engine.
+front-end cycles (Df). Both are 32-bit and zero after reset. The credit of one
+round is Ce = w x ``quantum_i`` and Cf = w x ``fe_quantum_i``, where w is the
+queue's weight and a weight of zero counts as one. De is kept within
+-(Ce + 32,768) and Ce + 32,768, and Df within -(Cf + 32,768) and
+Cf + 32,768. The margin of 32,768 cycles holds the charge corrections of two
+decodes at the largest estimate (11,346 cycles for BG1 at 31 iterations),
+one on each engine.
 
 .. list-table::
    :header-rows: 1
@@ -191,29 +192,43 @@ corrections of two decodes at the largest estimate (11,346 cycles for BG1 at
      - eligible, and a bank and an output slot can be reserved for the queue
        (see `Admission`_)
    * - entitled
-     - De >= 0 and Df >= 0; such a queue is said to hold credit
+     - De >= 0 and Df >= 0, judged from the deficits in the cycle of the
+       decision; such a queue holds credit
+   * - near
+     - De >= -Ce and Df >= -Cf, judged from the deficits one cycle before the
+       decision, so that one round would make the queue entitled
+   * - holding
+     - eligible and entitled, with a ``slot_limit`` above zero; a holding
+       queue that is not ready waits for a bank, an output slot, its engine
+       or the three cycles after its head changed
    * - active
-     - the queue stores at least one parsed job, or a bank of either engine
-       is reserved, loaded or decoding for it
+     - the queue stores at least one parsed job, a bank of either engine is
+       reserved, loaded or decoding for it, or a correction of its De has not
+       yet been applied
    * - short of work
-     - an engine none of whose three banks was reserved or loaded in any of
-       the eight cycles before the decision
+     - said of the engine on which a job would be placed (see `Admission`_):
+       none of its three banks was reserved or loaded in any of the eight
+       cycles before the decision, and the job's start time there is no
+       later than its load time
 
 At every decision the first of these rules that applies is taken:
 
 #. When at least one ready queue is entitled, the one with the largest
    De / Ce is dispatched. Queues with equal ratios are taken in order after
    the queue served last, counting upward and wrapping from 15 to 0.
-#. When at least one queue is ready and no eligible queue is entitled, a
-   round is added. Every queue, active or not, sets De to
-   min(De + Ce, Ce + 32,768) and Df to min(Df + Cf, Cf + 32,768).
-#. When the job of a ready queue would be placed on an engine that is short
-   of work (the engine chosen under `Admission`_), that queue is dispatched
-   although it is not entitled. Among several such queues the order of rule 1
-   is used.
-#. Otherwise nothing is dispatched and no round is added. A queue with an
-   eligible head that holds credit but is not ready, because it waits for a
-   bank, an output slot or its engine, holds rounds back in this way.
+#. When at least one queue is ready and no queue is holding, a round is
+   added. Every queue, active or not, adds Ce to De and Cf to Df, within the
+   limits above.
+#. When a queue is holding, a ready queue whose job would be placed on an
+   engine that is short of work, or whose job would be marked sparse (see
+   `Sparse jobs`_) while the queue is near, is dispatched although it is not entitled. Among
+   several such queues the order of rule 1 is used.
+#. Otherwise nothing is dispatched and no round is added.
+
+A queue with credit that waits for a bank, an output slot or its engine
+therefore holds rounds back, and the other queues dispatch only by rule 3
+until it is served or spends its credit. A queue whose ``slot_limit`` is zero
+is never ready and never holds rounds back.
 
 The deficits change as follows:
 
@@ -223,17 +238,22 @@ The deficits change as follows:
   decision.
 * When the engine reports the job done, De is corrected by the charged
   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
-  used. Loading and readout are not charged. Corrections of both engines in
-  one cycle are applied in consecutive cycles, engine 0 first, and each
-  reaches the deficit one cycle after it is presented.
-* No charge, correction or round leaves De above Ce + 32,768 or Df above
-  Cf + 32,768. A correction that would raise De above its cap sets it to the
-  cap.
-* A queue that is not active has a positive De or Df set to zero. A debt is
-  kept and is repaid by the rounds that pass while the queue is idle.
+  used. Loading and readout are not charged. Corrections are applied one per
+  cycle, engine 0 first, and each reaches the deficit one cycle after it is
+  presented. A correction is not taken in the cycle a round is decided, so it
+  waits one cycle and never reaches a deficit together with a round.
+* A charge and a correction that reach a deficit in one cycle are summed, and
+  the limits are applied once to the result. A result above the upper limit
+  is set to it, and a result below the lower limit is set to that. Debt below
+  the lower limit is forgiven.
+* A queue that was not active in the cycle before has a positive De or Df set
+  to zero, after the changes of the cycle. A debt is kept and is repaid by the
+  rounds that pass while the queue is idle. Because activity is judged one
+  cycle late, the last correction of a queue reaches De before its balance is
+  set to zero.
 
-A change of weight or quantum reaches the credits and caps within three
-cycles, and a balance above a lowered cap is set to the cap.
+A change of weight or quantum reaches the credits and limits within three
+cycles, and a deficit outside the new limits is brought within them.
 
 The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
 prefetch of the LA build uses them to read ahead in the order in which the
@@ -244,32 +264,38 @@ because Ce / Cf differ between queues only by the weight. The logarithm of De
 and of w is the position of the highest one followed by the next four bits as
 the fraction, and a negative De counts as zero. Two ratios within about 6% of
 each other can therefore be taken in either order. The keys and their order
-are registered, so the order reflects a deficit two cycles after it changes.
-No queue is chosen in the three cycles after a charge reaches the deficits
-or a round is decided, so every choice sees the latest charge and all rounds.
-One round is added every fourth cycle while rule 2 applies.
+are registered, so the order reflects a deficit two cycles after it changes,
+while entitlement is taken from the deficits themselves. No queue is chosen in
+the three cycles after a charge reaches the deficits or a round is decided, so
+every choice sees the latest charge and all rounds. A correction does not
+hold the choice. One round is added every fourth cycle while rule 2 applies.
 
 Shares
 ~~~~~~
 
 Every round gives each queue the credit of its weight, and a queue spends
 credit only on the engine cycles its decodes used. A round is never added
-while a queue that could use the credit it holds is only waiting for a bank,
-a slot or its engine, and its positive balance is kept while it waits, so
-rounds follow the service of the queues with credit rather than the clock.
-Backlogged queues of equal weight therefore get equal engine cycles over any
-long window, whatever their decode lengths, and unequal weights get cycles in
-proportion. In a window the engine cycles of a queue differ from its corrected charges
-by the jobs it has in banks at the window's ends (at most two decoding and
-two loaded or reserved).
+while a queue with credit is only waiting to be dispatched, and its positive
+balance is kept while it waits, so rounds follow the service of the queues
+with credit rather than the clock. Backlogged queues of equal weight therefore
+get equal engine cycles over any long window, whatever their decode lengths,
+and unequal weights get cycles in proportion. In a window the engine cycles of
+a queue differ from its corrected charges by the jobs it has in banks at the
+window's ends (at most two decoding and two loaded or reserved).
 
-Rule 3 keeps the engines busy while rounds are held back. A queue that
-dispatches by it goes further into debt and repays the cycles through later
-rounds, while the queues with credit are served, so the rule changes the
-order of service but not the shares. The eight cycles in the definition of
-short of work exceed the four cycles that the admission of a queue takes to
-follow a bank change, so a queue with credit whose spare bank has just
-started is admitted again before another queue can take its engine by rule 3.
+Rule 3 keeps the engines busy while rounds are held back and lets a job of a
+queue within its share start at the next swap. A queue that dispatches by it
+goes further into debt and repays the cycles through later rounds, while the
+queues with credit are served. Its debt is at most Ce + 32,768, so the cycles
+it takes this way delay its later service by at most that much, and a sparse
+job is dispatched by rule 3 only while one round would have made its queue
+entitled. A holding queue that waits for a bank holds a spare on every engine
+with a free bank, so no engine is short of work while it waits. An engine is
+short of work only while the holding queues wait for an output slot or for
+the other engine. The eight cycles in the definition of short of work exceed
+the four cycles that the admission of a queue takes to follow a bank change,
+so a queue with credit whose spare bank has just started is admitted again
+before another queue can take its engine by rule 3.
 
 Serving the largest ratio first lets a heavy queue take several jobs in a row
 where a round robin would give every entitled queue one job per visit. With
@@ -282,15 +308,17 @@ repaid when its next job arrives, while a queue that offers more stays in
 debt. A queue that floods the shared front end with long jobs that decode
 quickly is held back by Df even while its De allows dispatch.
 
-A decision that adds rounds waits four cycles per round, and a queue in debt
-by its largest estimate (11,346 cycles) needs at most 11,346 / Ce of them.
-``quantum_i`` and ``fe_quantum_i`` should therefore be 1,024 or more, which
-keeps a decision within 12 rounds (48 cycles). Smaller values are used as
-written. With a ``quantum_i`` of 16, a weight-1 queue that is the only ready
-queue waits 710 rounds (2,840 cycles) after a job at the iteration cap, and
-the engines can run empty. No lower limit is enforced, because a credit of 1,024 times a weight of 255 is
-about 90 maximum decodes, and shares measured over short windows then follow
-the weights only coarsely.
+A decision that adds rounds waits four cycles per round. A queue dispatched
+by rule 1 is in debt by at most its largest estimate (11,346 cycles) and needs
+at most 11,346 / Ce rounds, while a queue at the lower limit needs
+(Ce + 32,768) / Ce. ``quantum_i`` and ``fe_quantum_i`` should therefore be
+1,024 or more, which keeps a decision within 12 rounds (48 cycles) after a
+rule 1 dispatch and within 33 rounds (132 cycles) at the lower limit. Smaller
+values are used as written. With a ``quantum_i`` of 16, a weight-1 queue that
+is the only ready queue waits 710 rounds (2,840 cycles) after a job at the
+iteration cap, and the engines can run empty. No lower limit is enforced,
+because a credit of 1,024 times a weight of 255 is about 90 maximum decodes,
+and shares measured over short windows then follow the weights only coarsely.
 
 Sparse jobs
 ~~~~~~~~~~~
@@ -337,10 +365,12 @@ before it.
 
 A loaded job that has not started stays in its bank. It is never moved to the
 other engine or given back, because its LLRs have left the pool and its HARQ
-decision is taken. A job that is not sparse can be passed over only by sparse
-jobs, and it starts at the first swap of its engine where no sparse job is
-loaded. Sparse jobs are limited by their queues' deficits at dispatch, so the
-wait is bounded.
+decision is taken. A job that is not sparse can be passed over by sparse jobs
+and by loaded jobs of queues with a larger De. Sparse jobs are limited by
+their queues' deficits at dispatch, and every round raises the De of the
+waiting job's queue while the other queues spend theirs, so the wait is
+bounded. A queue at the lower limit of De waits at most until the other
+queues have used Ce + 32,768 cycles each.
 
 Look-aside prefetch
 -------------------
@@ -481,19 +511,26 @@ Requests that meet
      - the new bank waits for the next choice
    * - ``flush_active`` rises while a dispatch waits for its HARQ response
      - the dispatch completes and the job runs to the end
-   * - a charge, a correction and a round for one queue in one cycle
-     - a charge never coincides with a round; a correction is added to either
-   * - a ready queue in debt and an eligible queue with credit that is not
-       ready
+   * - a charge and a correction for one queue in one cycle
+     - summed, and the limits applied once to the sum
+   * - a correction presented in the cycle a round is decided
+     - the correction waits one cycle, so a round never meets a correction
+       or a charge
+   * - a ready queue in debt and a holding queue that is not ready
      - no round; the queue in debt is dispatched only by rule 3
-   * - a correction that would raise De above Ce + 32,768
-     - De is set to Ce + 32,768
-   * - the last job of a queue with a positive balance leaves its bank
-     - the queue is no longer active, and its positive De and Df are set to
-       zero
+   * - a correction or a charge that would take De outside -(Ce + 32,768)
+       to Ce + 32,768
+     - De is set to the limit it crossed
+   * - the last correction of a queue that is otherwise idle, with a
+       positive balance
+     - the correction is applied, and the positive result is set to zero
+       in the next cycle
+   * - a round in the cycle the first job of an idle queue is stored
+     - the queue was not active in the cycle before, so a positive result
+       is set to zero
    * - a queue flushed while it has loaded banks
      - its heads are retired and never eligible, so it holds no round back;
-       its balance is kept until its last bank leaves decoding
+       its balance is kept until its last decode is done and corrected
 
 HARQ prefetch
 -------------
