@@ -147,11 +147,14 @@ module gdr_sched
   logic             [  NUM_QUEUES-1:0] stored_one;
   logic             [  NUM_QUEUES-1:0] sparse;
   logic             [  NUM_QUEUES-1:0] admit_ok;
+  logic             [  NUM_QUEUES-1:0] short_of_work;
+  logic             [  NUM_QUEUES-1:0] active;
   logic signed      [   DEFICIT_W-1:0] deficit            [NUM_QUEUES];
   logic             [    ENGINE_W-1:0] admit_engine       [NUM_QUEUES];
   logic             [      BANK_W-1:0] admit_bank         [NUM_QUEUES];
   logic             [  OUT_SLOT_W-1:0] admit_slot;
   logic                                correct_valid;
+  logic                                correct_ready;
   logic             [     QUEUE_W-1:0] correct_queue;
   logic signed      [CORRECTION_W-1:0] correct_cycles;
   logic                                load_release_valid;
@@ -391,8 +394,11 @@ module gdr_sched
       .queue_cfg_i       (queue_cfg_i),
       .quantum_i         (quantum_i),
       .fe_quantum_i      (fe_quantum_i),
-      .backlog_i         (backlog),
+      .active_i          (active),
+      .eligible_i        (eligible_q),
       .ready_i           (eligible_q & admit_ok),
+      .short_of_work_i   (short_of_work),
+      .sparse_i          (sparse),
       .pick_i            (pick),
       .grant_valid_o     (grant_valid),
       .grant_queue_o     (grant_queue),
@@ -401,6 +407,7 @@ module gdr_sched
       .charge_cycles_i   (cur_charge_q),
       .charge_fe_cycles_i(cur_job_q.fe_estimate),
       .correct_valid_i   (correct_valid),
+      .correct_ready_o   (correct_ready),
       .correct_queue_i   (correct_queue),
       .correct_cycles_i  (correct_cycles),
       .deficit_o         (deficit)
@@ -420,6 +427,8 @@ module gdr_sched
       .head_charge_o        (head_charge),
       .sparse_o             (sparse),
       .admit_ok_o           (admit_ok),
+      .short_of_work_o      (short_of_work),
+      .active_o             (active),
       .admit_engine_o       (admit_engine),
       .admit_bank_o         (admit_bank),
       .admit_slot_o         (admit_slot),
@@ -453,6 +462,7 @@ module gdr_sched
       .slot_free_i          (slot_free_i),
       .deficit_i            (deficit),
       .correct_valid_o      (correct_valid),
+      .correct_ready_i      (correct_ready),
       .correct_queue_o      (correct_queue),
       .correct_cycles_o     (correct_cycles),
       .pages_release_valid_o(load_release_valid),

@@ -20,6 +20,8 @@ module gdr_sched_admit
     output logic [   CYCLE_W-1:0] head_charge_o     [NUM_QUEUES],
     output logic [NUM_QUEUES-1:0] sparse_o,
     output logic [NUM_QUEUES-1:0] admit_ok_o,
+    output logic [NUM_QUEUES-1:0] short_of_work_o,
+    output logic [NUM_QUEUES-1:0] active_o,
     output logic [  ENGINE_W-1:0] admit_engine_o    [NUM_QUEUES],
     output logic [    BANK_W-1:0] admit_bank_o      [NUM_QUEUES],
     output logic [OUT_SLOT_W-1:0] admit_slot_o,
@@ -63,6 +65,7 @@ module gdr_sched_admit
 
     // charge correction, one per cycle
     output logic                           correct_valid_o,
+    input  logic                           correct_ready_i,
     output logic        [     QUEUE_W-1:0] correct_queue_o,
     output logic signed [CORRECTION_W-1:0] correct_cycles_o,
 
@@ -75,6 +78,7 @@ module gdr_sched_admit
   localparam int unsigned BANKS = BANKS_PER_ENGINE;
   localparam int unsigned HELD_W = OUT_SLOT_W + 1;
   localparam int unsigned WAIT_W = CYCLE_W + 2;
+  localparam int unsigned EMPTY_CYCLES = 8;
 
   // position of the highest set bit, zero for zero
   function automatic logic [MSB_W-1:0] msb_of(input logic [CYCLE_W-1:0] value);
@@ -120,6 +124,12 @@ module gdr_sched_admit
   logic            [  NUM_QUEUES-1:0] no_later_q;
   logic            [  NUM_QUEUES-1:0] tb_sparse_q;
   logic            [  NUM_QUEUES-1:0] holds_job;
+  logic            [  NUM_QUEUES-1:0] holds_bank;
+  logic            [  NUM_QUEUES-1:0] correcting;
+  logic            [ NUM_ENGINES-1:0] no_spare;
+  logic            [EMPTY_CYCLES-2:0] no_spare_q        [NUM_ENGINES];
+  logic            [ NUM_ENGINES-1:0] empty_engine;
+  logic            [ NUM_ENGINES-1:0] by_load_q         [ NUM_QUEUES];
 
   logic            [   OUT_SLOTS-1:0] slot_free_q;
   logic            [     QUEUE_W-1:0] slot_owner_q      [  OUT_SLOTS];
@@ -182,17 +192,64 @@ module gdr_sched_admit
     end
   end
 
-  // jobs a queue holds that have not started: stored, reserved or loaded
+  // jobs a queue holds that have not started (stored, reserved or loaded), banks it holds up
+  // to the end of their decode, and corrections not yet taken
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      holds_job[q] = stored_any_i[q];
+      holds_job[q]  = stored_any_i[q];
+      holds_bank[q] = 1'b0;
+      correcting[q] = 1'b0;
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         for (int bank = 0; bank < BANKS; bank++) begin
-          if ((bank_owner_q[engine][bank] == QUEUE_W'(q))
-              && ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED))) begin
-            holds_job[q] = 1'b1;
+          if (bank_owner_q[engine][bank] == QUEUE_W'(q)) begin
+            if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) begin
+              holds_job[q]  = 1'b1;
+              holds_bank[q] = 1'b1;
+            end
+            if (bank_st_q[engine][bank] == BK_DECODE) begin
+              holds_bank[q] = 1'b1;
+            end
           end
         end
+        if (pend_valid_q[engine] && (pend_queue_q[engine] == QUEUE_W'(q))) begin
+          correcting[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // activity is registered, so a queue's last correction reaches its deficit before it is idle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_o <= '0;
+    end else begin
+      active_o <= stored_any_i | holds_bank | correcting;
+    end
+  end
+
+  // An engine is empty after eight cycles without a reserved or loaded bank. Admission follows
+  // a bank change within four cycles, so a queue whose spare has just started is admitted
+  // again before the engine counts as empty.
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      no_spare[engine] = 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if ((bank_st_q[engine][bank] == BK_RESV) || (bank_st_q[engine][bank] == BK_LOADED)) begin
+          no_spare[engine] = 1'b0;
+        end
+      end
+      empty_engine[engine] = no_spare[engine] && (no_spare_q[engine] == '1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        no_spare_q[engine] <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        no_spare_q[engine] <= {no_spare_q[engine][EMPTY_CYCLES-3:0], no_spare[engine]};
       end
     end
   end
@@ -210,9 +267,10 @@ module gdr_sched_admit
   // admission per queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sparse_o     <= '0;
-      admit_ok_o   <= '0;
-      admit_slot_o <= '0;
+      sparse_o        <= '0;
+      admit_ok_o      <= '0;
+      short_of_work_o <= '0;
+      admit_slot_o    <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         admit_engine_o[q] <= '0;
         admit_bank_o[q]   <= '0;
@@ -257,6 +315,7 @@ module gdr_sched_admit
         end
         sparse_o[q] <= tb_sparse_q[q] || (stored_one_i[q] && !waiting);
         admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
+        short_of_work_o[q] <= empty_engine[engine_pick] && by_load_q[q][engine_pick];
         admit_engine_o[q] <= engine_pick;
         admit_bank_o[q] <= first_free_bank[engine_pick];
       end
@@ -543,7 +602,8 @@ module gdr_sched_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        ready_at_q[q]   <= '0;
+        ready_at_q[q] <= '0;
+        by_load_q[q]  <= '0;
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           start_sparse_q[q][engine] <= '0;
           start_all_q[q][engine] <= '0;
@@ -551,11 +611,12 @@ module gdr_sched_admit
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        ready_at_q[q]   <= backlog_q + WAIT_W'(head_fe_estimate_i[q]);
+        ready_at_q[q] <= backlog_q + WAIT_W'(head_fe_estimate_i[q]);
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           start_sparse_q[q][engine] <= (wait_sparse_q[engine] < ready_at_q[q]) ? wait_all_q[engine]
                                                                                 : wait_sparse_q[engine];
           start_all_q[q][engine] <= wait_all_q[engine];
+          by_load_q[q][engine] <= (start_all_q[q][engine] <= ready_at_q[q]);
         end
       end
     end
@@ -645,7 +706,7 @@ module gdr_sched_admit
         correct_queue_o  = pend_queue_q[engine];
         correct_cycles_o = pend_cycles_q[engine];
         for (int other = 0; other < NUM_ENGINES; other++) begin
-          correct_take[other] = (other == engine);
+          correct_take[other] = (other == engine) && correct_ready_i;
         end
       end
     end

@@ -14,8 +14,11 @@ module gdr_sched_dwrr
     input logic           [CYCLE_W-1:0] fe_quantum_i,
 
     // queue status
-    input logic [NUM_QUEUES-1:0] backlog_i,
+    input logic [NUM_QUEUES-1:0] active_i,
+    input logic [NUM_QUEUES-1:0] eligible_i,
     input logic [NUM_QUEUES-1:0] ready_i,
+    input logic [NUM_QUEUES-1:0] short_of_work_i,
+    input logic [NUM_QUEUES-1:0] sparse_i,
 
     // choice
     input  logic               pick_i,
@@ -29,56 +32,64 @@ module gdr_sched_dwrr
     input logic [CYCLE_W-1:0] charge_fe_cycles_i,
 
     // estimate replaced by the measured engine cycles
-    input logic                           correct_valid_i,
-    input logic        [     QUEUE_W-1:0] correct_queue_i,
-    input logic signed [CORRECTION_W-1:0] correct_cycles_i,
+    input  logic                           correct_valid_i,
+    output logic                           correct_ready_o,
+    input  logic        [     QUEUE_W-1:0] correct_queue_i,
+    input  logic signed [CORRECTION_W-1:0] correct_cycles_i,
 
     output logic signed [DEFICIT_W-1:0] deficit_o[NUM_QUEUES]
 );
 
   localparam int unsigned CREDIT_W = 8 + CYCLE_W;
   localparam int unsigned ADJUST_W = CORRECTION_W + 1;
-  localparam int unsigned ROUND_ADD_W = CREDIT_W + 2;
   localparam int unsigned SUM_W = DEFICIT_W + 1;
   localparam int unsigned LOW_W = 16;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
-  localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'({1'b0, {(DEFICIT_W - 1) {1'b1}}});
-  localparam logic signed [SUM_W-1:0] SUM_MIN = -SUM_MAX - 1;
+  localparam logic signed [SUM_W-1:0] LIMIT_MARGIN = SUM_W'(32768);
   localparam int unsigned LOG_W = MSB_W + LOG_FRAC_W;
   localparam int unsigned KEY_W = LOG_W + 1;
   localparam int unsigned HOLD = 3;
 
-  logic signed [  DEFICIT_W-1:0] engine_q        [NUM_QUEUES];
-  logic signed [  DEFICIT_W-1:0] fe_q            [NUM_QUEUES];
-  logic        [   CREDIT_W-1:0] engine_credit_q [NUM_QUEUES];
-  logic        [   CREDIT_W-1:0] fe_credit_q     [NUM_QUEUES];
-  logic        [   CREDIT_W-1:0] engine_part_q   [NUM_QUEUES] [2];
-  logic        [   CREDIT_W-1:0] fe_part_q       [NUM_QUEUES] [2];
-  logic        [ NUM_QUEUES-1:0] above_q;
-  logic        [ NUM_QUEUES-1:0] entitled;
-  logic        [ NUM_QUEUES-1:0] candidates;
-  logic        [ NUM_QUEUES-1:0] grant;
-  logic        [      LOG_W-1:0] weight_term_q   [NUM_QUEUES];
-  logic        [      KEY_W-1:0] key_q           [NUM_QUEUES];
-  logic        [ NUM_QUEUES-1:0] order_q         [NUM_QUEUES];
-  logic        [       HOLD-1:0] hold_q;
-  logic                          pick;
-  logic                          round;
-  logic                          round_q;
-  logic signed [   ADJUST_W-1:0] adjust_q        [NUM_QUEUES];
-  logic signed [ROUND_ADD_W-1:0] round_add_q     [NUM_QUEUES];
-  logic        [ NUM_QUEUES-1:0] fe_charge_q;
-  logic signed [      CYCLE_W:0] fe_charge_neg_q;
-  logic signed [  DEFICIT_W-1:0] engine_next     [NUM_QUEUES];
-  logic signed [  DEFICIT_W-1:0] fe_next         [NUM_QUEUES];
-
-  // the sum fits when its top bits agree, otherwise it clips toward its sign
-  function automatic logic signed [DEFICIT_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value[SUM_W-1] == value[DEFICIT_W-1]) begin
-      return value[DEFICIT_W-1:0];
-    end
-    return value[SUM_W-1] ? SUM_MIN[DEFICIT_W-1:0] : SUM_MAX[DEFICIT_W-1:0];
-  endfunction
+  logic signed [ DEFICIT_W-1:0] engine_q          [NUM_QUEUES];
+  logic signed [ DEFICIT_W-1:0] fe_q              [NUM_QUEUES];
+  logic        [  CREDIT_W-1:0] engine_credit_q   [NUM_QUEUES];
+  logic        [  CREDIT_W-1:0] fe_credit_q       [NUM_QUEUES];
+  logic        [  CREDIT_W-1:0] engine_part_q     [NUM_QUEUES] [2];
+  logic        [  CREDIT_W-1:0] fe_part_q         [NUM_QUEUES] [2];
+  logic        [NUM_QUEUES-1:0] above_q;
+  logic        [NUM_QUEUES-1:0] entitled;
+  logic        [NUM_QUEUES-1:0] candidates;
+  logic        [NUM_QUEUES-1:0] holding;
+  logic        [NUM_QUEUES-1:0] near_q;
+  logic        [NUM_QUEUES-1:0] fill;
+  logic        [NUM_QUEUES-1:0] pool;
+  logic        [NUM_QUEUES-1:0] grant;
+  logic        [     LOG_W-1:0] weight_term_q     [NUM_QUEUES];
+  logic        [     KEY_W-1:0] key_q             [NUM_QUEUES];
+  logic        [NUM_QUEUES-1:0] order_q           [NUM_QUEUES];
+  logic        [      HOLD-1:0] hold_q;
+  logic                         pick;
+  logic                         round;
+  logic                         round_q;
+  logic signed [  ADJUST_W-1:0] adjust_q          [NUM_QUEUES];
+  logic        [NUM_QUEUES-1:0] fe_charge_q;
+  logic signed [     CYCLE_W:0] fe_charge_neg_q;
+  logic                         credit_held;
+  logic                         adjust_any;
+  logic signed [ DEFICIT_W-1:0] engine_next       [NUM_QUEUES];
+  logic signed [ DEFICIT_W-1:0] fe_next           [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] engine_cap_q      [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] engine_floor_q    [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] fe_cap_q          [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] fe_floor_q        [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] round_floor_q     [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] fe_round_floor_q  [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] cap_charge_q;
+  logic signed [     SUM_W-1:0] floor_charge_q;
+  logic signed [     SUM_W-1:0] fe_cap_charge_q;
+  logic signed [     SUM_W-1:0] fe_floor_charge_q;
+  logic signed [     SUM_W-1:0] cap_room_q        [NUM_QUEUES];
+  logic signed [     SUM_W-1:0] floor_room_q      [NUM_QUEUES];
 
   // The mapped adders ripple, so every deficit sum selects its upper half on the carry of
   // the lower half. The select is written as gates to keep synthesis from sharing the two
@@ -108,10 +119,10 @@ module gdr_sched_dwrr
     return result;
   endfunction
 
-  // a queue without a stored job keeps a debt but no credit
+  // an idle queue keeps a debt but no credit
   function automatic logic signed [DEFICIT_W-1:0] idle_clip(
-      input logic signed [DEFICIT_W-1:0] value, input logic waiting);
-    return (!waiting && !value[DEFICIT_W-1]) ? '0 : value;
+      input logic signed [DEFICIT_W-1:0] value, input logic active);
+    return (!active && !value[DEFICIT_W-1]) ? '0 : value;
   endfunction
 
   // credit per round, a weight of zero counting as one
@@ -124,6 +135,12 @@ module gdr_sched_dwrr
         fe_part_q[q] <= '{default: '0};
         engine_credit_q[q] <= '0;
         fe_credit_q[q] <= '0;
+        engine_cap_q[q] <= '0;
+        engine_floor_q[q] <= '0;
+        fe_cap_q[q] <= '0;
+        fe_floor_q[q] <= '0;
+        round_floor_q[q] <= '0;
+        fe_round_floor_q[q] <= '0;
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -135,6 +152,14 @@ module gdr_sched_dwrr
         fe_part_q[q][1] <= CREDIT_W'(weight[7:4]) * CREDIT_W'(fe_quantum_i);
         engine_credit_q[q] <= engine_part_q[q][0] + (engine_part_q[q][1] << 4);
         fe_credit_q[q] <= fe_part_q[q][0] + (fe_part_q[q][1] << 4);
+
+        // limits, and the lowest deficit a round can start from without ending below them
+        engine_cap_q[q] <= SUM_W'(engine_credit_q[q]) + LIMIT_MARGIN;
+        engine_floor_q[q] <= -SUM_W'(engine_credit_q[q]) - LIMIT_MARGIN;
+        fe_cap_q[q] <= SUM_W'(fe_credit_q[q]) + LIMIT_MARGIN;
+        fe_floor_q[q] <= -SUM_W'(fe_credit_q[q]) - LIMIT_MARGIN;
+        round_floor_q[q] <= engine_floor_q[q] - SUM_W'(engine_credit_q[q]);
+        fe_round_floor_q[q] <= fe_floor_q[q] - SUM_W'(fe_credit_q[q]);
       end
     end
   end
@@ -181,15 +206,39 @@ module gdr_sched_dwrr
     end
   end
 
-  // the candidate ahead of every other candidate, which the order makes unique
-  assign candidates = ready_i & entitled;
-
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      grant[q] = candidates[q] && ((~candidates | order_q[q] | (NUM_QUEUES'(1) << q)) == '1);
+  // one round would make a queue entitled
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [SUM_W-1:0] engine_after;
+        logic [SUM_W-1:0] fe_after;
+        engine_after = SUM_W'(engine_q[q]) + SUM_W'(engine_credit_q[q]);
+        fe_after = SUM_W'(fe_q[q]) + SUM_W'(fe_credit_q[q]);
+        near_q[q] <= !engine_after[SUM_W-1] && !fe_after[SUM_W-1];
+      end
     end
   end
-  assign grant_valid_o = pick && (candidates != '0);
+
+  // Ready queues with credit go first. While a queue with credit waits to be dispatched, a
+  // queue in debt may only fill an engine that is short of work or start a sparse job.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      holding[q] = eligible_i[q] && entitled[q] && (queue_cfg_i[q].slot_limit != '0);
+    end
+  end
+  assign candidates = ready_i & entitled;
+  assign fill = ready_i & (short_of_work_i | (sparse_i & near_q));
+  assign pool = (candidates != '0) ? candidates : ((holding != '0) ? fill : '0);
+
+  // the queue of the pool ahead of every other, which the order makes unique
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      grant[q] = pool[q] && ((~pool | order_q[q] | (NUM_QUEUES'(1) << q)) == '1);
+    end
+  end
+  assign grant_valid_o = pick && (pool != '0);
 
   always_comb begin
     grant_queue_o = '0;
@@ -200,12 +249,31 @@ module gdr_sched_dwrr
     end
   end
 
-  assign round = pick && (candidates == '0) && (ready_i != '0);
+  assign round = pick && (candidates == '0) && (holding == '0) && (ready_i != '0);
+
+  // a correction waits while a round is decided, so the two never reach a deficit together
+  assign correct_ready_o = !round;
+
+  // Limits moved by the charge of the queue being charged. The charge and its queue are set
+  // at the choice and stay for several cycles before the charge, so these sums are ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_charge_q <= '0;
+      floor_charge_q <= '0;
+      fe_cap_charge_q <= '0;
+      fe_floor_charge_q <= '0;
+    end else begin
+      cap_charge_q <= engine_cap_q[charge_queue_i] + SUM_W'(charge_cycles_i);
+      floor_charge_q <= engine_floor_q[charge_queue_i] + SUM_W'(charge_cycles_i);
+      fe_cap_charge_q <= fe_cap_q[charge_queue_i] + SUM_W'(charge_fe_cycles_i);
+      fe_floor_charge_q <= fe_floor_q[charge_queue_i] + SUM_W'(charge_fe_cycles_i);
+    end
+  end
 
   // charge, correction and round, registered one cycle ahead of the deficits
   // The charge and the correction of a queue are folded into one narrow sum here, so the
-  // deficit sees a single addend. The round credit carries the same correction because a
-  // round replaces the plain update in its cycle.
+  // deficit sees a single addend. The room left to each limit is formed beside it, so the
+  // deficit is compared with the room instead of the sum with the limit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q <= 1'b0;
@@ -213,7 +281,8 @@ module gdr_sched_dwrr
       fe_charge_neg_q <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         adjust_q[q] <= '0;
-        round_add_q[q] <= '0;
+        cap_room_q[q] <= '0;
+        floor_room_q[q] <= '0;
       end
     end else begin
       round_q <= round;
@@ -222,13 +291,14 @@ module gdr_sched_dwrr
         logic signed [ADJUST_W-1:0] correction;
         logic                       charge_here;
         correction = '0;
-        if (correct_valid_i && (correct_queue_i == QUEUE_W'(q))) begin
+        if (correct_valid_i && correct_ready_o && (correct_queue_i == QUEUE_W'(q))) begin
           correction = ADJUST_W'(correct_cycles_i);
         end
         charge_here = charge_valid_i && (charge_queue_i == QUEUE_W'(q));
         fe_charge_q[q] <= charge_here;
         adjust_q[q] <= charge_here ? (correction - ADJUST_W'(charge_cycles_i)) : correction;
-        round_add_q[q] <= ROUND_ADD_W'(split_add(SUM_W'(engine_credit_q[q]), SUM_W'(correction)));
+        cap_room_q[q] <= (charge_here ? cap_charge_q : engine_cap_q[q]) - SUM_W'(correction);
+        floor_room_q[q] <= (charge_here ? floor_charge_q : engine_floor_q[q]) - SUM_W'(correction);
       end
     end
   end
@@ -252,33 +322,55 @@ module gdr_sched_dwrr
     end
   end
 
-  // Both outcomes are formed and clipped in parallel, and the registered round only selects.
+  // Both outcomes are formed and limited in parallel, and the registered round only selects.
+  // Every sum stays within its limits, so none needs saturation.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic signed [SUM_W-1:0] engine_own;
-      logic signed [SUM_W-1:0] fe_own;
-      logic signed [SUM_W-1:0] engine_debt;
-      logic signed [SUM_W-1:0] fe_debt;
+      logic signed [    SUM_W-1:0] engine_own;
+      logic signed [    SUM_W-1:0] fe_own;
+      logic signed [    SUM_W-1:0] fe_cap_room;
+      logic signed [    SUM_W-1:0] fe_floor_room;
       logic signed [DEFICIT_W-1:0] engine_plain;
       logic signed [DEFICIT_W-1:0] engine_round;
       logic signed [DEFICIT_W-1:0] fe_plain;
       logic signed [DEFICIT_W-1:0] fe_round;
 
-      // a round adds one credit to the debt, or sets a credit balance to exactly one credit
       engine_own = SUM_W'(engine_q[q]);
       fe_own = SUM_W'(fe_q[q]);
-      engine_debt = engine_q[q][DEFICIT_W-1] ? engine_own : '0;
-      fe_debt = fe_q[q][DEFICIT_W-1] ? fe_own : '0;
+      fe_cap_room = fe_charge_q[q] ? fe_cap_charge_q : fe_cap_q[q];
+      fe_floor_room = fe_charge_q[q] ? fe_floor_charge_q : fe_floor_q[q];
 
-      engine_plain = saturate(split_add(engine_own, SUM_W'(adjust_q[q])));
-      engine_round = saturate(split_add(engine_debt, SUM_W'(round_add_q[q])));
-      fe_plain = fe_charge_q[q] ? saturate(split_add(fe_own, SUM_W'(fe_charge_neg_q))) : fe_q[q];
-      fe_round = saturate(split_add(fe_debt, SUM_W'(fe_credit_q[q])));
+      engine_plain = DEFICIT_W'(split_add(engine_own, SUM_W'(adjust_q[q])));
+      engine_round = DEFICIT_W'(split_add(engine_own, SUM_W'(engine_credit_q[q])));
+      fe_plain = fe_charge_q[q] ? DEFICIT_W'(split_add(fe_own, SUM_W'(fe_charge_neg_q))) : fe_q[q];
+      fe_round = DEFICIT_W'(split_add(fe_own, SUM_W'(fe_credit_q[q])));
 
-      engine_plain = idle_clip(engine_plain, backlog_i[q]);
-      engine_round = idle_clip(engine_round, backlog_i[q]);
-      fe_plain = idle_clip(fe_plain, backlog_i[q]);
-      fe_round = idle_clip(fe_round, backlog_i[q]);
+      // limits
+      if (engine_own > cap_room_q[q]) begin
+        engine_plain = DEFICIT_W'(engine_cap_q[q]);
+      end else if (engine_own < floor_room_q[q]) begin
+        engine_plain = DEFICIT_W'(engine_floor_q[q]);
+      end
+      if (engine_own > LIMIT_MARGIN) begin
+        engine_round = DEFICIT_W'(engine_cap_q[q]);
+      end else if (engine_own < round_floor_q[q]) begin
+        engine_round = DEFICIT_W'(engine_floor_q[q]);
+      end
+      if (fe_own > fe_cap_room) begin
+        fe_plain = DEFICIT_W'(fe_cap_q[q]);
+      end else if (fe_own < fe_floor_room) begin
+        fe_plain = DEFICIT_W'(fe_floor_q[q]);
+      end
+      if (fe_own > LIMIT_MARGIN) begin
+        fe_round = DEFICIT_W'(fe_cap_q[q]);
+      end else if (fe_own < fe_round_floor_q[q]) begin
+        fe_round = DEFICIT_W'(fe_floor_q[q]);
+      end
+
+      engine_plain = idle_clip(engine_plain, active_i[q]);
+      engine_round = idle_clip(engine_round, active_i[q]);
+      fe_plain = idle_clip(fe_plain, active_i[q]);
+      fe_round = idle_clip(fe_round, active_i[q]);
 
       engine_next[q] = round_q ? engine_round : engine_plain;
       fe_next[q] = round_q ? fe_round : fe_plain;
@@ -287,10 +379,73 @@ module gdr_sched_dwrr
 
   assign deficit_o = engine_q;
 
+  // an eligible queue with both deficits non-negative and a slot limit, read from the deficits
+  always_comb begin
+    credit_held = 1'b0;
+    adjust_any  = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (eligible_i[q] && (engine_q[q] >= 0) && (fe_q[q] >= 0)
+          && (queue_cfg_i[q].slot_limit != '0)) begin
+        credit_held = 1'b1;
+      end
+      if (adjust_q[q] != '0) begin
+        adjust_any = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Every deficit stays within its limits once they have held for three cycles, which covers
+  // the stages from the weight to the room registers.
+  logic signed [SUM_W-1:0] engine_cap_seen_q[NUM_QUEUES][2];
+  logic signed [SUM_W-1:0] fe_cap_seen_q    [NUM_QUEUES][2];
+  logic                    within_limits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        engine_cap_seen_q[q] <= '{default: '0};
+        fe_cap_seen_q[q] <= '{default: '0};
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        engine_cap_seen_q[q] <= '{engine_cap_q[q], engine_cap_seen_q[q][0]};
+        fe_cap_seen_q[q] <= '{fe_cap_q[q], fe_cap_seen_q[q][0]};
+      end
+    end
+  end
+
+  always_comb begin
+    within_limits = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic signed [SUM_W-1:0] engine_limit;
+      logic signed [SUM_W-1:0] fe_limit;
+      engine_limit = engine_cap_seen_q[q][0];
+      fe_limit = fe_cap_seen_q[q][0];
+      if ((engine_cap_q[q] == engine_limit) && (engine_cap_seen_q[q][1] == engine_limit)
+          && ((SUM_W'(engine_q[q]) > engine_limit) || (SUM_W'(engine_q[q]) < -engine_limit))) begin
+        within_limits = 1'b0;
+      end
+      if ((fe_cap_q[q] == fe_limit) && (fe_cap_seen_q[q][1] == fe_limit)
+          && ((SUM_W'(fe_q[q]) > fe_limit) || (SUM_W'(fe_q[q]) < -fe_limit))) begin
+        within_limits = 1'b0;
+      end
+    end
+  end
+
+  `GDR_ASSERT(deficits_within_limits, within_limits)
+`endif
+
   `GDR_ASSERT(grant_one_hot, $onehot0(grant))
   `GDR_ASSERT(grant_when_candidate, (pick && (candidates != '0)) |-> (grant != '0))
   `GDR_ASSERT(grant_is_ready, grant_valid_o |-> ready_i[grant_queue_o])
-  `GDR_ASSERT(grant_is_entitled, grant_valid_o |-> entitled[grant_queue_o])
+  `GDR_ASSERT(grant_entitled_first,
+              (grant_valid_o && (candidates != '0)) |-> entitled[grant_queue_o])
+  `GDR_ASSERT(
+      grant_in_debt_only_to_fill,
+      (grant_valid_o && !entitled[grant_queue_o]) |-> ((holding != '0) && fill[grant_queue_o]))
+  `GDR_ASSERT(no_round_while_credit_held, round |-> !credit_held)
+  `GDR_ASSERT(no_correction_in_round, round_q |-> !adjust_any)
   `GDR_ASSERT(no_round_with_candidate, round |-> !grant_valid_o)
   `GDR_ASSERT(no_grant_in_round, round_q |-> !grant_valid_o)
   `GDR_ASSERT(no_charge_in_round, (round || round_q) |-> !charge_valid_i)
