@@ -154,7 +154,6 @@ module gdr_sched
   logic             [      BANK_W-1:0] admit_bank         [NUM_QUEUES];
   logic             [  OUT_SLOT_W-1:0] admit_slot;
   logic                                correct_valid;
-  logic                                correct_ready;
   logic             [     QUEUE_W-1:0] correct_queue;
   logic signed      [CORRECTION_W-1:0] correct_cycles;
   logic                                load_release_valid;
@@ -407,7 +406,6 @@ module gdr_sched
       .charge_cycles_i   (cur_charge_q),
       .charge_fe_cycles_i(cur_job_q.fe_estimate),
       .correct_valid_i   (correct_valid),
-      .correct_ready_o   (correct_ready),
       .correct_queue_i   (correct_queue),
       .correct_cycles_i  (correct_cycles),
       .deficit_o         (deficit)
@@ -462,7 +460,6 @@ module gdr_sched
       .slot_free_i          (slot_free_i),
       .deficit_i            (deficit),
       .correct_valid_o      (correct_valid),
-      .correct_ready_i      (correct_ready),
       .correct_queue_o      (correct_queue),
       .correct_cycles_o     (correct_cycles),
       .pages_release_valid_o(load_release_valid),

@@ -65,7 +65,6 @@ module gdr_sched_admit
 
     // charge correction, one per cycle
     output logic                           correct_valid_o,
-    input  logic                           correct_ready_i,
     output logic        [     QUEUE_W-1:0] correct_queue_o,
     output logic signed [CORRECTION_W-1:0] correct_cycles_o,
 
@@ -706,7 +705,7 @@ module gdr_sched_admit
         correct_queue_o  = pend_queue_q[engine];
         correct_cycles_o = pend_cycles_q[engine];
         for (int other = 0; other < NUM_ENGINES; other++) begin
-          correct_take[other] = (other == engine) && correct_ready_i;
+          correct_take[other] = (other == engine);
         end
       end
     end

@@ -32,16 +32,16 @@ module gdr_sched_dwrr
     input logic [CYCLE_W-1:0] charge_fe_cycles_i,
 
     // estimate replaced by the measured engine cycles
-    input  logic                           correct_valid_i,
-    output logic                           correct_ready_o,
-    input  logic        [     QUEUE_W-1:0] correct_queue_i,
-    input  logic signed [CORRECTION_W-1:0] correct_cycles_i,
+    input logic                           correct_valid_i,
+    input logic        [     QUEUE_W-1:0] correct_queue_i,
+    input logic signed [CORRECTION_W-1:0] correct_cycles_i,
 
     output logic signed [DEFICIT_W-1:0] deficit_o[NUM_QUEUES]
 );
 
   localparam int unsigned CREDIT_W = 8 + CYCLE_W;
   localparam int unsigned ADJUST_W = CORRECTION_W + 1;
+  localparam int unsigned ROUND_ADD_W = CREDIT_W + 2;
   localparam int unsigned SUM_W = DEFICIT_W + 1;
   localparam int unsigned LOW_W = 16;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
@@ -50,46 +50,47 @@ module gdr_sched_dwrr
   localparam int unsigned KEY_W = LOG_W + 1;
   localparam int unsigned HOLD = 3;
 
-  logic signed [ DEFICIT_W-1:0] engine_q          [NUM_QUEUES];
-  logic signed [ DEFICIT_W-1:0] fe_q              [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] engine_credit_q   [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] fe_credit_q       [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] engine_part_q     [NUM_QUEUES] [2];
-  logic        [  CREDIT_W-1:0] fe_part_q         [NUM_QUEUES] [2];
-  logic        [NUM_QUEUES-1:0] above_q;
-  logic        [NUM_QUEUES-1:0] entitled;
-  logic        [NUM_QUEUES-1:0] candidates;
-  logic        [NUM_QUEUES-1:0] holding;
-  logic        [NUM_QUEUES-1:0] near_q;
-  logic        [NUM_QUEUES-1:0] fill;
-  logic        [NUM_QUEUES-1:0] pool;
-  logic        [NUM_QUEUES-1:0] grant;
-  logic        [     LOG_W-1:0] weight_term_q     [NUM_QUEUES];
-  logic        [     KEY_W-1:0] key_q             [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] order_q           [NUM_QUEUES];
-  logic        [      HOLD-1:0] hold_q;
-  logic                         pick;
-  logic                         round;
-  logic                         round_q;
-  logic signed [  ADJUST_W-1:0] adjust_q          [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] fe_charge_q;
-  logic signed [     CYCLE_W:0] fe_charge_neg_q;
-  logic                         credit_held;
-  logic                         adjust_any;
-  logic signed [ DEFICIT_W-1:0] engine_next       [NUM_QUEUES];
-  logic signed [ DEFICIT_W-1:0] fe_next           [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] engine_cap_q      [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] engine_floor_q    [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] fe_cap_q          [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] fe_floor_q        [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] round_floor_q     [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] fe_round_floor_q  [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] cap_charge_q;
-  logic signed [     SUM_W-1:0] floor_charge_q;
-  logic signed [     SUM_W-1:0] fe_cap_charge_q;
-  logic signed [     SUM_W-1:0] fe_floor_charge_q;
-  logic signed [     SUM_W-1:0] cap_room_q        [NUM_QUEUES];
-  logic signed [     SUM_W-1:0] floor_room_q      [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] engine_q          [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] fe_q              [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] engine_credit_q   [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] fe_credit_q       [NUM_QUEUES];
+  logic        [   CREDIT_W-1:0] engine_part_q     [NUM_QUEUES] [2];
+  logic        [   CREDIT_W-1:0] fe_part_q         [NUM_QUEUES] [2];
+  logic        [ NUM_QUEUES-1:0] above_q;
+  logic        [ NUM_QUEUES-1:0] entitled;
+  logic        [ NUM_QUEUES-1:0] candidates;
+  logic        [ NUM_QUEUES-1:0] holding;
+  logic        [ NUM_QUEUES-1:0] near_q;
+  logic        [ NUM_QUEUES-1:0] fill;
+  logic        [ NUM_QUEUES-1:0] pool;
+  logic        [ NUM_QUEUES-1:0] grant;
+  logic        [      LOG_W-1:0] weight_term_q     [NUM_QUEUES];
+  logic        [      KEY_W-1:0] key_q             [NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0] order_q           [NUM_QUEUES];
+  logic        [       HOLD-1:0] hold_q;
+  logic                          pick;
+  logic                          round;
+  logic                          round_q;
+  logic signed [   ADJUST_W-1:0] adjust_q          [NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0] fe_charge_q;
+  logic signed [      CYCLE_W:0] fe_charge_neg_q;
+  logic signed [  DEFICIT_W-1:0] engine_next       [NUM_QUEUES];
+  logic signed [  DEFICIT_W-1:0] fe_next           [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] engine_cap_q      [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] engine_floor_q    [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] fe_cap_q          [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] fe_floor_q        [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] round_floor_q     [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] fe_round_floor_q  [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] cap_charge_q      [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] floor_charge_q    [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] fe_cap_charge_q   [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] fe_floor_charge_q [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] cap_room_q        [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] floor_room_q      [NUM_QUEUES];
+  logic signed [ROUND_ADD_W-1:0] round_add_q       [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] round_cap_room_q  [NUM_QUEUES];
+  logic signed [      SUM_W-1:0] round_floor_room_q[NUM_QUEUES];
 
   // The mapped adders ripple, so every deficit sum selects its upper half on the carry of
   // the lower half. The select is written as gates to keep synthesis from sharing the two
@@ -251,29 +252,34 @@ module gdr_sched_dwrr
 
   assign round = pick && (candidates == '0) && (holding == '0) && (ready_i != '0);
 
-  // a correction waits while a round is decided, so the two never reach a deficit together
-  assign correct_ready_o = !round;
-
-  // Limits moved by the charge of the queue being charged. The charge and its queue are set
-  // at the choice and stay for several cycles before the charge, so these sums are ready.
+  // Limits moved by the charge, formed for every queue so the charged queue needs no
+  // select. The engine charge is set at the choice, at least three cycles ahead of the
+  // charge. The front-end limits are used a cycle after the charge, so their sums may take
+  // the front-end charge in the charge cycle itself.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_charge_q <= '0;
-      floor_charge_q <= '0;
-      fe_cap_charge_q <= '0;
-      fe_floor_charge_q <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cap_charge_q[q] <= '0;
+        floor_charge_q[q] <= '0;
+        fe_cap_charge_q[q] <= '0;
+        fe_floor_charge_q[q] <= '0;
+      end
     end else begin
-      cap_charge_q <= engine_cap_q[charge_queue_i] + SUM_W'(charge_cycles_i);
-      floor_charge_q <= engine_floor_q[charge_queue_i] + SUM_W'(charge_cycles_i);
-      fe_cap_charge_q <= fe_cap_q[charge_queue_i] + SUM_W'(charge_fe_cycles_i);
-      fe_floor_charge_q <= fe_floor_q[charge_queue_i] + SUM_W'(charge_fe_cycles_i);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cap_charge_q[q] <= engine_cap_q[q] + SUM_W'(charge_cycles_i);
+        floor_charge_q[q] <= engine_floor_q[q] + SUM_W'(charge_cycles_i);
+        fe_cap_charge_q[q] <= fe_cap_q[q] + SUM_W'(charge_fe_cycles_i);
+        fe_floor_charge_q[q] <= fe_floor_q[q] + SUM_W'(charge_fe_cycles_i);
+      end
     end
   end
 
   // charge, correction and round, registered one cycle ahead of the deficits
   // The charge and the correction of a queue are folded into one narrow sum here, so the
-  // deficit sees a single addend. The room left to each limit is formed beside it, so the
-  // deficit is compared with the room instead of the sum with the limit.
+  // deficit sees a single addend. The round credit carries the same correction because a
+  // round replaces the plain update in its cycle. The room left to each limit is formed
+  // beside every addend, so the deficit is compared with the room instead of the sum with
+  // the limit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q <= 1'b0;
@@ -283,6 +289,9 @@ module gdr_sched_dwrr
         adjust_q[q] <= '0;
         cap_room_q[q] <= '0;
         floor_room_q[q] <= '0;
+        round_add_q[q] <= '0;
+        round_cap_room_q[q] <= '0;
+        round_floor_room_q[q] <= '0;
       end
     end else begin
       round_q <= round;
@@ -291,14 +300,17 @@ module gdr_sched_dwrr
         logic signed [ADJUST_W-1:0] correction;
         logic                       charge_here;
         correction = '0;
-        if (correct_valid_i && correct_ready_o && (correct_queue_i == QUEUE_W'(q))) begin
+        if (correct_valid_i && (correct_queue_i == QUEUE_W'(q))) begin
           correction = ADJUST_W'(correct_cycles_i);
         end
         charge_here = charge_valid_i && (charge_queue_i == QUEUE_W'(q));
         fe_charge_q[q] <= charge_here;
         adjust_q[q] <= charge_here ? (correction - ADJUST_W'(charge_cycles_i)) : correction;
-        cap_room_q[q] <= (charge_here ? cap_charge_q : engine_cap_q[q]) - SUM_W'(correction);
-        floor_room_q[q] <= (charge_here ? floor_charge_q : engine_floor_q[q]) - SUM_W'(correction);
+        cap_room_q[q] <= (charge_here ? cap_charge_q[q] : engine_cap_q[q]) - SUM_W'(correction);
+        floor_room_q[q] <= (charge_here ? floor_charge_q[q] : engine_floor_q[q]) - SUM_W'(correction);
+        round_add_q[q] <= ROUND_ADD_W'(split_add(SUM_W'(engine_credit_q[q]), SUM_W'(correction)));
+        round_cap_room_q[q] <= LIMIT_MARGIN - SUM_W'(correction);
+        round_floor_room_q[q] <= round_floor_q[q] - SUM_W'(correction);
       end
     end
   end
@@ -337,11 +349,11 @@ module gdr_sched_dwrr
 
       engine_own = SUM_W'(engine_q[q]);
       fe_own = SUM_W'(fe_q[q]);
-      fe_cap_room = fe_charge_q[q] ? fe_cap_charge_q : fe_cap_q[q];
-      fe_floor_room = fe_charge_q[q] ? fe_floor_charge_q : fe_floor_q[q];
+      fe_cap_room = fe_charge_q[q] ? fe_cap_charge_q[q] : fe_cap_q[q];
+      fe_floor_room = fe_charge_q[q] ? fe_floor_charge_q[q] : fe_floor_q[q];
 
       engine_plain = DEFICIT_W'(split_add(engine_own, SUM_W'(adjust_q[q])));
-      engine_round = DEFICIT_W'(split_add(engine_own, SUM_W'(engine_credit_q[q])));
+      engine_round = DEFICIT_W'(split_add(engine_own, SUM_W'(round_add_q[q])));
       fe_plain = fe_charge_q[q] ? DEFICIT_W'(split_add(fe_own, SUM_W'(fe_charge_neg_q))) : fe_q[q];
       fe_round = DEFICIT_W'(split_add(fe_own, SUM_W'(fe_credit_q[q])));
 
@@ -351,9 +363,9 @@ module gdr_sched_dwrr
       end else if (engine_own < floor_room_q[q]) begin
         engine_plain = DEFICIT_W'(engine_floor_q[q]);
       end
-      if (engine_own > LIMIT_MARGIN) begin
+      if (engine_own > round_cap_room_q[q]) begin
         engine_round = DEFICIT_W'(engine_cap_q[q]);
-      end else if (engine_own < round_floor_q[q]) begin
+      end else if (engine_own < round_floor_room_q[q]) begin
         engine_round = DEFICIT_W'(engine_floor_q[q]);
       end
       if (fe_own > fe_cap_room) begin
@@ -379,22 +391,20 @@ module gdr_sched_dwrr
 
   assign deficit_o = engine_q;
 
+`ifndef SYNTHESIS
+  logic credit_held;
+
   // an eligible queue with both deficits non-negative and a slot limit, read from the deficits
   always_comb begin
     credit_held = 1'b0;
-    adjust_any  = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (eligible_i[q] && (engine_q[q] >= 0) && (fe_q[q] >= 0)
           && (queue_cfg_i[q].slot_limit != '0)) begin
         credit_held = 1'b1;
       end
-      if (adjust_q[q] != '0) begin
-        adjust_any = 1'b1;
-      end
     end
   end
 
-`ifndef SYNTHESIS
   // Every deficit stays within its limits once they have held for three cycles, which covers
   // the stages from the weight to the room registers.
   logic signed [SUM_W-1:0] engine_cap_seen_q[NUM_QUEUES][2];
@@ -434,6 +444,19 @@ module gdr_sched_dwrr
   end
 
   `GDR_ASSERT(deficits_within_limits, within_limits)
+
+  // the engine charge has held since before the limit sums that use it
+  logic [CYCLE_W-1:0] charge_cycles_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_cycles_seen_q <= '0;
+    end else begin
+      charge_cycles_seen_q <= charge_cycles_i;
+    end
+  end
+
+  `GDR_ASSERT(charge_settled, charge_valid_i |-> (charge_cycles_i == charge_cycles_seen_q))
 `endif
 
   `GDR_ASSERT(grant_one_hot, $onehot0(grant))
@@ -445,7 +468,6 @@ module gdr_sched_dwrr
       grant_in_debt_only_to_fill,
       (grant_valid_o && !entitled[grant_queue_o]) |-> ((holding != '0) && fill[grant_queue_o]))
   `GDR_ASSERT(no_round_while_credit_held, round |-> !credit_held)
-  `GDR_ASSERT(no_correction_in_round, round_q |-> !adjust_any)
   `GDR_ASSERT(no_round_with_candidate, round |-> !grant_valid_o)
   `GDR_ASSERT(no_grant_in_round, round_q |-> !grant_valid_o)
   `GDR_ASSERT(no_charge_in_round, (round || round_q) |-> !charge_valid_i)
