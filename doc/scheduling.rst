@@ -240,10 +240,10 @@ The deficits change as follows:
   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
   used. Loading and readout are not charged. Corrections are applied one per
   cycle, engine 0 first, and each reaches the deficit one cycle after it is
-  presented. A correction is not taken in the cycle a round is decided, so it
-  waits one cycle and never reaches a deficit together with a round.
-* A charge and a correction that reach a deficit in one cycle are summed, and
-  the limits are applied once to the result. A result above the upper limit
+  presented.
+* A charge and a correction, or a round and a correction, that reach a
+  deficit in one cycle are summed, and the limits are applied once to the
+  result. A charge never reaches a deficit together with a round. A result above the upper limit
   is set to it, and a result below the lower limit is set to that. Debt below
   the lower limit is forgiven.
 * A queue that was not active in the cycle before has a positive De or Df set
@@ -513,9 +513,9 @@ Requests that meet
      - the dispatch completes and the job runs to the end
    * - a charge and a correction for one queue in one cycle
      - summed, and the limits applied once to the sum
-   * - a correction presented in the cycle a round is decided
-     - the correction waits one cycle, so a round never meets a correction
-       or a charge
+   * - a round and a correction for one queue in one cycle
+     - the credit and the correction are summed, and the limits applied
+       once to the sum; a charge never meets a round
    * - a ready queue in debt and a holding queue that is not ready
      - no round; the queue in debt is dispatched only by rule 3
    * - a correction or a charge that would take De outside -(Ce + 32,768)
