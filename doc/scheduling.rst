@@ -204,7 +204,8 @@ one on each engine.
    * - active
      - the queue stores at least one parsed job, a bank of either engine is
        reserved, loaded or decoding for it, or a correction of its De has not
-       yet been applied
+       yet been applied; a job is no longer stored from the cycle after it is
+       chosen for dispatch or retirement
    * - short of work
      - said of the engine on which a job would be placed (see `Admission`_):
        none of its three banks was reserved or loaded in any of the eight
