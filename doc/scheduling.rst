@@ -388,6 +388,36 @@ queue at its share never holds back another queue. A request is issued only
 while no earlier request waits on ``fetch_req_*``, so at most one request
 leaves in every two cycles. The inline build issues no requests.
 
+Measured shares
+---------------
+
+The table gives the engine-cycle shares of the two backlogged weight-1 queues
+of the scheduling tests with the rules above, in the window the tests measure
+(the target is at least 47.5% each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make top-in-sched_short_long`` (decodes of 377 and 10,057 cycles)
+     - short queue 10.3%, long queue 89.7%, engines busy 92.7%; fails
+   * - ``make top-in-sched_scale_swing``
+     - swinging queue 50.1%, steady queue 49.9%; fails on six engine gaps of
+       887 to 1,729 cycles against a load of 792
+   * - ``make top-in-weights``, ``make top-in-head_stuck``
+     - pass
+
+In ``top-in-sched_short_long`` the short queue runs into its output-slot limit
+of four, holds rounds back while it waits for a slot, and leaves an engine
+short of work. The long queue then takes that engine by rule 3 for a whole
+decode, so most long jobs start within a few cycles of their load while short
+jobs wait up to 9,988 cycles from load to start (99th percentile). The long
+queue reaches the lower limit of De, where its further rule-3 cycles are not
+charged. In ``top-in-sched_scale_swing`` the gaps follow early terminations,
+because the remaining estimate of the running decode is still above the load
+time when the decode ends, so rule 3 waits until the engine is empty.
+
 Measured latency under a flood
 ------------------------------
 
