@@ -408,15 +408,15 @@ of the scheduling tests with the rules above, in the window the tests measure
    * - ``make top-in-weights``, ``make top-in-head_stuck``
      - pass
 
-In ``top-in-sched_short_long`` the short queue runs into its output-slot limit
-of four, holds rounds back while it waits for a slot, and leaves an engine
-short of work. The long queue then takes that engine by rule 3 for a whole
-decode, so most long jobs start within a few cycles of their load while short
-jobs wait up to 9,988 cycles from load to start (99th percentile). The long
-queue reaches the lower limit of De, where its further rule-3 cycles are not
-charged. In ``top-in-sched_scale_swing`` the gaps follow early terminations,
-because the remaining estimate of the running decode is still above the load
-time when the decode ends, so rule 3 waits until the engine is empty.
+In ``top-in-sched_short_long`` the latency split shows the long jobs starting
+2 cycles after their load (median) and the short jobs waiting up to 9,988
+cycles from load to start (99th percentile). The likely cause, read from the
+rules and not yet traced, is that the short queue holds rounds back while it
+waits at its output-slot limit of four, an engine becomes short of work, and
+the long queue takes it by rule 3 for a whole decode, with its debt held at
+the lower limit. In ``top-in-sched_scale_swing`` the gaps follow early
+terminations: the remaining estimate of the running decode is still above the
+load time when the decode ends, so rule 3 waits until the engine is empty.
 
 Measured latency under a flood
 ------------------------------
