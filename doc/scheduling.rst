@@ -399,24 +399,28 @@ of the scheduling tests with the rules above, in the window the tests measure
    :header-rows: 1
 
    * - run
-     - result
-   * - ``make top-in-sched_short_long`` (decodes of 377 and 10,057 cycles)
-     - short queue 10.3%, long queue 89.7%, engines busy 92.7%; fails
-   * - ``make top-in-sched_scale_swing``
+     - IN
+     - LA
+   * - ``make top-*-sched_short_long`` (decodes of 377 and 10,057 cycles)
+     - short queue 10.3%, engines busy 92.7%; fails
+     - short queue 50.0%, long queue 50.0%, engines busy 96.0%; passes
+   * - ``make top-*-sched_scale_swing``
      - swinging queue 50.1%, steady queue 49.9%; fails on six engine gaps of
        887 to 1,729 cycles against a load of 792
-   * - ``make top-in-weights``, ``make top-in-head_stuck``
+     - swinging queue 49.4%, steady queue 50.6%; fails on seven engine gaps
+       of 988 to 1,986 cycles against a load of 792
+   * - ``make top-*-weights``, ``make top-*-head_stuck``
+     - pass
      - pass
 
-In ``top-in-sched_short_long`` the latency split shows the long jobs starting
-2 cycles after their load (median) and the short jobs waiting up to 9,988
-cycles from load to start (99th percentile). The likely cause, read from the
-rules and not yet traced, is that the short queue holds rounds back while it
-waits at its output-slot limit of four, an engine becomes short of work, and
-the long queue takes it by rule 3 for a whole decode, with its debt held at
-the lower limit. In ``top-in-sched_scale_swing`` the gaps follow early
-terminations: the remaining estimate of the running decode is still above the
-load time when the decode ends, so rule 3 waits until the engine is empty.
+In the IN run of ``sched_short_long`` a short job takes 23,973 cycles from
+posting to eligible at the median (5,037 in LA), so the short queue's head is
+often not eligible, neither holds rounds back nor dispatches, and the long
+queue is served instead. The time to eligible is set ahead of the scheduler
+(descriptor fetch, parsing and the LLR stream), and the cause was not traced.
+In ``sched_scale_swing`` the gaps follow early terminations: the remaining
+estimate of the running decode is still above the load time when the decode
+ends, so rule 3 waits until the engine is empty.
 
 Measured latency under a flood
 ------------------------------
