@@ -482,7 +482,13 @@ for the other engine. Decode is the same in every run (2,386 cycles).
 
 The target is the latency alone (4,198 cycles in IN, 4,213 in LA, at the 99th
 percentile) plus one maximum BG1 decode (2,928 cycles), and it is still
-missed. With the second rules the waits that the scheduler controls were
+missed. With the held-round rules the 2,000-block run has not been made.
+The 240-block runs give a weight-1 p99 of 6,750 to 10,111 cycles in IN
+(``make top-in-fair``, 4,205 alone) and 6,917 to 10,670 in LA (``make
+top-la-fair``, 4,222 alone), with every weight-1 queue served all of its
+demand. Their credit wait is at most 213 cycles in IN and 942 in LA at the
+99th percentile, and the tail lies in the time to eligible (up to 5,265 and
+5,770 cycles) and from load to start (up to 3,102 and 3,079 cycles). With the second rules the waits that the scheduler controls were
 short: no eligible weight-1 job waited for credit or for a bank, and most
 waited less than one decode from load to start. The remaining tail is in the time until a job is
 eligible and in the front-end queue. The weight-1 queues arrive at fixed
