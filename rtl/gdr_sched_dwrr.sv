@@ -108,6 +108,14 @@ module gdr_sched_dwrr
     return {(high_0 & ~carry) | (high_1 & carry), low[LOW_W-1:0]};
   endfunction
 
+  // The charge arrives late, so both rooms are formed and the charge only selects. The
+  // select is written as gates to keep synthesis from sharing the two subtractors.
+  function automatic logic signed [SUM_W-1:0] pick_sum(input logic select,
+                                                       input logic signed [SUM_W-1:0] when_set,
+                                                       input logic signed [SUM_W-1:0] when_clear);
+    return (when_set & {SUM_W{select}}) | (when_clear & {SUM_W{!select}});
+  endfunction
+
   // base-2 logarithm, the position of the leading one and the bits below it as the fraction
   function automatic logic [LOG_W-1:0] log_of(input logic [DEFICIT_W-2:0] value);
     logic [LOG_W-1:0] result;
@@ -306,8 +314,14 @@ module gdr_sched_dwrr
         charge_here = charge_valid_i && (charge_queue_i == QUEUE_W'(q));
         fe_charge_q[q] <= charge_here;
         adjust_q[q] <= charge_here ? (correction - ADJUST_W'(charge_cycles_i)) : correction;
-        cap_room_q[q] <= (charge_here ? cap_charge_q[q] : engine_cap_q[q]) - SUM_W'(correction);
-        floor_room_q[q] <= (charge_here ? floor_charge_q[q] : engine_floor_q[q]) - SUM_W'(correction);
+        cap_room_q[q] <= pick_sum(
+            charge_here, cap_charge_q[q] - SUM_W'(correction), engine_cap_q[q] - SUM_W'(correction)
+        );
+        floor_room_q[q] <= pick_sum(
+            charge_here,
+            floor_charge_q[q] - SUM_W'(correction),
+            engine_floor_q[q] - SUM_W'(correction)
+        );
         round_add_q[q] <= ROUND_ADD_W'(split_add(SUM_W'(engine_credit_q[q]), SUM_W'(correction)));
         round_cap_room_q[q] <= LIMIT_MARGIN - SUM_W'(correction);
         round_floor_room_q[q] <= round_floor_q[q] - SUM_W'(correction);
