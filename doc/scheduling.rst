@@ -99,7 +99,8 @@ Output slot
    One of 32 slots, returned on ``slot_free_*``. A queue takes a slot only
    while it holds fewer than its ``slot_limit`` and while the free slots
    outnumber the other enabled queues that hold none, so every such queue
-   can still get one. The job takes the lowest free slot.
+   can still get one. The job takes the lowest free slot. A queue whose
+   ``slot_limit`` is zero takes no slot, and its jobs wait.
 
 HARQ decision
    ``harq_req_*`` carries the job identity, process, code-block index,
@@ -172,10 +173,13 @@ Deficit round robin
 -------------------
 
 Every queue has two signed deficits, one in engine cycles (De) and one in
-front-end cycles (Df). Both are 32-bit and saturate at -2\ :sup:`31` and
-2\ :sup:`31` - 1, and both are zero after reset. The credit of one round is
-Ce = w x ``quantum_i`` and Cf = w x ``fe_quantum_i``, where w is the queue's
-weight and a weight of zero counts as one.
+front-end cycles (Df). Both are 32-bit and zero after reset. The credit of one
+round is Ce = w x ``quantum_i`` and Cf = w x ``fe_quantum_i``, where w is the
+queue's weight and a weight of zero counts as one. De is kept within
+-(Ce + 32,768) and Ce + 32,768, and Df within -(Cf + 32,768) and
+Cf + 32,768. The margin of 32,768 cycles holds the charge corrections of two
+decodes at the largest estimate (11,346 cycles for BG1 at 31 iterations),
+one on each engine.
 
 .. list-table::
    :header-rows: 1
@@ -186,67 +190,139 @@ weight and a weight of zero counts as one.
      - the head is eligible for dispatch (see `Queue order`_)
    * - ready
      - eligible, and a bank and an output slot can be reserved for the queue
+       (see `Admission`_)
    * - entitled
-     - De >= 0 and Df >= 0
-   * - waiting
-     - the queue stores at least one parsed job
+     - De >= 0 and Df >= 0, judged from the deficits in the cycle of the
+       decision; such a queue holds credit
+   * - near
+     - De >= -Ce and Df >= -Cf, judged from the deficits one cycle before the
+       decision, so that one round would make the queue entitled
+   * - holding
+     - eligible and entitled, with a ``slot_limit`` above zero; a holding
+       queue that is not ready waits for a bank, an output slot, its engine
+       or the three cycles after its head changed
+   * - active
+     - the queue stores at least one parsed job, a bank of either engine is
+       reserved, loaded or decoding for it, or a correction of its De has not
+       yet been applied; a job is no longer stored from the cycle after it is
+       chosen for dispatch or retirement
+   * - short of work
+     - said of the engine on which a job would be placed (see `Admission`_):
+       none of its three banks was reserved or loaded in any of the eight
+       cycles before the decision, and the job's start time there is no
+       later than its load time
 
-The rules are applied at every decision:
+At every decision the first of these rules that applies is taken:
 
-#. When at least one ready queue is entitled, the one with the largest De / Ce
-   is dispatched. Queues with equal ratios are taken in order after the queue
-   served last, counting upward and wrapping from 15 to 0.
-#. When queues are ready but none is entitled, a round is added. Every
-   queue, whether it is waiting or not, sets De to min(De, 0) + Ce and Df to
-   min(Df, 0) + Cf, so a debt is reduced by one credit and a positive balance
-   is replaced by exactly one credit.
-#. A dispatch charges the job's scaled estimate (see `Estimate scale`_) to De
-   and its ``fe_estimate`` to Df. The charge reaches the deficits one cycle
-   after the HARQ response, ahead of the next decision.
-#. When the engine reports the job done, De is corrected by the charged
-   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
-   used. Loading and readout are not charged. Corrections of both engines in
-   one cycle are applied in consecutive cycles, engine 0 first, and each
-   reaches the deficit one cycle after it is presented.
-#. A queue that is not waiting has a positive De or Df set to zero. A debt is
-   kept and is repaid by the rounds that pass while the queue is idle.
+#. When at least one ready queue is entitled, the one with the largest
+   De / Ce is dispatched. Queues with equal ratios are taken in order after
+   the queue served last, counting upward and wrapping from 15 to 0.
+#. When at least one queue is ready and no queue is holding, a round is
+   added. Every queue, active or not, adds Ce to De and Cf to Df, within the
+   limits above.
+#. When a queue is holding, a ready queue whose job would be placed on an
+   engine that is short of work, or whose job would be marked sparse (see
+   `Sparse jobs`_) while the queue is near, is dispatched although it is not entitled. Among
+   several such queues the order of rule 1 is used.
+#. Otherwise nothing is dispatched and no round is added.
+
+A queue with credit that waits for a bank, an output slot or its engine
+therefore holds rounds back, and the other queues dispatch only by rule 3
+until it is served or spends its credit. A queue whose ``slot_limit`` is zero
+is never ready and never holds rounds back.
+
+The deficits change as follows:
+
+* A dispatch charges the job's scaled estimate (see `Estimate scale`_) to De
+  and its ``fe_estimate`` to Df, whichever rule dispatched it. The charge
+  reaches the deficits one cycle after the HARQ response, ahead of the next
+  decision.
+* When the engine reports the job done, De is corrected by the charged
+  estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
+  used. Loading and readout are not charged. Corrections are applied one per
+  cycle, engine 0 first, and each reaches the deficit one cycle after it is
+  presented.
+* A charge and a correction, or a round and a correction, that reach a
+  deficit in one cycle are summed, and the limits are applied once to the
+  result. A charge never reaches a deficit together with a round. A result above the upper limit
+  is set to it, and a result below the lower limit is set to that. Debt below
+  the lower limit is forgiven.
+* A queue that was not active in the cycle before has a positive De or Df set
+  to zero, after the changes of the cycle. A debt is kept and is repaid by the
+  rounds that pass while the queue is idle. Because activity is judged one
+  cycle late, the last correction of a queue reaches De before its balance is
+  set to zero.
+
+A change of weight or quantum reaches the credits and limits within three
+cycles, and a deficit outside the new limits is brought within them.
 
 The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
 prefetch of the LA build uses them to read ahead in the order in which the
 queues will be dispatched (see the HARQ chapter).
 
-The ratio in rule 1 is compared as a difference of base-2 logarithms, because
-Ce / Cf differ between queues only by the weight. The logarithm of De and of
-w is the position of the highest one followed by the next four bits as the
-fraction, and a negative De counts as zero. Two ratios within about 6% of
+The ratio in rules 1 and 3 is compared as a difference of base-2 logarithms,
+because Ce / Cf differ between queues only by the weight. The logarithm of De
+and of w is the position of the highest one followed by the next four bits as
+the fraction, and a negative De counts as zero. Two ratios within about 6% of
 each other can therefore be taken in either order. The keys and their order
-are registered, so the order reflects a deficit two cycles after it changes.
-No queue is chosen in the three cycles after a charge reaches the deficits
-or a round is decided, so every choice sees the latest charge and all rounds.
-One round is added every fourth cycle until a ready queue is entitled.
+are registered, so the order reflects a deficit two cycles after it changes,
+while entitlement is taken from the deficits themselves. No queue is chosen in
+the three cycles after a charge reaches the deficits or a round is decided, so
+every choice sees the latest charge and all rounds. A correction does not
+hold the choice. One round is added every fourth cycle while rule 2 applies.
+
+Shares
+~~~~~~
+
+Every round gives each queue the credit of its weight, and a queue spends
+credit only on the engine cycles its decodes used. A round is never added
+while a queue with credit is only waiting to be dispatched, and its positive
+balance is kept while it waits, so rounds follow the service of the queues
+with credit rather than the clock. Backlogged queues of equal weight therefore
+get equal engine cycles over any long window, whatever their decode lengths,
+and unequal weights get cycles in proportion. In a window the engine cycles of
+a queue differ from its corrected charges by the jobs it has in banks at the
+window's ends (at most two decoding and two loaded or reserved).
+
+Rule 3 keeps the engines busy while rounds are held back and lets a job of a
+queue within its share start at the next swap. A queue that dispatches by it
+goes further into debt and repays the cycles through later rounds, while the
+queues with credit are served. Its debt is at most Ce + 32,768, so the cycles
+it takes this way delay its later service by at most that much, and a sparse
+job is dispatched by rule 3 only while one round would have made its queue
+entitled. A holding queue that waits for a bank holds a spare on every engine
+with a free bank, so no engine is short of work while it waits. An engine is
+short of work only while the holding queues wait for an output slot or for
+the other engine. The eight cycles in the definition of short of work exceed
+the four cycles that the admission of a queue takes to follow a bank change,
+so a queue with credit whose spare bank has just started is admitted again
+before another queue can take its engine by rule 3.
 
 Serving the largest ratio first lets a heavy queue take several jobs in a row
 where a round robin would give every entitled queue one job per visit. With
 bank and spare limits that hold the heavy queue back, the round robin moved
 the shares toward equal.
 
-A queue that is idle therefore pays off its debt at the pace of a queue that
-is always waiting, and never saves credit for later. A queue that offers no
-more than its share usually finds its debt repaid when its next job arrives,
-while a queue that offers more stays in debt. A queue that floods the shared
-front end with long jobs that decode quickly is held back by Df even while its
-De allows dispatch.
+A queue that is idle pays off its debt at the pace of the rounds, and keeps
+no credit. A queue that offers no more than its share usually finds its debt
+repaid when its next job arrives, while a queue that offers more stays in
+debt. A queue that floods the shared front end with long jobs that decode
+quickly is held back by Df even while its De allows dispatch.
 
-A decision that adds rounds waits four cycles per round, and a queue in debt
-by its largest estimate (11,346 cycles for BG1 at 31 iterations) needs at most
-11,346 / Ce of them. ``quantum_i`` and ``fe_quantum_i`` should therefore be
-1,024 or more, which keeps a decision within 12 rounds (48 cycles). Smaller
+A decision that adds rounds waits four cycles per round. A queue dispatched
+by rule 1 is in debt by at most its largest estimate (11,346 cycles) and needs
+at most 11,346 / Ce rounds, while a queue at the lower limit needs
+(Ce + 32,768) / Ce. ``quantum_i`` and ``fe_quantum_i`` should therefore be
+1,024 or more, which keeps a decision within 12 rounds (48 cycles) after a
+rule 1 dispatch and within 33 rounds (132 cycles) at the lower limit. Smaller
 values are used as written. With a ``quantum_i`` of 16, a weight-1 queue that
 is the only ready queue waits 710 rounds (2,840 cycles) after a job at the
 iteration cap, and the engines can run empty. No lower limit is enforced,
 because a credit of 1,024 times a weight of 255 is about 90 maximum decodes,
-and shares measured over short windows then follow the weights only
-coarsely.
+and shares measured over short windows then follow the weights only coarsely.
+
+Sparse jobs
+~~~~~~~~~~~
 
 A job is marked sparse at dispatch in two cases. The first is that its queue
 has no other job that waits to start: no other job is stored for the queue,
@@ -290,10 +366,12 @@ before it.
 
 A loaded job that has not started stays in its bank. It is never moved to the
 other engine or given back, because its LLRs have left the pool and its HARQ
-decision is taken. A job that is not sparse can be passed over only by sparse
-jobs, and it starts at the first swap of its engine where no sparse job is
-loaded. Sparse jobs are limited by their queues' deficits at dispatch, so the
-wait is bounded.
+decision is taken. A job that is not sparse can be passed over by sparse jobs
+and by loaded jobs of queues with a larger De. Sparse jobs are limited by
+their queues' deficits at dispatch, and every round raises the De of the
+waiting job's queue while the other queues spend theirs, so the wait is
+bounded. A queue at the lower limit of De waits at most until the other
+queues have used Ce + 32,768 cycles each.
 
 Look-aside prefetch
 -------------------
@@ -309,6 +387,40 @@ bank or released. Queues are served round robin, one request at a time, so a
 queue at its share never holds back another queue. A request is issued only
 while no earlier request waits on ``fetch_req_*``, so at most one request
 leaves in every two cycles. The inline build issues no requests.
+
+Measured shares
+---------------
+
+The table gives the engine-cycle shares of the two backlogged weight-1 queues
+of the scheduling tests with the rules above, in the window the tests measure
+(the target is at least 47.5% each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - IN
+     - LA
+   * - ``make top-*-sched_short_long`` (decodes of 377 and 10,057 cycles)
+     - short queue 10.3%, engines busy 92.7%; fails
+     - short queue 50.0%, long queue 50.0%, engines busy 96.0%; passes
+   * - ``make top-*-sched_scale_swing``
+     - swinging queue 50.1%, steady queue 49.9%; fails on six engine gaps of
+       887 to 1,729 cycles against a load of 792
+     - swinging queue 49.4%, steady queue 50.6%; fails on seven engine gaps
+       of 988 to 1,986 cycles against a load of 792
+   * - ``make top-*-weights``, ``make top-*-head_stuck``
+     - pass
+     - pass
+
+In the IN run of ``sched_short_long`` a short job takes 23,973 cycles from
+posting to eligible at the median (5,037 in LA), so the short queue's head is
+often not eligible, neither holds rounds back nor dispatches, and the long
+queue is served instead. The time to eligible is set ahead of the scheduler
+(descriptor fetch, parsing and the LLR stream), and the cause was not traced.
+In ``sched_scale_swing`` the gaps follow early terminations: the remaining
+estimate of the running decode is still above the load time when the decode
+ends, so rule 3 waits until the engine is empty.
 
 Measured latency under a flood
 ------------------------------
@@ -370,7 +482,13 @@ for the other engine. Decode is the same in every run (2,386 cycles).
 
 The target is the latency alone (4,198 cycles in IN, 4,213 in LA, at the 99th
 percentile) plus one maximum BG1 decode (2,928 cycles), and it is still
-missed. With the second rules the waits that the scheduler controls were
+missed. With the held-round rules the 2,000-block run has not been made.
+The 240-block runs give a weight-1 p99 of 6,750 to 10,111 cycles in IN
+(``make top-in-fair``, 4,205 alone) and 6,917 to 10,670 in LA (``make
+top-la-fair``, 4,222 alone), with every weight-1 queue served all of its
+demand. Their credit wait is at most 213 cycles in IN and 942 in LA at the
+99th percentile, and the tail lies in the time to eligible (up to 5,265 and
+5,770 cycles) and from load to start (up to 3,102 and 3,079 cycles). With the second rules the waits that the scheduler controls were
 short: no eligible weight-1 job waited for credit or for a bank, and most
 waited less than one decode from load to start. The remaining tail is in the time until a job is
 eligible and in the front-end queue. The weight-1 queues arrive at fixed
@@ -434,8 +552,26 @@ Requests that meet
      - the new bank waits for the next choice
    * - ``flush_active`` rises while a dispatch waits for its HARQ response
      - the dispatch completes and the job runs to the end
-   * - a charge, a correction and a round for one queue in one cycle
-     - a charge never coincides with a round; a correction is added to either
+   * - a charge and a correction for one queue in one cycle
+     - summed, and the limits applied once to the sum
+   * - a round and a correction for one queue in one cycle
+     - the credit and the correction are summed, and the limits applied
+       once to the sum; a charge never meets a round
+   * - a ready queue in debt and a holding queue that is not ready
+     - no round; the queue in debt is dispatched only by rule 3
+   * - a correction or a charge that would take De outside -(Ce + 32,768)
+       to Ce + 32,768
+     - De is set to the limit it crossed
+   * - the last correction of a queue that is otherwise idle, with a
+       positive balance
+     - the correction is applied, and the positive result is set to zero
+       in the next cycle
+   * - a round in the cycle the first job of an idle queue is stored
+     - the queue was not active in the cycle before, so a positive result
+       is set to zero
+   * - a queue flushed while it has loaded banks
+     - its heads are retired and never eligible, so it holds no round back;
+       its balance is kept until its last decode is done and corrected
 
 HARQ prefetch
 -------------

@@ -147,6 +147,8 @@ module gdr_sched
   logic             [  NUM_QUEUES-1:0] stored_one;
   logic             [  NUM_QUEUES-1:0] sparse;
   logic             [  NUM_QUEUES-1:0] admit_ok;
+  logic             [  NUM_QUEUES-1:0] short_of_work;
+  logic             [  NUM_QUEUES-1:0] active;
   logic signed      [   DEFICIT_W-1:0] deficit            [NUM_QUEUES];
   logic             [    ENGINE_W-1:0] admit_engine       [NUM_QUEUES];
   logic             [      BANK_W-1:0] admit_bank         [NUM_QUEUES];
@@ -391,8 +393,11 @@ module gdr_sched
       .queue_cfg_i       (queue_cfg_i),
       .quantum_i         (quantum_i),
       .fe_quantum_i      (fe_quantum_i),
-      .backlog_i         (backlog),
+      .active_i          (active),
+      .eligible_i        (eligible_q),
       .ready_i           (eligible_q & admit_ok),
+      .short_of_work_i   (short_of_work),
+      .sparse_i          (sparse),
       .pick_i            (pick),
       .grant_valid_o     (grant_valid),
       .grant_queue_o     (grant_queue),
@@ -420,6 +425,8 @@ module gdr_sched
       .head_charge_o        (head_charge),
       .sparse_o             (sparse),
       .admit_ok_o           (admit_ok),
+      .short_of_work_o      (short_of_work),
+      .active_o             (active),
       .admit_engine_o       (admit_engine),
       .admit_bank_o         (admit_bank),
       .admit_slot_o         (admit_slot),
