@@ -28,6 +28,36 @@ struct VectorUnit {
   std::vector<int> ids;
 };
 
+// cycles each queue's decodes held an engine, from the start and done handshakes
+class EngineUse : public Agent {
+ public:
+  explicit EngineUse(Sim& sim) : sim_(sim) { sim.add(this); }
+
+  void sample() override {
+    if (sim_.in_reset()) {
+      return;
+    }
+    const CoreProbes& probes = sim_.dut().probes;
+    for (int e = 0; e < 2; e++) {
+      if (running_[e] >= 0) {
+        cycles[running_[e]]++;
+      }
+      if (probes.done[e]) {
+        running_[e] = -1;
+      }
+      if (probes.start[e]) {
+        running_[e] = static_cast<int>(probes.start_jid[e] >> 5);
+      }
+    }
+  }
+
+  uint64_t cycles[kQueues] = {};
+
+ private:
+  Sim& sim_;
+  int running_[2] = {-1, -1};
+};
+
 }  // namespace
 
 int run_vectors(Env& env, const VectorRun& run) {
@@ -73,6 +103,7 @@ int run_vectors(Env& env, const VectorRun& run) {
 
   env.start();
   env.strict_harq = false;
+  EngineUse use(env.sim());
   const int pages = env.total_pages() / run.queues;
   for (int q = 0; q < run.queues; q++) {
     QueueSetup setup;
@@ -149,11 +180,22 @@ int run_vectors(Env& env, const VectorRun& run) {
     }
   }
   std::printf("%d of %d transmissions passed the transport-block CRC\n", passed, total);
+  uint64_t used = 0;
+  int weight_total = 0;
+  for (int q = 0; q < run.queues; q++) {
+    used += use.cycles[q];
+    weight_total += std::max(1, env.queue_setup(q).weight);
+  }
+  std::printf("queue weight completions tbs_compared engine_cycles share weighted_share reported_cycles\n");
   for (int q = 0; q < run.queues; q++) {
     const QueueTotals& totals = env.totals(q);
-    std::printf("queue %d weight %d: %llu completions, %llu transport blocks compared, %llu engine cycles\n",
-                q, env.queue_setup(q).weight, static_cast<unsigned long long>(totals.completed),
+    const int weight = env.queue_setup(q).weight;
+    std::printf("%5d %6d %11llu %12llu %13llu %5.3f %14.3f %15llu\n", q, weight,
+                static_cast<unsigned long long>(totals.completed),
                 static_cast<unsigned long long>(totals.tbs_checked),
+                static_cast<unsigned long long>(use.cycles[q]),
+                used > 0 ? static_cast<double>(use.cycles[q]) / static_cast<double>(used) : 0.0,
+                static_cast<double>(std::max(1, weight)) / weight_total,
                 static_cast<unsigned long long>(totals.cycles));
   }
   return env.sim().failures() == 0 ? 0 : 1;
