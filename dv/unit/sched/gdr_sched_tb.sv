@@ -80,7 +80,8 @@ module gdr_sched_tb
     input  logic [        NUM_ENGINES-1:0] bank_free_valid_i,
     input  logic [ NUM_ENGINES*BANK_W-1:0] bank_free_i,
     input  logic                           slot_free_valid_i,
-    input  logic [         OUT_SLOT_W-1:0] slot_free_i
+    input  logic [         OUT_SLOT_W-1:0] slot_free_i,
+    output logic [      NUM_QUEUES*32-1:0] deficit_o
 );
 
   gdr_queue_cfg_t              queue_cfg      [ NUM_QUEUES];
@@ -99,6 +100,7 @@ module gdr_sched_tb
   gdr_eng_done_t               done           [NUM_ENGINES];
   logic                        bank_free_valid[NUM_ENGINES];
   logic           [BANK_W-1:0] bank_free      [NUM_ENGINES];
+  logic signed    [      31:0] deficit        [ NUM_QUEUES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -185,10 +187,12 @@ module gdr_sched_tb
       .bank_free_i      (bank_free),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .deficit_o        ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .deficit_o        (deficit)
   );
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) deficit_o[q*32+:32] = deficit[q];
+  end
 
   assign fetch_jid_o = fetch_req.tag;
   assign fetch_beats_o = fetch_req.beats;

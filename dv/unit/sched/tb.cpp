@@ -27,6 +27,8 @@ constexpr int kEngines = 2;
 constexpr int kBanks = 3;
 constexpr int kOutSlots = 32;
 constexpr int kScaleMax = 7;
+constexpr long kBalanceMargin = 32768;
+constexpr int kHistory = 64;
 
 int msb_of(long value) {
   int position = 0;
@@ -118,11 +120,11 @@ struct DwrrReference {
         fe[best] -= head[best]->fe_estimate;
         return best;
       }
-      // a round credits every queue, waiting or not
+      // a round credits every queue up to its cap, waiting or not
       for (int q = 0; q < kQueues; ++q) {
         long w = std::max(1, weight[q]);
-        engine[q] = std::min(0L, engine[q]) + w * quantum;
-        fe[q] = std::min(0L, fe[q]) + w * fe_quantum;
+        engine[q] = std::min(engine[q] + w * quantum, w * quantum + kBalanceMargin);
+        fe[q] = std::min(fe[q] + w * fe_quantum, w * fe_quantum + kBalanceMargin);
       }
     }
     return -1;
@@ -157,8 +159,39 @@ class Bench {
   bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
   uint64_t model_starts = 0;
   uint64_t model_engines = 0;
+  uint64_t model_rounds = 0;
+  uint64_t model_rule3 = 0;
+  uint64_t model_rule3_sparse = 0;
+  uint64_t model_orders = 0;
+  uint64_t model_idle_faults = 0;
+  int idle_limit = 96;
+  long deficit(int q) const { return de_[q]; }
   std::map<int, uint64_t> done_at;
   std::vector<uint64_t> light_waits;  // load to start of jobs of queues other than 0
+
+  struct Decode {
+    int queue;
+    int engine;
+    uint64_t start;
+    uint64_t done;
+  };
+  std::vector<Decode> decodes;
+
+  // engine cycles of every queue inside a window, decodes cut at its ends
+  void window_cycles(uint64_t first, uint64_t last, double used[kQueues], double busy[kEngines]) const {
+    for (int q = 0; q < kQueues; ++q) used[q] = 0;
+    for (int e = 0; e < kEngines; ++e) busy[e] = 0;
+    auto add = [&](int q, int e, uint64_t start, uint64_t done) {
+      uint64_t from = std::max(start, first);
+      uint64_t to = std::min(done, last);
+      if (to <= from) return;
+      used[q] += double(to - from);
+      busy[e] += double(to - from);
+    };
+    for (const Decode& decode : decodes) add(decode.queue, decode.engine, decode.start, decode.done);
+    for (int e = 0; e < kEngines; ++e)
+      if (decode_left_[e] > 0) add(decode_jid_[e] / kSlots, e, started_at.at(decode_jid_[e]), cycle_);
+  }
 
   int loaded_banks(int q) const {
     int count = 0;
@@ -559,6 +592,446 @@ class Bench {
     stats.expect(jid == chosen[0], cycle_, "start choice: the oldest sparse job first", jid, chosen[0]);
   }
 
+  // Deficit rules. deficit_o shows De of every queue, so each change of it must be a charge,
+  // a correction, a round, a cap or the zeroing of an inactive queue. Df is modelled from the
+  // same events. Rounds and dispatches are then judged against the rules.
+  struct DeficitEvent {
+    int jid = 0;
+    bool charge = false;
+    uint64_t first = 0;
+    uint64_t last = 0;
+    std::vector<long> values;
+    long fe = 0;
+  };
+
+  struct Snapshot {
+    uint64_t cycle = kNever;
+    long de[kQueues] = {};
+    long df[kQueues] = {};
+    uint32_t eligible = 0;
+    uint32_t ready = 0;  // eligible and surely admissible on either engine
+    uint32_t active = 0;
+    bool spare[kEngines] = {};
+    bool busy[kEngines] = {};
+    bool deciding = false;
+  };
+
+  long credit(int q) const { return long(std::max(1, weight[q])) * quantum; }
+  long fe_credit(int q) const { return long(std::max(1, weight[q])) * fe_quantum; }
+  long cap(int q) const { return credit(q) + kBalanceMargin; }
+  long fe_cap(int q) const { return fe_credit(q) + kBalanceMargin; }
+
+  const Snapshot* at(uint64_t c) const {
+    const Snapshot& snap = history_[c % kHistory];
+    return snap.cycle == c ? &snap : nullptr;
+  }
+  bool entitled(const Snapshot& snap, int q) const { return snap.de[q] >= 0 && snap.df[q] >= 0; }
+
+  // every cycle of [first, last] satisfies the test; false when the history is short
+  template <class Test>
+  bool throughout(uint64_t first, uint64_t last, Test test) const {
+    if (first > last || last >= cycle_ + 1) return false;
+    for (uint64_t c = first; c <= last; ++c) {
+      const Snapshot* snap = at(c);
+      if (snap == nullptr || !test(*snap)) return false;
+    }
+    return true;
+  }
+
+  bool is_active(int q) const {
+    if (stored(q) > 0) return true;
+    for (const DeficitEvent& event : deficit_events_[q])
+      if (!event.charge) return true;
+    for (int e = 0; e < kEngines; ++e)
+      for (int b = 0; b < kBanks; ++b)
+        if (bank_owner_[e][b] == q &&
+            (bank_[e][b] == Bank::kResv || bank_[e][b] == Bank::kLoaded || bank_[e][b] == Bank::kDecode))
+          return true;
+    return false;
+  }
+
+  bool head_eligible(int q) const {
+    size_t n = registered[q].size();
+    if (n >= next_submit[q] || n >= jobs[q].size()) return false;
+    if (deciding_jid_ >= 0 && deciding_jid_ / kSlots == q) return false;
+    if (flush_expected && (flush_mask >> q & 1)) return false;
+    const JobSpec& spec = jobs[q][n];
+    if (spec.status != kOk || spec.llr != Llr::kGood) return false;
+    if (accepted_at_[q].size() <= n || accepted_at_[q][n] + 4 > cycle_) return false;
+    auto sent = llr_sent_.find(spec.jid());
+    return sent != llr_sent_.end() && sent->second + 2 <= cycle_;
+  }
+
+  bool holds_spare(int q, int e) const {
+    for (int b = 0; b < kBanks; ++b)
+      if (bank_owner_[e][b] == q && (bank_[e][b] == Bank::kResv || bank_[e][b] == Bank::kLoaded)) return true;
+    return false;
+  }
+  bool has_free(int e) const {
+    for (int b = 0; b < kBanks; ++b)
+      if (bank_[e][b] == Bank::kFree) return true;
+    return false;
+  }
+  bool slot_allowed(int q) const {
+    if (held_[q] >= slot_limit[q]) return false;
+    int free_slots = 0;
+    for (int s = 0; s < kOutSlots; ++s) free_slots += slot_owner_[s] < 0;
+    int needy = 0;
+    for (int o = 0; o < kQueues; ++o) needy += o != q && enable[o] && held_[o] == 0;
+    return free_slots > needy;
+  }
+  bool can_place(int q, int e) const { return has_free(e) && !holds_spare(q, e); }
+
+  // scaled estimates of the banks that start ahead of a job that is not sparse, a lower bound
+  // of the engine's start time
+  long queued_estimate(int e) const {
+    long total = 0;
+    for (int b = 0; b < kBanks; ++b) {
+      if (bank_[e][b] != Bank::kResv && bank_[e][b] != Bank::kLoaded) continue;
+      for (const auto& [jid, record] : dispatched_) {
+        if (record.engine != e || record.bank != b) continue;
+        auto charged = charged_.find(jid);
+        if (charged != charged_.end()) total += charged->second.front();
+      }
+    }
+    return total;
+  }
+  long pending_loads() const {
+    long total = 0;
+    for (int jid : front_end_) {
+      auto found = dispatched_.find(jid);
+      if (found != dispatched_.end()) total += jobs[found->second.tag >> 24][found->second.tag & 0xffffff].fe_estimate;
+    }
+    return total;
+  }
+
+  std::vector<int> scales_between(int q, uint64_t first, uint64_t last) const {
+    std::set<int> seen;
+    int scale = 0;
+    for (const auto& [when, value] : scale_log_[q]) {
+      if (when <= first) scale = value;
+    }
+    seen.insert(scale);
+    for (const auto& [when, value] : scale_log_[q])
+      if (when > first && when <= last) seen.insert(value);
+    return std::vector<int>(seen.begin(), seen.end());
+  }
+
+  uint64_t req_cycle(int jid) const {
+    auto found = harq_seen_.find(jid);
+    return found == harq_seen_.end() ? cycle_ : found->second;
+  }
+
+  void add_charge(int jid, const JobSpec& spec) {
+    DeficitEvent event;
+    event.jid = jid;
+    event.charge = true;
+    event.first = cycle_ + 1;
+    event.last = cycle_ + 5;
+    event.fe = spec.fe_estimate;
+    uint64_t decided = req_cycle(jid) > 8 ? req_cycle(jid) - 8 : 0;
+    for (int scale : scales_between(spec.queue, decided, cycle_)) {
+      long value = -long(spec.estimate >> scale);
+      if (std::find(event.values.begin(), event.values.end(), value) == event.values.end())
+        event.values.push_back(value);
+    }
+    deficit_events_[spec.queue].push_back(event);
+  }
+
+  void add_correction(int jid, long cycles) {
+    auto charged = charged_.find(jid);
+    stats.expect(charged != charged_.end(), cycle_, "decode done before its charge reached the deficit", jid);
+    if (charged == charged_.end()) return;
+    DeficitEvent event;
+    event.jid = jid;
+    event.first = cycle_ + 1;
+    event.last = cycle_ + 7;
+    for (long value : charged->second) event.values.push_back(value - cycles);
+    deficit_events_[jid / kSlots].push_back(event);
+  }
+
+  // the subset of pending events, values and round that turn before into after
+  bool explain(int q, long before, long after, bool round, bool may_zero, std::vector<std::pair<size_t, long>>& used) {
+    std::vector<size_t> open;
+    for (size_t i = 0; i < deficit_events_[q].size() && open.size() < 5; ++i) {
+      const DeficitEvent& event = deficit_events_[q][i];
+      if (event.first <= cycle_ && cycle_ <= event.last) open.push_back(i);
+    }
+    const long limit = cap(q);
+    auto clip = [&](long value) { return std::max(-limit, std::min(value, limit)); };
+    for (uint32_t mask = 0; mask < (1u << open.size()); ++mask) {
+      std::vector<size_t> chosen;
+      size_t combos = 1;
+      for (size_t i = 0; i < open.size(); ++i)
+        if (mask >> i & 1) {
+          chosen.push_back(open[i]);
+          combos *= deficit_events_[q][open[i]].values.size();
+        }
+      for (size_t combo = 0; combo < combos; ++combo) {
+        long sum = 0;
+        size_t rest = combo;
+        std::vector<std::pair<size_t, long>> pick;
+        for (size_t index : chosen) {
+          const std::vector<long>& values = deficit_events_[q][index].values;
+          long value = values[rest % values.size()];
+          rest /= values.size();
+          sum += value;
+          pick.push_back({index, value});
+        }
+        // a round never meets a charge or a correction
+        if (round && !pick.empty()) continue;
+        std::vector<long> outcomes;
+        outcomes.push_back(clip(before + sum + (round ? credit(q) : 0)));
+        if (may_zero) {
+          size_t count = outcomes.size();
+          for (size_t i = 0; i < count; ++i) outcomes.push_back(std::min(outcomes[i], 0L));
+        }
+        if (std::find(outcomes.begin(), outcomes.end(), after) != outcomes.end()) {
+          used = pick;
+          return true;
+        }
+      }
+    }
+    return false;
+  }
+
+  void apply_used(int q, const std::vector<std::pair<size_t, long>>& used) {
+    std::vector<size_t> drop;
+    for (const auto& [index, value] : used) {
+      DeficitEvent& event = deficit_events_[q][index];
+      if (event.charge) {
+        charged_[event.jid] = {-value};
+        df_[q] = std::max(-fe_cap(q), df_[q] - event.fe);
+      }
+      drop.push_back(index);
+    }
+    std::sort(drop.rbegin(), drop.rend());
+    for (size_t index : drop) deficit_events_[q].erase(deficit_events_[q].begin() + long(index));
+  }
+
+  void watch_deficits() {
+    long now[kQueues];
+    for (int q = 0; q < kQueues; ++q) now[q] = long(int32_t(dut_->deficit_o[q]));
+    if (!deficits_seen_) {
+      deficits_seen_ = true;
+      for (int q = 0; q < kQueues; ++q) {
+        stats.expect(now[q] == 0, cycle_, "deficit zero after reset", q, now[q]);
+        de_[q] = now[q];
+      }
+    }
+
+    // activity and the zeroing it allows
+    bool may_zero[kQueues];
+    for (int q = 0; q < kQueues; ++q) {
+      bool active = is_active(q);
+      if (active) last_active_[q] = cycle_;
+      // a cycle without activity zeroes a positive Df, which no port shows
+      if (!active) df_[q] = std::min(df_[q], 0L);
+      may_zero[q] = !active;
+      // the doc leaves open whether a head under retirement is still stored
+      size_t head = registered[q].size();
+      if (stored(q) == 1 && head < jobs[q].size() && (expected_status(jobs[q][head]) != kOk || (flush_expected && (flush_mask >> q & 1))))
+        may_zero[q] = true;
+      for (uint64_t c = cycle_ >= 5 ? cycle_ - 5 : 0; c < cycle_; ++c) {
+        const Snapshot* snap = at(c);
+        if (snap != nullptr && !(snap->active >> q & 1)) may_zero[q] = true;
+      }
+    }
+
+    // explain the change without a round, else with one
+    bool changed = false;
+    for (int q = 0; q < kQueues; ++q) changed |= now[q] != de_[q];
+    if (changed) {
+      std::vector<std::pair<size_t, long>> used[kQueues];
+      bool round = false;
+      bool fits = true;
+      for (int q = 0; q < kQueues && fits; ++q) fits = explain(q, de_[q], now[q], false, may_zero[q], used[q]);
+      if (!fits) {
+        round = true;
+        fits = true;
+        for (int q = 0; q < kQueues && fits; ++q) fits = explain(q, de_[q], now[q], true, may_zero[q], used[q]);
+      }
+      if (!fits) {
+        for (int q = 0; q < kQueues; ++q) {
+          std::vector<std::pair<size_t, long>> scratch;
+          if (!explain(q, de_[q], now[q], false, may_zero[q], scratch) && now[q] != de_[q])
+          {
+            stats.expect(false, cycle_, "deficit change that no rule explains", q, now[q] - de_[q]);
+            if (getenv("TB_DEBUG")) {
+              std::printf("  q %d before %ld after %ld may_zero %d active %d stored %d\n", q, de_[q], now[q], may_zero[q], is_active(q), stored(q));
+              for (auto& ev : deficit_events_[q]) std::printf("   ev jid %d charge %d %llu..%llu v0 %ld n %zu\n", ev.jid, ev.charge, (unsigned long long)ev.first, (unsigned long long)ev.last, ev.values[0], ev.values.size());
+              for (int o = 0; o < kQueues; ++o) std::printf("   %d:%ld>%ld", o, de_[o], now[o]);
+              std::printf("\n");
+            }
+          }
+        }
+      } else {
+        for (int q = 0; q < kQueues; ++q) apply_used(q, used[q]);
+        if (round) {
+          ++model_rounds;
+          idle_run_[0] = idle_run_[1] = 0;
+          for (int q = 0; q < kQueues; ++q) df_[q] = std::min(df_[q] + fe_credit(q), fe_cap(q));
+          check_round();
+        }
+      }
+    }
+    for (int q = 0; q < kQueues; ++q) {
+      de_[q] = now[q];
+      stats.expect(now[q] <= cap(q), cycle_, "balance above its cap", q, now[q]);
+      if (last_active_[q] + 2 < cycle_) {
+        positive_idle_[q] = now[q] > 0 ? positive_idle_[q] + 1 : 0;
+        stats.expect(positive_idle_[q] <= 3, cycle_, "inactive queue kept a positive balance", q, now[q]);
+        df_[q] = std::min(df_[q], 0L);
+      } else {
+        positive_idle_[q] = 0;
+      }
+      // events that leave no trace: zero, or pressed against a limit
+      for (size_t i = 0; i < deficit_events_[q].size(); ++i) {
+        DeficitEvent& event = deficit_events_[q][i];
+        if (event.first > cycle_) continue;
+        bool all_zero = true;
+        bool all_up = true;
+        bool all_down = true;
+        for (long value : event.values) {
+          all_zero &= value == 0;
+          all_up &= value > 0;
+          all_down &= value < 0;
+        }
+        bool unseen = all_zero || (all_up && now[q] >= cap(q)) || (all_down && now[q] <= -cap(q));
+        if (!unseen && event.last >= cycle_) continue;
+        // a credit to an inactive queue is zeroed in the cycle after
+        if (!unseen && !event.charge && all_up && now[q] == 0 && may_zero[q]) unseen = true;
+        stats.expect(unseen, cycle_, event.charge ? "charge never reached the deficit" : "correction never reached the deficit",
+                     event.jid, event.values.front());
+        if (event.charge) {
+          std::vector<long> nominal;
+          for (long value : event.values) nominal.push_back(-value);
+          charged_[event.jid] = nominal;
+          df_[q] = std::max(-fe_cap(q), df_[q] - event.fe);
+        }
+        deficit_events_[q].erase(deficit_events_[q].begin() + long(i--));
+      }
+    }
+
+    // this cycle as the rules see it
+    Snapshot& snap = history_[cycle_ % kHistory];
+    snap = Snapshot();
+    snap.cycle = cycle_;
+    snap.deciding = deciding_jid_ >= 0;
+    for (int q = 0; q < kQueues; ++q) {
+      snap.de[q] = now[q];
+      snap.df[q] = df_[q];
+      if (is_active(q)) snap.active |= 1u << q;
+      if (!head_eligible(q)) continue;
+      snap.eligible |= 1u << q;
+      if (slot_allowed(q) && can_place(q, 0) && can_place(q, 1)) snap.ready |= 1u << q;
+    }
+    for (int e = 0; e < kEngines; ++e) {
+      snap.busy[e] = decode_left_[e] > 0;
+      for (int b = 0; b < kBanks; ++b) snap.spare[e] |= bank_[e][b] == Bank::kResv || bank_[e][b] == Bank::kLoaded;
+    }
+    check_idle_engines();
+  }
+
+  // rule 2: a round only while no eligible queue holds credit and some eligible queue does not
+  void check_round() {
+    if (cycle_ < 12) return;
+    for (int q = 0; q < kQueues; ++q) {
+      bool held = throughout(cycle_ - 9, cycle_ - 2, [&](const Snapshot& snap) {
+        return !snap.deciding && (snap.eligible >> q & 1) && entitled(snap, q) && slot_limit[q] > 0;
+      });
+      stats.expect(!held, cycle_, "round added while a queue was holding", q, de_[q]);
+      if (held && getenv("TB_DEBUG")) {
+        for (int o = 0; o < kQueues; ++o) std::printf("   %d: de %ld df %ld elig %d\n", o, de_[o], df_[o], int(at(cycle_ - 2)->eligible >> o & 1));
+      }
+    }
+    bool wanted = false;
+    for (uint64_t c = cycle_ - 9; c < cycle_; ++c) {
+      const Snapshot* snap = at(c);
+      if (snap == nullptr) continue;
+      for (int q = 0; q < kQueues; ++q) wanted |= (snap->eligible >> q & 1) && !entitled(*snap, q);
+    }
+    stats.expect(wanted, cycle_, "round added with no eligible queue short of credit");
+    if (!wanted && getenv("TB_DEBUG")) {
+      for (uint64_t c = cycle_ - 12; c <= cycle_; ++c) {
+        const Snapshot* snap = at(c);
+        if (snap) std::printf("  c %llu elig %x ready %x deciding %d de6 %ld df6 %ld\n", (unsigned long long)c, snap->eligible, snap->ready, snap->deciding, snap->de[6], snap->df[6]);
+      }
+      for (int q = 0; q < kQueues; ++q) std::printf("   %d: stored %d reg %zu de %ld df %ld\n", q, stored(q), registered[q].size(), de_[q], df_[q]);
+    }
+  }
+
+  // rules 1 and 3 at a dispatch
+  void check_dispatch(const Record& record, int q) {
+    uint64_t request = req_cycle(record.jid);
+    if (request < 16) return;
+    uint64_t first = request - 7;
+    uint64_t last = request - 3;
+    bool credit_held = throughout(first, last, [&](const Snapshot& snap) { return entitled(snap, q); });
+    // Df is modelled and misses rounds that leave every De at its cap, so only a debt in De
+    // marks a dispatch without credit
+    bool no_credit = throughout(first, last, [&](const Snapshot& snap) { return snap.de[q] < 0; });
+    if (no_credit) {
+      ++model_rule3;
+      bool short_of_work = throughout(request - 9, request - 4, [&](const Snapshot& snap) { return !snap.spare[record.engine]; });
+      bool near = false;
+      for (uint64_t c = first - 1; c <= last; ++c) {
+        const Snapshot* snap = at(c);
+        near |= snap != nullptr && snap->de[q] >= -credit(q) && snap->df[q] >= -fe_credit(q);
+      }
+      bool sparse = sparse_at(q, registered[q].size(), request - 3) != 0;
+      if (!short_of_work) ++model_rule3_sparse;
+      stats.expect(short_of_work || (sparse && near), cycle_,
+                   "dispatch without credit to an engine that was not short of work, and not of a sparse job near credit",
+                   q, record.engine);
+      bool holding = false;
+      for (uint64_t c = first; c <= last; ++c) {
+        const Snapshot* snap = at(c);
+        for (int other = 0; other < kQueues && snap != nullptr; ++other)
+          holding |= other != q && (snap->eligible >> other & 1) && snap->de[other] >= 0 && slot_limit[other] > 0;
+      }
+      stats.expect(holding, cycle_, "dispatch without credit while no queue was holding", q);
+    }
+    if (!credit_held && !no_credit) return;
+    ++model_orders;
+    for (int other = 0; other < kQueues; ++other) {
+      if (other == q) continue;
+      bool better = throughout(first, last, [&](const Snapshot& snap) {
+        if (!(snap.ready >> other & 1) || !entitled(snap, other)) return false;
+        if (no_credit) return true;
+        // ratios within the logarithm's resolution may go either way
+        double mine = double(std::max(0L, snap.de[q])) / double(credit(q));
+        double theirs = double(snap.de[other]) / double(credit(other));
+        return snap.de[other] >= 256 && theirs > 1.15 * mine;
+      });
+      stats.expect(!better, cycle_,
+                   no_credit ? "dispatch without credit while a ready queue held credit"
+                             : "dispatch of a smaller deficit per credit than a ready queue held",
+                   q, other);
+    }
+  }
+
+  // an engine with no decode and nothing reserved or loaded while a queue could fill it
+  void check_idle_engines() {
+    const Snapshot* snap = at(cycle_);
+    for (int e = 0; e < kEngines; ++e) {
+      bool empty = !snap->busy[e] && !snap->spare[e];
+      bool fillable = false;
+      for (int q = 0; q < kQueues && empty; ++q) {
+        if (!(snap->eligible >> q & 1) || !slot_allowed(q) || !can_place(q, e) || stored(q) < 2) continue;
+        int other = 1 - e;
+        bool other_empty = !snap->busy[other] && !snap->spare[other];
+        long load = pending_loads() + jobs[q][registered[q].size()].fe_estimate;
+        if (!can_place(q, other) || other_empty || queued_estimate(other) > load + 32) fillable = true;
+      }
+      idle_run_[e] = empty && fillable ? idle_run_[e] + 1 : 0;
+      if (idle_run_[e] == idle_limit) {
+        ++model_idle_faults;
+        stats.expect(false, cycle_, "engine empty while a ready queue could fill it", e, idle_limit);
+      }
+    }
+  }
+
   struct Timed {
     uint64_t at;
     int jid;
@@ -645,6 +1118,7 @@ class Bench {
         dut_->llr_done_jid_i = pool_done_[i].jid;
         dut_->llr_done_count_i = pool_done_[i].count;
         dut_->llr_done_error_i = pool_done_[i].error;
+        llr_sent_[pool_done_[i].jid] = cycle_;
         pool_done_.erase(pool_done_.begin() + long(i));
         break;
       }
@@ -660,6 +1134,8 @@ class Bench {
       dut_->harq_rsp_geom_error_i = harq_geom_;
       dut_->harq_rsp_cols_i = 30;
       harq_pending_ = false;
+      int q = harq_jid_ / kSlots;
+      if (!harq_geom_ && registered[q].size() < jobs[q].size()) add_charge(harq_jid_, jobs[q][registered[q].size()]);
     }
 
     // front end, output packer, engines
@@ -700,6 +1176,7 @@ class Bench {
       if (decode_left_[e] > 0) {
         if (--decode_left_[e] == 0) {
           done_at[decode_jid_[e]] = cycle_;
+          decodes.push_back({decode_jid_[e] / kSlots, e, started_at[decode_jid_[e]], cycle_});
           placed_done(decode_jid_[e], cycle_);
           // the scale reaches the estimate of a decision four cycles later
           scale_log_[decode_jid_[e] / kSlots].push_back(
@@ -707,6 +1184,7 @@ class Bench {
           done_valid |= 1u << e;
           done_bank |= uint32_t(decode_bank_[e]) << (2 * e);
           done_cycles[e] = uint32_t(decode_cycles_[e]);
+          add_correction(decode_jid_[e], decode_cycles_[e]);
           bank_[e][decode_bank_[e]] = Bank::kReadout;
           readouts_[e].push_back({cycle_ + 3 + uint64_t(percent() % 20), decode_bank_[e], decode_jid_[e]});
         }
@@ -756,6 +1234,11 @@ class Bench {
 
   void observe() {
     if (!dut_->rst_ni) return;
+    watch_deficits();
+    if (dut_->harq_req_valid_o && deciding_jid_ < 0) {
+      deciding_jid_ = int(dut_->harq_req_jid_o);
+      harq_seen_[deciding_jid_] = cycle_;
+    }
     if (dut_->job_valid_i && dut_->job_ready_o) {
       accepted_at_[job_queue_].push_back(cycle_);
       if (jobs[job_queue_][next_submit[job_queue_]].cb_index == 0)
@@ -800,6 +1283,7 @@ class Bench {
     if (dut_->harq_req_valid_o && dut_->harq_req_ready_i) {
       stats.expect(!harq_pending_, cycle_, "second harq request before the response");
       int jid = dut_->harq_req_jid_o;
+      harq_jid_ = jid;
       harq_pending_ = true;
       harq_at_ = cycle_ + 1 + uint64_t(percent() % 4);
       harq_act_ = percent() % 3;
@@ -832,6 +1316,7 @@ class Bench {
                      was_freed, record.status);
         if (record.status == kOk) {
           check_rules_for(record, q);
+          check_dispatch(record, q);
           if (model_checks) check_placement(record, q, n);
           bank_[record.engine][record.bank] = Bank::kResv;
           bank_owner_[record.engine][record.bank] = q;
@@ -851,6 +1336,9 @@ class Bench {
       }
       registered[q].push_back(record);
       take_cycle_.erase(record.jid);
+      llr_sent_.erase(record.jid);
+      harq_seen_.erase(record.jid);
+      if (deciding_jid_ == record.jid) deciding_jid_ = -1;
     }
 
     if (dut_->dispatch_valid_o && dut_->dispatch_ready_i) {
@@ -945,6 +1433,19 @@ class Bench {
   uint64_t flush_cycle_ = kNever;
   int la_pages_[kQueues] = {};
   std::map<int, int> la_job_pages_;
+  bool deficits_seen_ = false;
+  long de_[kQueues] = {};
+  long df_[kQueues] = {};
+  std::vector<DeficitEvent> deficit_events_[kQueues];
+  std::map<int, std::vector<long>> charged_;
+  std::map<int, uint64_t> harq_seen_;
+  std::map<int, uint64_t> llr_sent_;
+  int deciding_jid_ = -1;
+  int harq_jid_ = -1;
+  uint64_t last_active_[kQueues] = {};
+  int positive_idle_[kQueues] = {};
+  int idle_run_[kEngines] = {};
+  Snapshot history_[kHistory];
 };
 
 JobSpec plain(std::mt19937& rng, int queue) {
@@ -1344,6 +1845,7 @@ void test_flush_loaded(uint32_t seed, Stats& total) {
   bench.ready_percent = 100;
   bench.model_checks = true;
   bench.decode_divisor = 1;
+  bench.weight[2] = 8;
   for (int q : {2, 4}) {
     for (int i = 0; i < 10; ++i) {
       JobSpec spec = plain(bench.rng(), q);
@@ -1355,11 +1857,16 @@ void test_flush_loaded(uint32_t seed, Stats& total) {
   }
   bench.reset();
   uint64_t limit = bench.cycle() + 200000;
-  while (bench.cycle() < limit && !(bench.loaded_banks(2) > 0 && bench.stored(2) > 0)) bench.step();
+  while (bench.cycle() < limit && !(bench.loaded_banks(2) > 0 && bench.stored(2) > 0 && bench.deficit(2) > 0)) bench.step();
   bench.stats.expect(bench.loaded_banks(2) > 0, bench.cycle(), "queue 2 holds a loaded bank before the flush");
   int loaded_before = bench.loaded_banks(2);
+  long balance = bench.deficit(2);
   bench.flush(1u << 2);
   bench.run_until_done(400000);
+  std::printf("  flushed queue: balance %ld at the flush, %ld at the end\n", balance, bench.deficit(2));
+  bench.stats.expect(balance > 0, bench.cycle(), "flushed queue held no credit", balance);
+  bench.stats.expect(bench.deficit(2) <= 0, bench.cycle(), "flushed queue kept its credit after its last decode",
+                     bench.deficit(2));
   int ok = 0;
   int flushed = 0;
   for (const Record& record : bench.registered[2]) {
@@ -1373,6 +1880,173 @@ void test_flush_loaded(uint32_t seed, Stats& total) {
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the flush-loaded run");
   total.checks += bench.stats.checks;
   total.mismatches += bench.stats.mismatches;
+}
+
+void finish(Bench& bench, VerilatedContext* context, Stats& total, const char* name) {
+  std::printf("  %s: %llu rounds, %llu dispatches without credit, %llu orders checked\n", name,
+              (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_rule3,
+              (unsigned long long)bench.model_orders);
+  bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on deficit_o");
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
+// backlogged queues of equal weight get equal engine cycles; a share below 95% of the
+// weighted one fails
+void check_equal_shares(Bench& bench, uint64_t first, uint64_t last, int a, int b) {
+  double used[kQueues];
+  double busy[kEngines];
+  bench.window_cycles(first, last, used, busy);
+  double sum = used[a] + used[b];
+  for (int q : {a, b}) {
+    double share = sum > 0 ? used[q] / sum : 0;
+    std::printf("  queue %d: %.0f engine cycles, share %.3f\n", q, used[q], share);
+    bench.stats.expect(share >= 0.95 * 0.5, bench.cycle(), "share of a backlogged weight-1 queue", q, long(share * 1000));
+  }
+}
+
+JobSpec sized(std::mt19937& rng, int queue, int estimate, int actual, int fe) {
+  JobSpec spec = plain(rng, queue);
+  spec.estimate = estimate;
+  spec.actual = actual;
+  spec.fe_estimate = fe;
+  spec.llr_delay = 0;
+  return spec;
+}
+
+Bench& backlog_bench(Bench& bench) {
+  bench.ready_percent = 100;
+  bench.model_checks = true;
+  bench.decode_divisor = 1;
+  bench.parser_fill = true;
+  for (int q = 0; q < kQueues; ++q) {
+    bench.enable[q] = q < 2;
+    bench.slot_limit[q] = 16;
+  }
+  return bench;
+}
+
+// short decodes against long decodes, both weight 1 and backlogged
+void test_short_long(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  backlog_bench(bench);
+  std::uniform_int_distribution<int> jitter(0, 80);
+  for (int i = 0; i < 2400; ++i) {
+    int estimate = 400 + jitter(bench.rng());
+    bench.add_job(sized(bench.rng(), 0, estimate, estimate * 9 / 10, 40 + jitter(bench.rng())));
+  }
+  for (int i = 0; i < 120; ++i) bench.add_job(sized(bench.rng(), 1, 11346, 10000 + 10 * jitter(bench.rng()), 600));
+  bench.reset();
+  const uint64_t first = 40000;
+  const uint64_t last = 840000;
+  while (bench.cycle() < last) bench.step();
+  check_equal_shares(bench, first, last, 0, 1);
+  finish(bench, context.get(), total, "short against long");
+}
+
+// queue 0 alternates early termination and the iteration cap, queue 1 is steady
+void test_scale_swing(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  backlog_bench(bench);
+  for (int i = 0; i < 300; ++i) bench.add_job(sized(bench.rng(), 0, 11346, i % 2 ? 11346 : 567, 600));
+  for (int i = 0; i < 600; ++i) bench.add_job(sized(bench.rng(), 1, 2928, 2928, 300));
+  bench.reset();
+  const uint64_t first = 40000;
+  const uint64_t last = 840000;
+  while (bench.cycle() < last) bench.step();
+  check_equal_shares(bench, first, last, 0, 1);
+  finish(bench, context.get(), total, "scale swing");
+}
+
+// Queue 0 may hold one output slot, so while its decode runs to the cap on one engine its
+// next job has credit and is not ready. It holds rounds back, and queue 1, in debt, keeps
+// the other engine busy by dispatching into it when it is short of work.
+void test_capped_engine(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  backlog_bench(bench);
+  bench.slot_limit[0] = 1;
+  std::uniform_int_distribution<int> jitter(0, 400);
+  for (int i = 0; i < 40; ++i) bench.add_job(sized(bench.rng(), 0, 11346, 11346, 600));
+  for (int i = 0; i < 1200; ++i) {
+    int estimate = 1000 + jitter(bench.rng());
+    bench.add_job(sized(bench.rng(), 1, estimate, estimate * 3 / 4, 100));
+  }
+  bench.reset();
+  const uint64_t first = 20000;
+  const uint64_t last = 320000;
+  while (bench.cycle() < last) bench.step();
+  double used[kQueues];
+  double busy[kEngines];
+  bench.window_cycles(first, last, used, busy);
+  for (int e = 0; e < kEngines; ++e) {
+    double fraction = busy[e] / double(last - first);
+    std::printf("  engine %d busy %.3f\n", e, fraction);
+    bench.stats.expect(fraction >= 0.9, bench.cycle(), "engine idle while rounds were held back", e, long(fraction * 1000));
+  }
+  bench.stats.expect(bench.model_rule3 > 0, bench.cycle(), "no dispatch without credit in the capped-decode run");
+  finish(bench, context.get(), total, "capped decode on one engine");
+}
+
+// a queue that goes idle with credit loses it, and one that goes idle in debt repays it
+void test_idle_credit(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  backlog_bench(bench);
+  for (int q : {2, 3}) bench.enable[q] = true;
+  bench.weight[2] = 8;
+  for (int i = 0; i < 60; ++i) bench.add_job(sized(bench.rng(), 0, 6000, 5000, 300));
+  for (int i = 0; i < 5; ++i) {
+    JobSpec spec = sized(bench.rng(), 2, 400, 100, 50);
+    spec.not_before = 5000;
+    bench.add_job(spec);
+  }
+  for (int i = 0; i < 2; ++i) {
+    // decodes that outlast their estimates leave a debt behind
+    JobSpec spec = sized(bench.rng(), 3, 100, 60000, 50);
+    spec.not_before = 12000;
+    bench.add_job(spec);
+  }
+  bench.reset();
+  long credit_peak = 0;
+  long debt_low = 0;
+  auto all_done = [&] {
+    for (int q : {2, 3})
+      for (const JobSpec& spec : bench.jobs[q])
+        if (!bench.done_at.count(spec.jid())) return false;
+    return true;
+  };
+  uint64_t limit = 400000;
+  while (bench.cycle() < limit && !all_done()) {
+    bench.step();
+    credit_peak = std::max(credit_peak, bench.deficit(2));
+    debt_low = std::min(debt_low, bench.deficit(3));
+  }
+  uint64_t idle_from = bench.cycle() + 12;
+  while (bench.cycle() < idle_from) bench.step();
+  long debt_end = bench.deficit(3);
+  for (int i = 0; i < 20000; ++i) {
+    bench.step();
+    bench.stats.expect(bench.deficit(2) <= 0, bench.cycle(), "idle queue kept its credit", bench.deficit(2));
+    bench.stats.expect(bench.deficit(3) >= debt_end, bench.cycle(), "idle queue's debt grew", bench.deficit(3), debt_end);
+    debt_end = bench.deficit(3);
+  }
+  std::printf("  idle queues: credit peak %ld, debt %ld repaid to %ld\n", credit_peak, debt_low, debt_end);
+  bench.stats.expect(credit_peak > 0, bench.cycle(), "queue 2 never held credit");
+  bench.stats.expect(debt_low < 0, bench.cycle(), "queue 3 went idle without a debt", debt_low);
+  bench.stats.expect(debt_end > debt_low, bench.cycle(), "rounds did not repay the debt of an idle queue", debt_end);
+  finish(bench, context.get(), total, "idle with credit");
 }
 
 }  // namespace
@@ -1402,6 +2076,10 @@ int main(int argc, char** argv) {
   test_flood(seed + 8, total);
   test_head_cap(seed + 9, total);
   test_flush_loaded(seed + 10, total);
+  test_short_long(seed + 13, total);
+  test_scale_swing(seed + 14, total);
+  test_capped_engine(seed + 15, total);
+  test_idle_credit(seed + 16, total);
   test_mixed(seed + 2, total);
   test_flush(seed + 3, total);
   test_flush_gap(seed + 12, total);
