@@ -854,16 +854,9 @@ class Bench {
       if (!fits) {
         for (int q = 0; q < kQueues; ++q) {
           std::vector<std::pair<size_t, long>> scratch;
-          if (!explain(q, de_[q], now[q], false, may_zero[q], scratch) && now[q] != de_[q])
-          {
-            stats.expect(false, cycle_, "deficit change that no rule explains", q, now[q] - de_[q]);
-            if (getenv("TB_DEBUG")) {
-              std::printf("  q %d before %ld after %ld may_zero %d active %d stored %d\n", q, de_[q], now[q], may_zero[q], is_active(q), stored(q));
-              for (auto& ev : deficit_events_[q]) std::printf("   ev jid %d charge %d %llu..%llu v0 %ld n %zu\n", ev.jid, ev.charge, (unsigned long long)ev.first, (unsigned long long)ev.last, ev.values[0], ev.values.size());
-              for (int o = 0; o < kQueues; ++o) std::printf("   %d:%ld>%ld", o, de_[o], now[o]);
-              std::printf("\n");
-            }
-          }
+          if (explain(q, de_[q], now[q], false, may_zero[q], scratch) || now[q] == de_[q]) continue;
+          stats.expect(false, cycle_, "deficit change that no rule explains", q, now[q] - de_[q]);
+          if (getenv("TB_DEBUG")) dump_deficits(q, now);
         }
       } else {
         for (int q = 0; q < kQueues; ++q) apply_used(q, used[q]);
@@ -933,7 +926,16 @@ class Bench {
     check_idle_engines();
   }
 
-  // rule 2: a round only while no eligible queue holds credit and some eligible queue does not
+  void dump_deficits(int q, const long* now) const {
+    std::printf("  queue %d: De %ld to %ld, active %d, stored %d\n", q, de_[q], now[q], is_active(q), stored(q));
+    for (const DeficitEvent& event : deficit_events_[q])
+      std::printf("   %s of job %d in cycles %llu to %llu: %ld\n", event.charge ? "charge" : "correction", event.jid,
+                  (unsigned long long)event.first, (unsigned long long)event.last, event.values.front());
+    for (int other = 0; other < kQueues; ++other)
+      std::printf("   queue %d: De %ld, Df %ld (model), eligible %d\n", other, now[other], df_[other], head_eligible(other));
+  }
+
+  // rule 2: a round only while no queue is holding and some eligible queue is short of credit
   void check_round() {
     if (cycle_ < 12) return;
     for (int q = 0; q < kQueues; ++q) {
@@ -941,9 +943,7 @@ class Bench {
         return !snap.deciding && (snap.eligible >> q & 1) && entitled(snap, q) && slot_limit[q] > 0;
       });
       stats.expect(!held, cycle_, "round added while a queue was holding", q, de_[q]);
-      if (held && getenv("TB_DEBUG")) {
-        for (int o = 0; o < kQueues; ++o) std::printf("   %d: de %ld df %ld elig %d\n", o, de_[o], df_[o], int(at(cycle_ - 2)->eligible >> o & 1));
-      }
+      if (held && getenv("TB_DEBUG")) dump_deficits(q, de_);
     }
     bool wanted = false;
     for (uint64_t c = cycle_ - 9; c < cycle_; ++c) {
@@ -952,13 +952,6 @@ class Bench {
       for (int q = 0; q < kQueues; ++q) wanted |= (snap->eligible >> q & 1) && !entitled(*snap, q);
     }
     stats.expect(wanted, cycle_, "round added with no eligible queue short of credit");
-    if (!wanted && getenv("TB_DEBUG")) {
-      for (uint64_t c = cycle_ - 12; c <= cycle_; ++c) {
-        const Snapshot* snap = at(c);
-        if (snap) std::printf("  c %llu elig %x ready %x deciding %d de6 %ld df6 %ld\n", (unsigned long long)c, snap->eligible, snap->ready, snap->deciding, snap->de[6], snap->df[6]);
-      }
-      for (int q = 0; q < kQueues; ++q) std::printf("   %d: stored %d reg %zu de %ld df %ld\n", q, stored(q), registered[q].size(), de_[q], df_[q]);
-    }
   }
 
   // rules 1 and 3 at a dispatch
@@ -1883,9 +1876,9 @@ void test_flush_loaded(uint32_t seed, Stats& total) {
 }
 
 void finish(Bench& bench, VerilatedContext* context, Stats& total, const char* name) {
-  std::printf("  %s: %llu rounds, %llu dispatches without credit, %llu orders checked\n", name,
-              (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_rule3,
-              (unsigned long long)bench.model_orders);
+  std::printf("  %s: %llu rounds, %llu dispatches without credit (%llu into an engine with work), %llu orders checked\n",
+              name, (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_rule3,
+              (unsigned long long)bench.model_rule3_sparse, (unsigned long long)bench.model_orders);
   bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on deficit_o");
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
   total.checks += bench.stats.checks;
