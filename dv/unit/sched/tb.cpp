@@ -1941,13 +1941,27 @@ void test_short_long(uint32_t seed, Stats& total) {
   finish(bench, context.get(), total, "short against long");
 }
 
+// longest stretch an engine had no decode inside a window
+uint64_t longest_gap(const Bench& bench, int engine, uint64_t first, uint64_t last) {
+  std::vector<std::pair<uint64_t, uint64_t>> spans;
+  for (const Bench::Decode& decode : bench.decodes)
+    if (decode.engine == engine) spans.push_back({decode.start, decode.done});
+  std::sort(spans.begin(), spans.end());
+  uint64_t worst = 0;
+  for (size_t i = 1; i < spans.size(); ++i)
+    if (spans[i - 1].second >= first && spans[i].first <= last && spans[i].first > spans[i - 1].second)
+      worst = std::max(worst, spans[i].first - spans[i - 1].second);
+  return worst;
+}
+
 // queue 0 alternates early termination and the iteration cap, queue 1 is steady
-void test_scale_swing(uint32_t seed, Stats& total) {
+void test_scale_swing(uint32_t seed, Stats& total, int slots) {
   auto context = std::make_unique<VerilatedContext>();
   context->fatalOnError(false);
   context->randReset(2);
   Bench bench(seed, context.get());
   backlog_bench(bench);
+  for (int q = 0; q < 2; ++q) bench.slot_limit[q] = slots;
   for (int i = 0; i < 300; ++i) bench.add_job(sized(bench.rng(), 0, 11346, i % 2 ? 11346 : 567, 600));
   for (int i = 0; i < 600; ++i) bench.add_job(sized(bench.rng(), 1, 2928, 2928, 300));
   bench.reset();
@@ -1955,6 +1969,9 @@ void test_scale_swing(uint32_t seed, Stats& total) {
   const uint64_t last = 840000;
   while (bench.cycle() < last) bench.step();
   check_equal_shares(bench, first, last, 0, 1);
+  for (int e = 0; e < kEngines; ++e)
+    std::printf("  engine %d: longest gap between decodes %llu cycles\n", e,
+                (unsigned long long)longest_gap(bench, e, first, last));
   finish(bench, context.get(), total, "scale swing");
 }
 
@@ -2070,7 +2087,8 @@ int main(int argc, char** argv) {
   test_head_cap(seed + 9, total);
   test_flush_loaded(seed + 10, total);
   test_short_long(seed + 13, total);
-  test_scale_swing(seed + 14, total);
+  test_scale_swing(seed + 14, total, 16);
+  test_scale_swing(seed + 17, total, 4);
   test_capped_engine(seed + 15, total);
   test_idle_credit(seed + 16, total);
   test_mixed(seed + 2, total);
