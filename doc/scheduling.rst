@@ -204,7 +204,8 @@ one on each engine.
    * - active
      - the queue stores at least one parsed job, a bank of either engine is
        reserved, loaded or decoding for it, or a correction of its De has not
-       yet been applied
+       yet been applied; a job is no longer stored from the cycle after it is
+       chosen for dispatch or retirement
    * - short of work
      - said of the engine on which a job would be placed (see `Admission`_):
        none of its three banks was reserved or loaded in any of the eight
@@ -240,10 +241,10 @@ The deficits change as follows:
   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
   used. Loading and readout are not charged. Corrections are applied one per
   cycle, engine 0 first, and each reaches the deficit one cycle after it is
-  presented. A correction is not taken in the cycle a round is decided, so it
-  waits one cycle and never reaches a deficit together with a round.
-* A charge and a correction that reach a deficit in one cycle are summed, and
-  the limits are applied once to the result. A result above the upper limit
+  presented.
+* A charge and a correction, or a round and a correction, that reach a
+  deficit in one cycle are summed, and the limits are applied once to the
+  result. A charge never reaches a deficit together with a round. A result above the upper limit
   is set to it, and a result below the lower limit is set to that. Debt below
   the lower limit is forgiven.
 * A queue that was not active in the cycle before has a positive De or Df set
@@ -387,6 +388,36 @@ queue at its share never holds back another queue. A request is issued only
 while no earlier request waits on ``fetch_req_*``, so at most one request
 leaves in every two cycles. The inline build issues no requests.
 
+Measured shares
+---------------
+
+The table gives the engine-cycle shares of the two backlogged weight-1 queues
+of the scheduling tests with the rules above, in the window the tests measure
+(the target is at least 47.5% each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make top-in-sched_short_long`` (decodes of 377 and 10,057 cycles)
+     - short queue 10.3%, long queue 89.7%, engines busy 92.7%; fails
+   * - ``make top-in-sched_scale_swing``
+     - swinging queue 50.1%, steady queue 49.9%; fails on six engine gaps of
+       887 to 1,729 cycles against a load of 792
+   * - ``make top-in-weights``, ``make top-in-head_stuck``
+     - pass
+
+In ``top-in-sched_short_long`` the latency split shows the long jobs starting
+2 cycles after their load (median) and the short jobs waiting up to 9,988
+cycles from load to start (99th percentile). The likely cause, read from the
+rules and not yet traced, is that the short queue holds rounds back while it
+waits at its output-slot limit of four, an engine becomes short of work, and
+the long queue takes it by rule 3 for a whole decode, with its debt held at
+the lower limit. In ``top-in-sched_scale_swing`` the gaps follow early
+terminations: the remaining estimate of the running decode is still above the
+load time when the decode ends, so rule 3 waits until the engine is empty.
+
 Measured latency under a flood
 ------------------------------
 
@@ -513,9 +544,9 @@ Requests that meet
      - the dispatch completes and the job runs to the end
    * - a charge and a correction for one queue in one cycle
      - summed, and the limits applied once to the sum
-   * - a correction presented in the cycle a round is decided
-     - the correction waits one cycle, so a round never meets a correction
-       or a charge
+   * - a round and a correction for one queue in one cycle
+     - the credit and the correction are summed, and the limits applied
+       once to the sum; a charge never meets a round
    * - a ready queue in debt and a holding queue that is not ready
      - no round; the queue in debt is dispatched only by rule 3
    * - a correction or a charge that would take De outside -(Ce + 32,768)
