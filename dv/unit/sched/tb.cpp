@@ -778,8 +778,10 @@ class Bench {
           sum += value;
           pick.push_back({index, value});
         }
-        // a round never meets a charge or a correction
-        if (round && !pick.empty()) continue;
+        // a round may meet a correction, never a charge
+        bool charged = false;
+        for (const auto& [index, value] : pick) charged |= deficit_events_[q][index].charge;
+        if (round && charged) continue;
         std::vector<long> outcomes;
         outcomes.push_back(clip(before + sum + (round ? credit(q) : 0)));
         if (may_zero) {
