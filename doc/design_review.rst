@@ -749,3 +749,111 @@ the join of whole chains to the free list and added R5-1 to R5-4.
        flush pulse
      - fixed in both chapters and in the test
 
+
+Sixth review
+------------
+
+A sixth review, written from the requirements and the specification only,
+worked the held-round deficit rules of the scheduler through seven cases
+(short against long decodes, a queue alternating early termination and the
+iteration cap, 16 backlogged queues with weights 1 to 255, the flood, a
+capped decode on one engine, a queue going idle with credit, a flush with
+loaded banks) and added R6-1 to R6-8. It found no fault in the first three
+cases as written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 26 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+     - status
+   * - R6-1
+     - Queue X has a slot limit of 1 and holds credit while it waits for
+       its slot, so no round is added and weight-1 queue Y runs on
+       dispatches in debt alone. Y falls 0.54 to 1.16 cycles into debt per
+       cycle and, once X's limit is raised, gets no engine cycles for 0.27
+       to 0.58 s. With a slot limit of 0 the hold is permanent.
+     - target miss, unbounded wait
+     - De and Df have a lower limit of -(Ce + 32,768) and -(Cf + 32,768),
+       and a queue with a slot limit of 0 is never ready and never holds
+       rounds back. A queue waiting at its own slot limit still holds
+       rounds back, because otherwise rounds credit the long queue for time
+       that never passed.
+     - ``unit-sched`` (idle credit, capped decode), ``top-*-sched_short_long``
+     - open: ``top-in-sched_short_long`` gives the short queue 10.3%. It
+       holds rounds at its slot limit of four, an engine is left short of
+       work and the long queue takes it in debt at the lower limit, where
+       its cycles are not charged. The option of not holding rounds at a
+       queue's own slot limit was not measured
+   * - R6-2
+     - A queue alone with a large debt gets one round per four cycles while
+       both engines are idle, up to 8.4 million cycles from a saturated
+       debt.
+     - hang
+     - Through the lower limit of R6-1 a decision needs at most
+       (Ce + 32,768) / Ce rounds, 33 rounds (132 cycles) at weight 1 and a
+       quantum of 1,024.
+     - ``unit-sched`` (idle credit)
+     - passes
+   * - R6-3
+     - A weight-1 queue with credit that waits for its engine holds rounds
+       back from a second weight-1 queue's sparse job, which ends 3,097
+       cycles over its latency alone against the 2,928 of the flood
+       target.
+     - target miss
+     - A ready queue in debt whose job would be marked sparse may also
+       dispatch, while one round would make it entitled.
+     - ``unit-sched`` (flood), ``top-*-fair``
+     - ``unit-sched`` passes; the flood latency target is still missed
+       (``top-*-fair``)
+   * - R6-4
+     - "Short of work" read either as a bank state or as a recent
+       reservation, both of which fire about 11,000 cycles before an
+       engine reaches its next swap empty.
+     - ambiguity
+     - Defined on the bank state of the engine the job would go to: no bank
+       reserved or loaded in the eight cycles before the decision, and the
+       job's start time there no later than its load time.
+     - ``unit-sched`` (capped decode)
+     - passes; ``top-*-sched_scale_swing`` finds engines empty for longer
+       than a load after early terminations, because the remaining estimate
+       is still above the load time
+   * - R6-5
+     - A round or a charge in the cycle of a correction gives two results
+       when the upper limit applies (32,143 against 31,411).
+     - ambiguity
+     - Every change of a cycle is summed and the limits are applied once to
+       the sum. A charge never meets a round.
+     - ``unit-sched`` (every change of ``deficit_o`` is explained)
+     - passes
+   * - R6-6
+     - The cycle in which an idle queue's positive balance is set to zero is
+       not fixed against its last correction or a new job, leaving a debt of
+       -10,992 or -7,992.
+     - ambiguity
+     - A queue is active while it stores a job, holds a bank or has a
+       correction pending. Activity is judged one cycle late and the zeroing
+       applies after the changes of the cycle.
+     - ``unit-sched`` (idle credit, flush with loaded banks)
+     - passes
+   * - R6-7
+     - Entitlement may be read from deficits older than a correction that
+       has just put the queue in debt.
+     - ambiguity
+     - Entitlement is taken from the deficits of the decision's cycle and
+       the order from keys two cycles old. A correction does not hold the
+       choice.
+     - ``unit-sched``
+     - passes
+   * - R6-8
+     - The coverage exclusion of the deficits' saturation arms rests on
+       premises the new rules remove, because both limits are now reached.
+     - verification gap
+     - The 32-bit saturation is replaced by the limits, which are ordinary
+       branches that ``unit-sched`` reaches.
+     - ``make coverage``
+     - not run since the change

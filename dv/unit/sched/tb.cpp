@@ -2067,11 +2067,20 @@ int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IONBF, 0);
   uint32_t seed = 1;
   bool early_stop_shares = false;
+  bool front_end_shares = false;
   for (int i = 1; i < argc; ++i) {
     std::sscanf(argv[i], "+seed=%u", &seed);
     if (std::string(argv[i]) == "+early_stop_shares") early_stop_shares = true;
+    if (std::string(argv[i]) == "+front_end_shares") front_end_shares = true;
   }
   Stats total;
+  if (front_end_shares) {
+    // every queue bound by the front end, run by its own target
+    test_weights(seed + 1, total, Mix::kFrontEnd);
+    std::printf("unit-sched front-end shares%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+                (unsigned long long)total.checks, (unsigned long long)total.mismatches);
+    return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
+  }
   if (early_stop_shares) {
     // shares with decodes far below their estimates
     test_weights(seed + 6, total, Mix::kEarlyStop);
@@ -2080,7 +2089,6 @@ int main(int argc, char** argv) {
     return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
   }
   test_weights(seed, total, Mix::kEngine);
-  test_weights(seed + 1, total, Mix::kFrontEnd);
   test_weights(seed + 5, total, Mix::kPairedDone);
   // the rules with decodes far below their estimates; the shares are checked by the next target
   test_weights(seed + 6, total, Mix::kEarlyStop, false);

@@ -11,11 +11,15 @@ SCHED_VLT := dv/unit/sched/waivers.vlt
 SCHED_BINS := $(SCHED_BUILD)/in/Vgdr_sched_tb $(SCHED_BUILD)/la/Vgdr_sched_tb
 UNIT_SHARED_BINS += $(SCHED_BINS)
 
-UNIT_TESTS += unit-sched unit-sched-early_stop
+UNIT_TESTS += unit-sched unit-sched-early_stop unit-sched-front_end
 
-.PHONY: unit-sched unit-sched-early_stop
+.PHONY: unit-sched unit-sched-early_stop unit-sched-front_end
 unit-sched: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) || exit 1; done
+
+# shares and rules of weighted queues that are all bound by the front end
+unit-sched-front_end: $(SCHED_BINS)
+	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +front_end_shares || exit 1; done
 
 # engine shares of weighted queues whose decodes end far below their estimates
 unit-sched-early_stop: $(SCHED_BINS)
