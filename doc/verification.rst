@@ -1795,8 +1795,9 @@ two tops have no coverage points.
 The target is met in 58 of the 65 units that have line and branch points.
 The seven units marked "missed, listed" miss it only by the points in the
 Exclusions table. Every unit changed since the previous, merged run meets
-the target except ``gdr_sched_dwrr``, which misses it by the four listed
-branches of ``saturate`` as before. ``gdr_llr_pool``, ``gdr_axi_rd``,
+the target except ``gdr_sched_dwrr``, which missed it by the four listed
+branches of ``saturate``, a function since replaced by the deficit limits
+and not measured again. ``gdr_llr_pool``, ``gdr_axi_rd``,
 ``gdr_axi_wr``, ``gdr_harq_axi``, ``gdr_harq_sram``, ``gdr_out_order``,
 ``gdr_ldpc_sched``, ``gdr_sched_admit``, ``gdr_pool_share``,
 ``gdr_harq_ahead_buf``, ``gdr_harq_ahead_pick`` and ``gdr_harq_ahead_share``
@@ -1891,12 +1892,9 @@ the first column of this table.
        beat with ``sat6`` of random host bytes.
    * - ``gdr_sched_dwrr``
      - 4
-     - The arms of ``saturate`` are ``if`` arms that end in ``return`` and
-       are not counted, as in ``gdr_llr_fetch``. The clipping is also unreachable. A round
-       leaves a deficit at no more than one credit, at most 255 times
-       (2^20 - 1), a correction only returns part of an earlier charge, and
-       a queue is charged only while both deficits are at least zero, so a
-       deficit stays within a few charges of zero, far from 2^31.
+     - The arms of ``saturate`` in the run above. The function was replaced
+       since by the deficit limits, which are ordinary branches reached by
+       ``unit-sched``, and the unit was not measured again.
    * - ``gdr_pool_store``
      - 1
      - Default arm of a case over every state of the read state machine.
