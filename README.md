@@ -134,8 +134,8 @@ build unless stated.
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
 | module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for eight modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; six more modules without negative slack after global routing, not routed for lack of memory or time; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
-| fairness, queue 0 at four times its share, seven weight-1 queues (IN and LA, 2,000 blocks) | each weight-1 queue at least 95% of its weighted engine cycles | met: every weight-1 queue served 100% of its demand (0.117 of the engine cycles each) in both builds | `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
-| same run, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone (4,207 IN, 4,230 LA) | missed: 6,886 to 9,171 cycles (IN, five of seven queues above 7,135), 6,773 to 10,693 (LA, four above 7,158); the run prints the split per part | same command |
+| fairness, queue 0 at four times its share, seven weight-1 queues | each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
+| same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2) | same commands |
 | same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
 | BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' (Offset 0.5, the model's one LSB, which py3gpp 0.6.0 does not apply): BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met for BG2 rate 3/4 (-0.131 dB); missed in six, the model being better: BG1 rate 1/3 -1.276 dB, BG1 rate 3/4 -0.463, BG2 rate 1/3 -0.935, BG1 rate 3/4 rv0+rv2 -0.898, BG2 rate 3/4 rv0+rv2 -0.330, BG1 rate 1/2 -0.926; gaps to the normalized min-sum -0.058 to -0.319 dB (information) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` |
@@ -162,56 +162,48 @@ build unless stated.
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which the test runner reads so they do not fail CI.
 
-1. `top-la-head_stuck` fails (`top-in-head_stuck` passes). A job goes to the
-   engine where it would start first, from the remaining estimates of the
-   decodes ahead of it, scaled by each queue's last finished decode
-   (`doc/scheduling.rst`, Estimate scale). Before queue 0 has finished a
-   decode its blocks carry estimates at the iteration cap, so a block that
-   terminates early looks like the capped one, and one of queue 1's blocks
-   is placed behind the capped decode. A placement margin (a job waits
-   rather than start more than 4,096 cycles after its load) made the test
-   pass on both builds, but starved a queue of short decodes completely
-   (issue 3), so it was removed. No queue hangs.
-   `top-*-sched_scale_swing` fails as well: against a weight-1 queue whose
-   BG1 Zc 384 blocks alternate between early termination and the cap of 31
-   iterations, so its scale changes with every decode, a weight-1 queue of
-   steady 8-iteration blocks gets 33.7% (IN) and 34.0% (LA) of the engine
-   cycles against at least 47.5% (44.2% and 39.9% with the margin).
+1. The scheduler's held-round rules (`doc/scheduling.rst`, Deficit round
+   robin) do not yet give two backlogged weight-1 queues equal engine cycles
+   in every case. `top-in-sched_short_long` gives the short queue (377-cycle
+   decodes) 10.3% of the engine cycles against at least 47.5% (33.0% under
+   the earlier rules); `top-la-sched_short_long` passes at 50.0%. In the
+   inline run the short queue's jobs take a median 23,973 cycles from posting
+   to eligible (5,037 in LA), it holds rounds back at its slot limit of four,
+   an engine is left short of work, and the long queue takes it in debt at
+   the lower deficit limit, where its cycles are not charged. Not holding
+   rounds at a queue's own slot limit was not measured. `top-*-sched_scale_swing`
+   now meets its shares (50.1% / 49.9% IN, 49.4% / 50.6% LA, 34% before) but
+   fails its own check that no engine stays empty longer than the next load:
+   after early terminations the dispatch into an engine short of work waits
+   while the remaining estimate of the running decode is above the load time
+   (6 gaps of 887 to 1,729 cycles in IN, 7 of 988 to 1,986 in LA, against a
+   792-cycle load). `top-*-head_stuck` and `top-*-weights` pass on both builds.
+   These are the second attempt at the rules, and the shortfall above is the
+   reason they cannot yet give the share.
 2. `top-la-fair`, `top-in-fair` and the 2,000-block flood run miss the
-   99th-percentile latency target. The flood run with the ratio order,
-   estimate scale and the placement margin since removed
-   (`./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000`,
-   and the same on `build/la`) gives a weight-1 p99 of 6,886 to 9,171 cycles
-   in IN against 7,135 (4,207 alone plus 2,928) and 6,773 to 10,693 in LA
-   against 7,158 (4,230 plus 2,928). Queues 1, 2, 3, 4 and 7 miss in IN and
-   queues 2, 3, 4 and 6 in LA. Every weight-1 queue gets all of its demand
-   (0.117 of the engine cycles each in both builds). The same run measured
-   8,672 to 19,807 (IN) and 6,956 to 21,707 (LA) before these rules, and
-   19,325 to 22,676 before the idle credit, sparse-first start and engine
-   choice by start time. The tail is in the time until a job is eligible
-   (p99 up to 4,325 cycles in IN and 5,805 in LA), in the front-end queue,
-   and from load to start (p99 up to 2,902 and 2,751), where weight-1 jobs
-   that are not sparse because an earlier job of their queue still waits are
-   passed over (`doc/scheduling.rst`). With the flooding queue idle
-   (`--no-flood`) every queue met the target under the earlier rules, which
-   was not repeated with these. With the margin `top-in-fair` (240 blocks)
-   gave 6,750 to 10,111 cycles and `top-la-fair` 6,919 to 10,668.
-3. The fix of the third review's R3-1 is built in part. Dispatch takes the
-   entitled queue with the largest De / Ce, compared as base-2 logarithms
-   with four fraction bits, so ratios within about 6% of each other can be
-   served in either order, and charges are scaled by each queue's last
-   decode, so `unit-sched-early_stop` now passes at seeds 1 to 8. A round
-   still replaces a positive balance, because the cap of one credit plus
-   the largest estimate widened the spread of the shares in
-   `unit-sched-early_stop`. The first case of R3-1 fails in
-   `top-la-sched_short_long` and `top-in-sched_short_long`: of two
-   backlogged weight-1 queues with decodes of 377 and 10,057 cycles, the
-   short one gets 33.0% (IN) and 33.6% (LA) of the engine cycles against at
-   least 47.5%, as under the earlier rules.
-   With the placement margin it got none, because each engine held a long
-   decode and a loaded spare of the long queue, the long queue's larger
-   load let it meet the margin first whenever a bank freed, and as the only
-   ready queue it was given rounds until it dispatched.
+   99th-percentile latency target. With the held-round rules the 240-block
+   runs give a weight-1 p99 of 6,750 to 10,111 cycles in IN against 7,133 and
+   6,917 to 10,670 in LA against 7,150, every weight-1 queue served all of its
+   demand; the tail is in the time until a job is eligible (p99 up to 5,265
+   IN and 5,770 LA) and from load to start (up to about 3,100), and the
+   credit wait is short (p99 up to 213 IN and 942 LA). The customer's
+   2,000-block run was not repeated with these rules. With the rules before
+   it gave 6,886 to 9,171 cycles in IN against 7,135 and 6,773 to 10,693 in
+   LA against 7,158 (`./build/in/gdr_harness --fair --flood-queue 0 --offered
+   4.0 --blocks 2000`, and the same on `build/la`).
+3. `unit-sched-front_end` fails in the inline build: in its run where every
+   queue is bound by the front end (quantum 60,000, `fe_quantum` 256), the
+   testbench sees rounds added while queues with eligible heads hold De at its
+   upper limit and a positive Df in its own model, and three dispatches that
+   take a smaller De per credit. Df is on no port, and an instrumented run of
+   the RTL showed its Df equal to the rounds' credit less the charges, so the
+   testbench's model of Df is suspected, but which side is wrong is not
+   decided. With `SCHED_SEED=2` the look-aside build of `unit-sched` finds a
+   queue whose scale changes during a decision charged at one scale and
+   corrected at the other, so it pays 572 cycles it never used; that defect
+   is not fixed. The top-level `weights` test only checks that the weight-4
+   queue drains first, which a plain round robin would also pass, and
+   `head_stuck` does not exhaust the output slots as the case of DR-2 does.
 4. The BLER target is missed in six of seven configurations. The reference
    is py3gpp 0.6.0's `nrLDPCDecode` with 'Offset min-sum' and an `Offset` of
    0.5, the model's offset of one LSB in the reference's LLR units. That
