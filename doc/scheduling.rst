@@ -386,7 +386,8 @@ its ``pool_share``. Those pages are counted until the job is loaded into its
 bank or released. Queues are served round robin, one request at a time, so a
 queue at its share never holds back another queue. A request is issued only
 while no earlier request waits on ``fetch_req_*``, so at most one request
-leaves in every two cycles. The inline build issues no requests.
+leaves in every two cycles. The share check is registered per queue, so a queue
+whose ``pool_share`` is written in a cycle issues no request in that cycle. The inline build issues no requests.
 
 Measured shares
 ---------------
