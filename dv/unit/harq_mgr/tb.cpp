@@ -28,6 +28,7 @@ constexpr int kProcs = 16;
 constexpr int kPageWords = 64;
 constexpr int kPageLlrs = 2688;
 constexpr int kMaxCbPages = 10;
+constexpr int kAheadEntries = 8;
 constexpr int kActNone = 0;
 constexpr int kActCombine = 1;
 constexpr int kActAppend = 2;
@@ -224,6 +225,8 @@ class Bench {
   void set_estimate(int estimate) { fixed_estimate_ = estimate; }
   // the scheduler makes no reservation while held; jobs are still reported as they enter it
   void hold_reservations(bool on) { hold_res_ = on; }
+  // only this queue is reserved (-1: every queue)
+  void reserve_only(int queue) { res_queue_ = queue; }
   // a queue flush in progress; jobs already reserved on the queue store nothing
   void set_flush_active(int queue, bool on) {
     if (on) {
@@ -241,6 +244,26 @@ class Bench {
   }
   uint64_t ahead_pages() const { return top_->ahead_pages_o; }
   uint32_t ahead_pending() const { return top_->ahead_pending_o; }
+  // written mask of a job's prefetch entry that is still staged, unbound and kept, -1 without one
+  long staged_entry_written(int id) const {
+    const Job& j = jobs_[id];
+    const auto* root = top_->rootp;
+    for (int ent = 0; ent < kAheadEntries; ++ent) {
+      uint32_t bit = 1u << ent;
+      bool staged = (root->gdr_harq_mgr__DOT__g_ahead__DOT__u_ahead__DOT__valid_q & bit)
+                    && (root->gdr_harq_mgr__DOT__g_ahead__DOT__u_ahead__DOT__staged_q & bit)
+                    && !(root->gdr_harq_mgr__DOT__g_ahead__DOT__u_ahead__DOT__discard_q & bit)
+                    && !(root->gdr_harq_mgr__DOT__g_ahead__DOT__u_ahead__DOT__bound_q & bit);
+      uint64_t req = root->gdr_harq_mgr__DOT__g_ahead__DOT__u_ahead__DOT__req_q[ent];
+      if (staged && get_bits(req, 43, 9) == uint64_t((j.queue << 5) | j.slot))
+        return root->gdr_harq_mgr__DOT__g_ahead__DOT__u_ahead__DOT__written_q[ent];
+    }
+    return -1;
+  }
+  // storage page of the read request waiting on the back end, -1 without one
+  long waiting_read_page() const {
+    return top_->hm_rd_req_valid_o ? long(get_bits(top_->hm_rd_req_o, 7, 19) / kPageWords) : -1;
+  }
   bool wait_ahead_pages(uint64_t pages, int limit) {
     int guard = 0;
     while (top_->ahead_pages_o != pages && guard++ < limit) step();
@@ -439,6 +462,7 @@ class Bench {
   // jobs entering and leaving the scheduler, reported only with the prefetch ahead of dispatch on
   bool ahead_ = false;
   bool hold_res_ = false;
+  int res_queue_ = -1;
   uint32_t flush_active_ = 0;
   std::deque<int> accept_fifo_;
   std::deque<int> gone_fifo_;
@@ -801,7 +825,7 @@ class Bench {
     if (req_job_ < 0 && !hold_res_) {
       std::vector<int> ready_queues;
       for (int q = 0; q < kQueues; ++q) {
-        if (posted_[q].empty()) continue;
+        if (posted_[q].empty() || (res_queue_ >= 0 && q != res_queue_)) continue;
         const Job& j = jobs_[posted_[q].front()];
         if (ahead_ && !j.accepted) continue;
         int hold = drivers_[q][j.proc].hold_job;
@@ -1571,6 +1595,70 @@ int main(int argc, char** argv) {
     for (int t : {a1, b1, c1}) bench.wait_tx(t, 40000);
     bench.stats.expect(bench.ahead_hits() >= hits + 3, "read-ahead blocks served from the buffer", bench.cycle(),
                        static_cast<long>(bench.ahead_hits() - hits));
+  }
+  bench.flush_all();
+
+  // A job whose entry is set aside in step 3 reads the card memory, even when it is reserved while
+  // another entry issues its reads. Queue 10 holds 20 of the 24 buffer pages for two jobs not yet
+  // reserved, so the 10-page block of queue 11 is set aside, and the 2-page block of queue 12
+  // picked after it takes its pages and stalls on its second read because the back end takes no
+  // request. Only queue 11 is then reserved.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    Knobs stalled = directed;
+    stalled.p_rd_req = 0.0;
+    bench.run(0, directed);
+    int ncb = 66 * 384;
+    std::vector<int> ten = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9};
+    int a0 = bench.post_tx(10, 5, 1, 384, ncb, {ten, ten}, {}, false);
+    int b0 = bench.post_tx(11, 5, 1, 384, ncb, {ten}, {}, false);
+    int c0 = bench.post_tx(12, 5, 1, 384, 2 * kPageLlrs, {{0, 1}}, {}, false);
+    for (int t : {a0, b0, c0}) bench.wait_tx(t, 40000);
+    bench.run(200, directed);
+    bench.hold_reservations(true);
+    int a1 = bench.post_tx(10, 5, 1, 384, ncb, {ten, ten}, {}, false);
+    bench.stats.expect(bench.wait_ahead_pages(20, 3000), "two large blocks read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    int b1 = bench.post_tx(11, 5, 1, 384, ncb, {ten}, {}, false);
+    int set_aside = bench.tx(b1).jobs[0];
+    bench.job(set_aside).expect_mask = 0x3ff;
+    bench.run(500, directed);
+    bench.stats.expect(bench.ahead_pages() == 20, "a block larger than the free pages is set aside", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+
+    // next entry issuing
+    bench.run(0, stalled);
+    int c1 = bench.post_tx(12, 5, 1, 384, 2 * kPageLlrs, {{0, 1}}, {}, false);
+    std::set<uint32_t> c_pages = bench.block_pages(bench.tx(c0).jobs[0]);
+    auto issuing = [&] {
+      long page = bench.waiting_read_page();
+      return bench.ahead_pages() == 21 && page >= 0 && c_pages.count(uint32_t(page)) != 0;
+    };
+    for (int i = 0; i < 1000 && !issuing(); ++i) bench.run(1, stalled);
+    bench.stats.expect(issuing(), "entry picked after the set-aside one issues its reads", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()), bench.waiting_read_page());
+    bench.stats.expect(bench.staged_entry_written(set_aside) == 0x3ff, "set-aside entry keeps its lookup",
+                       bench.cycle(), bench.staged_entry_written(set_aside));
+
+    // reservation of the set-aside job
+    uint64_t hits[3] = {bench.ahead_hits(10), bench.ahead_hits(11), bench.ahead_hits(12)};
+    bench.reserve_only(11);
+    bench.hold_reservations(false);
+    bench.wait_reserved(set_aside, 2000);
+    bench.stats.expect(bench.job(set_aside).act == kActCombine, "set-aside job combines", bench.cycle());
+    bench.stats.expect(issuing(), "set-aside job reserved while another entry issues", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()), bench.waiting_read_page());
+
+    bench.reserve_only(-1);
+    bench.run(0, directed);
+    for (int t : {a1, b1, c1}) bench.wait_tx(t, 40000);
+    bench.stats.expect(bench.ahead_hits(11) == hits[1], "set-aside job reads the card memory", bench.cycle(),
+                       static_cast<long>(bench.ahead_hits(11) - hits[1]));
+    bench.stats.expect(bench.ahead_hits(10) == hits[0] + 2 && bench.ahead_hits(12) == hits[2] + 1,
+                       "entries with their pages served from the buffer", bench.cycle(),
+                       static_cast<long>(bench.ahead_hits(10) - hits[0]),
+                       static_cast<long>(bench.ahead_hits(12) - hits[2]));
   }
   bench.flush_all();
 
