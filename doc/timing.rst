@@ -372,10 +372,9 @@ buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``gdr_llr_fetch``, ``gdr_harq_axi``, ``gdr_out_packer``, ``gdr_harq_la_synth``,
 ``gdr_harq_sram``, ``gdr_harq_mgr``, the INLINE=1 row of ``gdr_queue_mgr`` and ``gdr_sched`` come from their own
 ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
-``make synth-unit-<top>_la``, on the current RTL, except that the INLINE=1
-row of ``gdr_sched`` still had the placement margin, whose start-time compares
-were removed afterwards. The INLINE=0 row was taken after the look-aside
-share-check change. The other rows come from earlier runs and were not
+``make synth-unit-<top>_la``, on the current RTL. Both ``gdr_sched`` rows
+have the held-round deficit rules, whose per-queue limit sums and room
+registers make the unit about 50% larger than before. The other rows come from earlier runs and were not
 repeated, and ``make synth`` as a whole was not
 run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
 to its page decision (see Fixes), which touches the inline build as well.
@@ -391,16 +390,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 117,627
-     - 317
-     - ``u_dwrr.engine_q``
-     - ``u_dwrr.engine_q``
+     - 176,448
+     - 296
+     - ``u_admit.pend_valid_q``
+     - ``u_dwrr.round_floor_room_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 136,839
-     - 323
+     - 198,156
+     - 251
      - ``u_admit.pend_valid_q``
-     - ``u_dwrr.round_add_q``
+     - ``u_dwrr.round_floor_room_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
