@@ -1329,8 +1329,10 @@ small ones going.
      - after global routing; detailed routing stopped for memory
      - setup +169.8 ps, hold +23.1 ps
    * - ``gdr_out_order``
-     - after global routing; detailed routing stopped for memory
-     - setup +213.1 ps, hold +39.2 ps
+     - routed, met (run alone on the current RTL, four threads, 12.7 GB at
+       the peak of detailed routing)
+     - setup +269.8 / +983.3 ps, hold +82.8 / +37.3 ps, 0 DRC, 0 antenna,
+       43.4%, 61.6 mW
    * - ``gdr_queue_ring``
      - after global routing; detailed routing stopped for memory
      - setup -202.7 ps, total -6,798.6 ps (``win_req_addr_i`` to a word

@@ -133,7 +133,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
-| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for eight modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; six more modules without negative slack after global routing, not routed for lack of memory or time; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues | each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2) | same commands |
 | same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
@@ -238,14 +238,18 @@ which the test runner reads so they do not fail CI.
    and card memory rather than by a backlogged rate. The weighted mixes were
    measured with binaries built by hand and `make throughput` was not run as
    a whole.
-7. `make pnr` does not pass. Of the 28 modules of the layout list, eight
+7. `make pnr` does not pass. Of the 28 modules of the layout list, nine
    are routed and meet their target (`make pnr-<module>`), and `gdr_pool_share`
-   is routed with its timing met and two DRC violations left. Six more
+   is routed with its timing met and two DRC violations left. `gdr_out_order`
+   was routed alone this time and met (+269.8 ps setup, 0 DRC), with 12.7 GB
+   at the peak of detailed routing. Five more
    (`gdr_ldpc_lane_array`, `gdr_ldpc_sched`, `gdr_sched_admit`,
-   `gdr_sched_fetch`, `gdr_out_order` and `gdr_ldpc_fetch`) have no negative slack after global routing,
-   but detailed routing of 26,000 to 33,000 cells takes 7.2 to 8.7 GB, and
-   on the shared machine the kernel killed two such runs and the others were
-   stopped (`gdr_ldpc_fetch` in its fourth detailed-routing pass). The HARQ manager's second run is at -52.3 ps after global
+   `gdr_sched_fetch` and `gdr_ldpc_fetch`) have no negative slack after
+   global routing on earlier RTL, but were not routed to the end: the kernel
+   killed two such runs when several ran at once, others were stopped, and
+   the sequential run of this time reached `gdr_ldpc_lane_array` only as the
+   session ended. The engine and scheduler modules among them changed since
+   (write select, fetch walk, held-round rules). The HARQ manager's second run is at -52.3 ps after global
    routing, on a path loaded with hold buffers because its port latency was
    0 ps. The latency is now set to 420 ps, from its flops' 422 ps, and
    that setting was not run. The
