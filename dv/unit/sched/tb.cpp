@@ -55,6 +55,8 @@ enum Status {
 
 enum class Llr { kGood, kWrongCount, kError, kNever };
 
+constexpr uint64_t kMismatchStop = 500;
+
 struct Stats {
   uint64_t checks = 0;
   uint64_t mismatches = 0;
@@ -64,6 +66,11 @@ struct Stats {
     if (ok) return;
     if (mismatches < 20) std::printf("mismatch at cycle %llu: %s (%ld, %ld)\n", (unsigned long long)cycle, what, a, b);
     ++mismatches;
+    // a run this far off is failed at once, so a deliberate fault costs no full run
+    if (mismatches == kMismatchStop) {
+      std::printf("stopped after %llu mismatches\n", (unsigned long long)mismatches);
+      std::exit(1);
+    }
   }
 };
 
