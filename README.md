@@ -90,7 +90,7 @@ make vectors                 # py3gpp-encoded vectors into vec/
 make cycles                  # engine cycles per iteration against 1.15 times the circulants
 make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
-make bler                    # BLER of the model against the float reference, every target configuration (hours)
+make bler                    # BLER of the model against the float reference, every target configuration (about 13 hours at 20,000 blocks per point)
 make gatesim                 # unit netlists for ASAP7 under their unit tests
 make gatesim-top             # both tops at two lanes: reset from X in Icarus, one harness test on LA
 make pnr                     # layout of every unit by the OpenROAD flow ($FLOW_HOME), outside CI
