@@ -47,6 +47,14 @@ OWNERS = {
     'gdr_llr_fetch': 'unit-axi_dma',
 }
 
+# relative run time of a row's test, for the order in which rows start (default 1)
+COST = {
+    'top-la-registers': 10,
+    'unit-sched': 4,
+    'unit-harq_mgr': 2,
+    'unit-rate_recovery': 2,
+}
+
 # the fixed operator list: (name, pattern, replacement)
 OPERATORS = [
     ('eq-to-ne', r' == ', ' != '),
@@ -214,8 +222,14 @@ def run(ids, units, timeout, jobs):
             return 'not run', 'does not build'
         return 'killed', ''
 
+    # rows whose test builds a whole top or runs long start first, so the last
+    # rows to finish are short ones; each verdict is printed as its row ends
+    order = sorted(selected, key=lambda row: -COST.get(row['test'], 1))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        for row, (verdict, reason) in zip(selected, pool.map(run_row, selected)):
+        futures = {pool.submit(run_row, row): row for row in order}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict, reason = future.result()
             print(f"{verdict:>8}  {row['id']:>3}  {row['test']}  {row['file']}:{row['line']}"
                   + (f'  ({reason})' if reason else ''), flush=True)
             if verdict == 'killed':
@@ -256,7 +270,7 @@ def main():
     run_parser.add_argument('--ids', default='')
     run_parser.add_argument('--units', default='')
     run_parser.add_argument('--timeout', type=int, default=1200)
-    run_parser.add_argument('--jobs', type=int, default=2)
+    run_parser.add_argument('--jobs', type=int, default=3)
     args = parser.parse_args()
     if args.command == 'draw':
         draw(args.count, tuple(p for p in args.files.split(',') if p))
