@@ -263,11 +263,12 @@ class Bench {
         rd_presenting_ = true;
       }
     }
-    // a run of words to the end of a page that nobody reads
+    // a run of words to the end of a page that nobody reads or has asked to read
     if (runs_.size() < 4 && chance(knobs_.p_wr)) {
       uint32_t page = pick(0, kPages - 1);
       if (knobs_.out_of_range && chance(0.05)) page = kPages + pick(0, 3);
-      if (read_pages_.count(page) == 0 && write_pages_.count(page) == 0) {
+      bool presented = rd_presenting_ && page == rd_addr_ / kPageWords;
+      if (read_pages_.count(page) == 0 && write_pages_.count(page) == 0 && !presented) {
         WriteRun run;
         int first = (chance(0.7) || mem_.count(page * kPageWords) == 0) ? 0 : pick(1, kPageWords - 1);
         run.addr = page * kPageWords + first;
