@@ -51,7 +51,7 @@ OWNERS = {
 COST = {
     'top-la-registers': 10,
     'unit-sched': 4,
-    'unit-harq_mgr': 2,
+    'unit-harq_mgr': 4,
     'unit-rate_recovery': 2,
 }
 
