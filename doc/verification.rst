@@ -281,8 +281,10 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        chains and queue 1 combines again
      - the state held when ``flush_active`` rose, and the test fails if it is
        never reached; every descriptor that reached the parser completes
-       once, queue 0's jobs in flight complete ``FLUSHED`` without storing,
-       a prefetch header sent after the flush carries no pages, a prefetch
+       once, queue 0's jobs that were still decoding or waiting at the flush
+       complete ``FLUSHED`` (those whose prefetch was pending without
+       storing), a job whose decode ended before the flush completes ``OK``
+       or ``FLUSHED``, a prefetch header sent after the flush carries no pages, a prefetch
        ahead of dispatch is no longer pending and the buffer is empty, queue
        1 completes ``OK``, ``FREE_PAGES`` and the statistics match the model,
        and the six new chains are appended and stored

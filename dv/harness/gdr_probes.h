@@ -55,6 +55,7 @@ class CoreWatch : public Agent {
           sim_.fail("engine " + std::to_string(e) + " reports job " + hex(probes.done_jid[e]) +
                     " done, the probes saw job " + hex(static_cast<uint32_t>(engine_jid_[e])) + " start");
         }
+        done_cycle[probes.done_jid[e]] = sim_.cycle();
         engine_jid_[e] = -1;
       }
       if (probes.start[e]) {
@@ -126,6 +127,8 @@ class CoreWatch : public Agent {
   std::map<uint32_t, int> action;
   std::map<uint32_t, uint32_t> header_mask;
   std::map<uint32_t, uint64_t> header_cycle;
+  // cycle of each job's last done on an engine
+  std::map<uint32_t, uint64_t> done_cycle;
   uint64_t accepted[16] = {};
   uint64_t combines[16] = {};
   // combining jobs served from the prefetch buffer, by the queue of the last header

@@ -502,16 +502,27 @@ void test_flush_busy(TestBench& bench) {
                   hex(watch.header_mask[jid]));
     }
   }
-  // every job of queue 0 in flight completes FLUSHED; a job whose prefetch was
-  // pending writes back after the flush, so it stores nothing
+  // every job of queue 0 still decoding or waiting at the flush completes
+  // FLUSHED; a job whose prefetch was pending writes back after the flush, so
+  // it stores nothing. A job whose decode ended before the flush may have been
+  // released before it, with its own status.
   std::vector<int> flushed_jobs = long_ids;
   flushed_jobs.insert(flushed_jobs.end(), late.begin(), late.end());
+  int flushed_count = 0;
   for (int id : flushed_jobs) {
     const Job& job = env.job(id);
     // a descriptor the flush dropped before its fetch has no completion
     if (!job.done || job.cpl.tag != job.desc.tag) {
       continue;
     }
+    const auto done_at = watch.done_cycle.find(jid_of(job));
+    if (done_at != watch.done_cycle.end() && done_at->second < flushed_at) {
+      require(bench, job.cpl.status == gdr::kStFlushed || job.cpl.status == gdr::kStOk,
+              "job " + std::to_string(id) + ", decoded before the flush, completed with status " +
+                  std::to_string(job.cpl.status));
+      continue;
+    }
+    flushed_count++;
     require(bench, job.cpl.status == gdr::kStFlushed,
             "job " + std::to_string(id) + " of the flushed queue completed with status " +
                 std::to_string(job.cpl.status));
@@ -521,6 +532,8 @@ void test_flush_busy(TestBench& bench) {
               "job " + std::to_string(id) + ", whose prefetch was pending at the flush, reports its soft bits stored");
     }
   }
+  require(bench, flushed_count >= watch.flush_engines[0],
+          "fewer FLUSHED completions than jobs decoding at the flush");
   for (int id : alongside) {
     require(bench, env.job(id).done && env.job(id).cpl.status == gdr::kStOk,
             "a job of the queue running alongside did not complete OK");
