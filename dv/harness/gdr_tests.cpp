@@ -652,38 +652,6 @@ void test_cpl_ring_full(TestBench& bench) {
   bench.finish();
 }
 
-void test_weights(TestBench& bench) {
-  Env& env = bench.env;
-  env.start();
-  const int weights[] = {4, 1, 2, 1};
-  for (int q = 0; q < 4; q++) {
-    QueueSetup setup;
-    setup.weight = weights[q];
-    env.setup_queue(q, setup);
-  }
-  JobFields fields;
-  fields.et_en = false;
-  fields.iter_limit = 4;
-  fields.harq_en = false;
-  const TransportBlock& tb = bench.tb_for_zc(1, 96, 1);
-  std::vector<std::vector<int>> ids(4);
-  for (int round = 0; round < 6; round++) {
-    for (int q = 0; q < 4; q++) {
-      ids[static_cast<size_t>(q)].push_back(
-          env.submit(bench.make_job(q, tb, 0, tx_at(tb, 0.5, 2, 0, 2.0), fields), false));
-    }
-  }
-  for (int q = 0; q < 4; q++) {
-    env.doorbell(q);
-  }
-  bench.finish();
-
-  // equal backlogs of equal jobs drain in weight order
-  auto last = [&](int q) { return env.job(ids[static_cast<size_t>(q)].back()).completed; };
-  require(bench, last(0) < last(1) && last(0) < last(3),
-          "queue 0 with weight 4 did not drain before the weight-1 queues");
-}
-
 // E_STATUS of every queue against the expected bits; then, on each queue with a bit set,
 // the error interrupt follows the enable and a write of one clears the bit
 void check_error_status(TestBench& bench, const std::vector<uint32_t>& want) {
@@ -886,40 +854,6 @@ void test_harq_mid_malformed(TestBench& bench) {
   }
   env.doorbell(0);
   bench.finish();
-}
-
-// one queue's head runs to the iteration cap while another queue completes
-void test_head_stuck(TestBench& bench) {
-  Env& env = bench.env;
-  env.start();
-  env.setup_queue(0, QueueSetup());
-  env.setup_queue(1, QueueSetup());
-  JobFields stuck;
-  stuck.iter_limit = 31;
-  stuck.harq_en = false;
-  std::vector<int> slow;
-  for (int i = 0; i < 6; i++) {
-    const TransportBlock& tb = bench.tb_for_zc(1, 384, 1);
-    const Transmission tx = tx_at(tb, i == 0 ? 0.34 : 0.5, 2, 0, i == 0 ? -8.0 : 6.0);
-    slow.push_back(env.submit(bench.make_job(0, tb, 0, tx, stuck), false));
-  }
-  env.doorbell(0);
-  env.step(200);
-  JobFields quick;
-  quick.harq_en = false;
-  std::vector<int> fast;
-  for (int i = 0; i < 12; i++) {
-    const TransportBlock& tb = bench.new_tb(2, 200);
-    fast.push_back(env.submit(bench.make_job(1, tb, 0, tx_at(tb, 0.5, 2), quick), false));
-  }
-  env.doorbell(1);
-  bench.finish();
-  uint64_t fast_done = 0;
-  for (int id : fast) {
-    fast_done = std::max(fast_done, env.job(id).completed);
-  }
-  require(bench, fast_done < env.job(slow.front()).completed,
-          "queue 1 waited behind queue 0's head at the iteration cap");
 }
 
 // cycles per iteration with early termination off, from two iteration limits
@@ -1507,15 +1441,12 @@ std::vector<TestCase> build_registry() {
        test_reset_traffic},
       {"cpl_ring_full", "one queue's completion ring left full while another queue runs", true,
        true, test_cpl_ring_full},
-      {"weights", "four backlogged queues with weights 4, 1, 2, 1", true, true, test_weights},
       {"harq_quota", "a retransmission needing more pages than its quota", true, true,
        test_harq_quota},
       {"harq_written_pages", "rv0, rv3, rv2 after the pages served another queue", true, true,
        test_harq_written_pages},
       {"harq_mid_malformed", "a malformed block inside a retransmitted transport block", true, true,
        test_harq_mid_malformed},
-      {"head_stuck", "a queue head at the iteration cap while another queue completes", true, true,
-       test_head_stuck},
       {"fe_flood", "a queue flooding long front-end jobs while seven others take their share", true,
        true, test_fe_flood},
       {"iteration_cycles", "cycles per iteration with early termination off", true, true,
@@ -1551,6 +1482,9 @@ std::vector<TestCase> build_registry() {
     tests.push_back(test);
   }
   for (const TestCase& test : harq_free_tests()) {
+    tests.push_back(test);
+  }
+  for (const TestCase& test : share_tests()) {
     tests.push_back(test);
   }
   return tests;

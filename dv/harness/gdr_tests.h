@@ -66,6 +66,8 @@ std::vector<TestCase> reverse_tests();
 std::vector<TestCase> flush_flag_tests();
 // flush of long HARQ chains beside another queue, in gdr_tests_harq_free.cpp
 std::vector<TestCase> harq_free_tests();
+// weighted engine-cycle shares and a head stuck at the iteration cap, in gdr_tests_share.cpp
+std::vector<TestCase> share_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -7,7 +7,7 @@ HARNESS_RUN_ARGS := +verilator+rand+reset+2
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
   gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_tests_cover.cpp gdr_traffic.cpp \
   gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp gdr_tests_sched.cpp gdr_tests_reverse.cpp \
-  gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp)
+  gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp gdr_tests_share.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
