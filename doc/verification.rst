@@ -297,8 +297,19 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - the other queue completes, exactly four jobs wait, all complete once
        consumed
    * - ``weights``
-     - four backlogged queues with weights 4, 1, 2, 1
-     - the weight-4 queue drains first
+     - four queues of weights 4, 1, 2 and 1, each kept at eight posted BG1
+       Zc 96 rate-0.89 blocks for 400,000 cycles, early termination off, at
+       3, 6, 4 and 5 iterations, slot limit 8
+     - from cycle 50,000 to the end of posting, each queue's share of the
+       engine cycles (scheduler start and done events) is at least the
+       smaller of 0.95 w / 8 and the floor o - (o (E - e) + (1 - o) e) / T.
+       Here o is w / 8, T the engine cycles of the window, e = 9 X + w Q for
+       a queue of estimate X at ``QUANTUM`` Q, and E the sum of e over the
+       queues. The term e covers the jobs in a queue's banks at either end
+       of the window (two decoding, two spare) and the change of its
+       deficit, between -X and w Q (:doc:`scheduling`, Shares). A round
+       robin over jobs gives queue 0 a share of 0.17, and one weighted by
+       job count 0.39, against a floor of 0.475
    * - ``harq_quota``
      - a two-block transport block whose quota holds one block, and its
        retransmission
@@ -311,8 +322,17 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - retransmission of three blocks whose middle block is malformed
      -
    * - ``head_stuck``
-     - a queue head at 31 iterations while another queue posts short jobs
-     - the short jobs complete before the stuck head
+     - all 16 queues enabled. Queue 0 posts a BG1 Zc 384 block at -8 dB
+       with an iteration limit of 31 and short BG2 blocks behind it. Once
+       queue 0 has dispatched as many jobs as it may hold slots, queues 1
+       to 7 post two short blocks each. The case runs with a
+       ``Q_SLOT_LIMIT`` of 8 on queue 0, and again with 32, where the slots
+       kept for the 15 other enabled queues leave queue 0 with 17
+     - the head decodes on engine 0 for 31 iterations without converging.
+       Exactly 8, and then 17, jobs of queue 0 are dispatched before the
+       head's done event, the next short block is eligible before that
+       event and dispatched after it, and every block of queues 1 to 7
+       completes before the head is done
    * - ``sched_short_long``
      - two backlogged weight-1 queues, one of BG2 Zc 64 decodes of 377
        cycles and one of BG1 Zc 384 decodes of 10,057 cycles (31 iterations,

@@ -51,7 +51,7 @@ struct WeightedFeed {
   size_t oldest = 0;
 };
 
-// Four backlogged queues of weights 4, 1, 2, 1 whose jobs differ in decode
+// four backlogged queues of weights 4, 1, 2, 1 whose jobs differ in decode
 // length, so neither a round robin over jobs nor one weighted by job count
 // gives each queue its weighted share of the engine cycles.
 void test_weights(TestBench& bench) {
@@ -124,7 +124,7 @@ void test_weights(TestBench& bench) {
   require(bench, unmatched == 0,
           std::to_string(unmatched) + " jobs have no complete start and done events from the scheduler");
 
-  // A queue's engine cycles in the window equal the credit of the rounds
+  // a queue's engine cycles in the window equal the credit of the rounds
   // added in it, give or take e = 9 X + w Q: the jobs in its banks at either
   // end (two decoding, two spare, each up to its estimate X) and the change
   // of its deficit, which stays within one estimate below zero and one credit
@@ -187,7 +187,7 @@ struct StuckRun {
   int held = 0;  // slots queue 0 may hold under its limit and the slots kept for idle queues
 };
 
-// Queue 0 posts a block that runs to the iteration cap and, behind it, short
+// queue 0 posts a block that runs to the iteration cap and, behind it, short
 // blocks that finish on the other engine and wait in their output slots for
 // the head. Once queue 0 holds every slot it may, queues 1 to 7 post short
 // blocks of their own.

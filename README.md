@@ -201,9 +201,7 @@ which the test runner reads so they do not fail CI.
    decided. With `SCHED_SEED=2` the look-aside build of `unit-sched` finds a
    queue whose scale changes during a decision charged at one scale and
    corrected at the other, so it pays 572 cycles it never used; that defect
-   is not fixed. The top-level `weights` test only checks that the weight-4
-   queue drains first, which a plain round robin would also pass, and
-   `head_stuck` does not exhaust the output slots as the case of DR-2 does.
+   is not fixed.
 4. The BLER target is missed in six of seven configurations. The reference
    is py3gpp 0.6.0's `nrLDPCDecode` with 'Offset min-sum' and an `Offset` of
    0.5, the model's offset of one LSB in the reference's LLR units. That
