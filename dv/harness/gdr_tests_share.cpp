@@ -255,17 +255,25 @@ void run_stuck(TestBench& bench, DispatchCount& dispatches, const StuckRun& run)
     require(bench, log.take(0, job.ring_index, marks), "a short block of queue 0 has no scheduler events");
     if (marks.dispatch < head_done) {
       before++;
-      finished += marks.engine == 1 && marks.done < head_done;
+      const bool beside = marks.engine == 1 && marks.done < head_done;
+      finished += beside;
+      if (!beside) {
+        std::printf("queue 0 block %d: dispatched %llu, loaded %llu, started %llu on engine %d, done %llu\n",
+                    job.ring_index, static_cast<unsigned long long>(marks.dispatch),
+                    static_cast<unsigned long long>(marks.loaded), static_cast<unsigned long long>(marks.start),
+                    marks.engine, static_cast<unsigned long long>(marks.done));
+      }
     } else if (next_dispatch == 0) {
       next_eligible = marks.eligible;
       next_dispatch = marks.dispatch;
     }
   }
   std::printf("slot limit %d: queue 0 held %d slots (head and %d short blocks, %d of them decoded on engine 1 "
-              "beside the head) from cycle %llu; head done at %llu; next short block eligible at %llu, "
-              "dispatched at %llu\n",
+              "beside the head) from cycle %llu; head dispatched at %llu, loaded at %llu, started at %llu, "
+              "done at %llu; next short block eligible at %llu, dispatched at %llu\n",
               run.slot_limit, before + 1, before, finished, static_cast<unsigned long long>(full_at),
-              static_cast<unsigned long long>(head_done), static_cast<unsigned long long>(next_eligible),
+              static_cast<unsigned long long>(head_marks.dispatch), static_cast<unsigned long long>(head_marks.loaded),
+              static_cast<unsigned long long>(head_marks.start), static_cast<unsigned long long>(head_done), static_cast<unsigned long long>(next_eligible),
               static_cast<unsigned long long>(next_dispatch));
   require(bench, before + 1 == run.held,
           "queue 0 held " + std::to_string(before + 1) + " output slots while its head decoded, expected " +
