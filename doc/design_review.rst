@@ -41,9 +41,9 @@ that test has run on the design as it stands and what it showed.
        entry.
      - ``unit-sched`` (slot limit and reserve rule), ``unit-queue_mgr``
        (completion ring full)
-     - passes in IN; ``top-la-head_stuck`` fails and is listed (a placement
-       margin that made it pass starved a queue of short decodes and was
-       removed)
+     - passes on both builds; ``top-*-head_stuck`` holds queue 0 at its slot
+       limit (8, then 17 of 32 with 16 queues enabled) behind a head decoded to
+       the iteration cap, and queues 1 to 7 complete before the head is done
    * - DR-3
      - BG1 Zc 384: rv0 writes pages 0 to 3, rv3 writes pages 8 and 9; pages 4
        to 7 were allocated but never written and the next rv2 combined them.

@@ -410,9 +410,13 @@ of the scheduling tests with the rules above, in the window the tests measure
        887 to 1,729 cycles against a load of 792
      - swinging queue 49.4%, steady queue 50.6%; fails on seven engine gaps
        of 988 to 1,986 cycles against a load of 792
-   * - ``make top-*-weights``, ``make top-*-head_stuck``
-     - pass
-     - pass
+   * - ``make top-*-weights`` (weights 4, 1, 2, 1; shares of 0.500, 0.125,
+       0.250 and 0.125)
+     - 0.499, 0.125, 0.250, 0.125; passes
+     - 0.500, 0.125, 0.249, 0.126; passes
+   * - ``make top-*-head_stuck``
+     - passes
+     - passes
 
 In the IN run of ``sched_short_long`` a short job takes 23,973 cycles from
 posting to eligible at the median (5,037 in LA), so the short queue's head is
@@ -422,6 +426,13 @@ queue is served instead. The time to eligible is set ahead of the scheduler
 In ``sched_scale_swing`` the gaps follow early terminations: the remaining
 estimate of the running decode is still above the load time when the decode
 ends, so rule 3 waits until the engine is empty.
+
+A queue that mixes block lengths takes its scale from whichever block ended
+last. In the 32-slot case of ``head_stuck`` queue 0's scale of 3, set by short
+blocks (estimate 624, 126 cycles), cuts the scaled estimate of its head to
+1,336 cycles against the 9,960 it runs, so a short queue-0 block is placed on
+the head's engine and waits 9,118 cycles to start on both builds. This
+reading follows the rules above and was not traced in the RTL.
 
 Measured latency under a flood
 ------------------------------
