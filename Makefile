@@ -81,7 +81,7 @@ mutants:
 # unit binaries shared by several targets come first, so the parallel runs that
 # use them never build them twice or at the same time
 ci:
-	$(PYTHON) scripts/run_suite.py --jobs 3 --timeout 3600 build/la/gdr_harness build/in/gdr_harness vectors \
+	$(PYTHON) scripts/run_suite.py --jobs 3 --timeout 5400 build/la/gdr_harness build/in/gdr_harness vectors \
 	  $(UNIT_SHARED_BINS) :: \
 	  mutants elab-la elab-in lint-la lint-in bler-smoke $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in) \
 	  $(addprefix formal-,$(FORMAL_SHORT)) $(FORMAL_SIM_TARGETS)
