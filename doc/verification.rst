@@ -1429,16 +1429,29 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` on the RTL before
-the scheduler's ratio order and estimate scale and the prefetch's
-dispatch-order pick, on the shared machine under the load of layout and synthesis runs. It took
-5,472 s. The two instrumented top-level models built in parallel in 1,497 s
-(inline) and 1,652 s (look-aside), both top-level suites then ran in about
-9 minutes, and the unit tests and proof wrappers in about 55 minutes, two
-targets at a time. Every target passed except the three listed in
-``dv/known_failures.txt`` (``top-la-head_stuck``, ``top-la-fair`` and
-``top-in-fair``), whose data is merged as well. ``unit-sched-early_stop``
-passed at its default seed. ``make coverage-report`` passed.
+The figures below come from one run of ``make coverage`` on the current RTL,
+on the shared machine under the load of a whole-top synthesis and other
+builds. To finish in time, the target was stopped after 30 minutes, while
+its two top-level models were compiling. The compile and both top-level
+suites went on, ``make coverage-unit`` was started beside them, as ``make
+coverage-ci`` does, and ``make coverage-report`` was run once both had
+finished. The run therefore was not timed by the target itself. It took
+5,538 s from start to report. The instrumented top-level models built in
+parallel in 3,451 s (inline) and 3,890 s (look-aside), both top-level suites
+then ran in about 24 minutes, and the unit tests and proof wrappers took
+2,753 s, two targets at a time.
+
+Two targets failed that are not in ``dv/known_failures.txt``, and both fail in
+a build without coverage too. ``unit-harq_backend`` read 12 wrong words within
+20 cycles of the busy phase of its 128-page model of the on-chip HARQ storage.
+The same model passes on the storage RTL from before each bank's read data was
+registered beside its macro. The target stops at its first failing model, so
+its 1,024-page and AXI models were run by hand afterwards into the same data
+folder, and both passed. In ``top-in-flush_busy``, job 8 of the flushed queue
+completed with status ``OK``. The known failures ``top-la-sched_scale_swing``,
+``top-in-sched_short_long``, ``top-in-sched_scale_swing``, ``top-la-fair``,
+``top-in-fair`` and ``unit-sched-front_end`` failed as listed. The data of
+every failing target is merged as well. ``make coverage-report`` passed.
 
 A Verilator line point is a block of statements, so the counts are smaller
 than the number of source lines. Toggle points come from the unit builds
@@ -1507,29 +1520,29 @@ two tops have no coverage points.
      - 1,598/1,606 (99.5%)
      - met
    * - ``gdr_harq_ahead``
-     - 34/35 (97.1%)
-     - 54/54 (100.0%)
-     - 2,896/3,548 (81.6%)
+     - 33/34 (97.1%)
+     - 50/50 (100.0%)
+     - 2,815/3,132 (89.9%)
      - met
    * - ``gdr_harq_ahead_buf``
-     - 15/15 (100.0%)
-     - 32/32 (100.0%)
-     - 2,685/2,846 (94.3%)
+     - 17/17 (100.0%)
+     - 34/34 (100.0%)
+     - 2,809/2,996 (93.8%)
+     - met
+   * - ``gdr_harq_ahead_order``
+     - 8/8 (100.0%)
+     - 18/18 (100.0%)
+     - 236/242 (97.5%)
      - met
    * - ``gdr_harq_ahead_pick``
-     - 7/7 (100.0%)
-     - 14/14 (100.0%)
-     - 1,006/1,310 (76.8%)
-     - met
-   * - ``gdr_harq_ahead_share``
-     - 6/6 (100.0%)
-     - 8/8 (100.0%)
-     - 771/1,758 (43.9%)
+     - 13/13 (100.0%)
+     - 18/18 (100.0%)
+     - 2,586/4,366 (59.2%)
      - met
    * - ``gdr_harq_alloc``
-     - 6/6 (100.0%)
-     - 20/20 (100.0%)
-     - 1,037/1,436 (72.2%)
+     - 7/7 (100.0%)
+     - 16/16 (100.0%)
+     - 1,196/1,600 (74.8%)
      - met
    * - ``gdr_harq_axi``
      - 19/19 (100.0%)
@@ -1537,9 +1550,9 @@ two tops have no coverage points.
      - 2,804/3,668 (76.4%)
      - met
    * - ``gdr_harq_chain``
-     - 32/33 (97.0%)
-     - 60/60 (100.0%)
-     - 3,182/3,828 (83.1%)
+     - 38/39 (97.4%)
+     - 66/66 (100.0%)
+     - 3,482/5,634 (61.8%)
      - met
    * - ``gdr_harq_cols``
      - 8/8 (100.0%)
@@ -1549,12 +1562,12 @@ two tops have no coverage points.
    * - ``gdr_harq_inflight``
      - 14/14 (100.0%)
      - 30/30 (100.0%)
-     - 3,516/3,702 (95.0%)
+     - 3,454/3,702 (93.3%)
      - met
    * - ``gdr_harq_mgr``
-     - 2/2 (100.0%)
-     - 10/10 (100.0%)
-     - 3,721/4,430 (84.0%)
+     - 1/1 (100.0%)
+     - 4/4 (100.0%)
+     - 3,811/4,288 (88.9%)
      - met
    * - ``gdr_harq_prefetch``
      - 17/17 (100.0%)
@@ -1562,14 +1575,14 @@ two tops have no coverage points.
      - 1,938/2,056 (94.3%)
      - met
    * - ``gdr_harq_proc``
-     - 32/32 (100.0%)
-     - 56/56 (100.0%)
-     - 4,107/4,304 (95.4%)
+     - 36/36 (100.0%)
+     - 54/54 (100.0%)
+     - 4,277/4,492 (95.2%)
      - met
    * - ``gdr_harq_sram``
-     - 12/12 (100.0%)
-     - 28/28 (100.0%)
-     - 4,628/4,630 (100.0%)
+     - 13/13 (100.0%)
+     - 30/30 (100.0%)
+     - 4,686/4,688 (100.0%)
      - met
    * - ``gdr_harq_wb``
      - 4/4 (100.0%)
@@ -1592,9 +1605,9 @@ two tops have no coverage points.
      - 1,383/1,422 (97.3%)
      - met
    * - ``gdr_ldpc_fetch``
-     - 29/29 (100.0%)
-     - 26/26 (100.0%)
-     - 1,011/1,040 (97.2%)
+     - 34/34 (100.0%)
+     - 34/34 (100.0%)
+     - 2,070/2,202 (94.0%)
      - met
    * - ``gdr_ldpc_lane_array``
      - 29/30 (96.7%)
@@ -1607,9 +1620,9 @@ two tops have no coverage points.
      - 1,131/1,158 (97.7%)
      - met
    * - ``gdr_ldpc_sched``
-     - 63/63 (100.0%)
-     - 66/66 (100.0%)
-     - 3,444/3,474 (99.1%)
+     - 64/64 (100.0%)
+     - 74/74 (100.0%)
+     - 6,592/6,668 (98.9%)
      - met
    * - ``gdr_llr_fetch``
      - 4/5 (80.0%)
@@ -1679,12 +1692,12 @@ two tops have no coverage points.
    * - ``gdr_queue_mgr``
      - 22/22 (100.0%)
      - 67/68 (98.5%)
-     - 5,050/5,920 (85.3%)
+     - 5,047/5,920 (85.3%)
      - met
    * - ``gdr_queue_ring``
-     - 20/20 (100.0%)
-     - 32/32 (100.0%)
-     - 1,037/1,062 (97.6%)
+     - 22/22 (100.0%)
+     - 36/36 (100.0%)
+     - 1,137/1,168 (97.3%)
      - met
    * - ``gdr_ram_1p``
      - 2/2 (100.0%)
@@ -1694,7 +1707,7 @@ two tops have no coverage points.
    * - ``gdr_ram_1r1w``
      - 2/2 (100.0%)
      - 4/4 (100.0%)
-     - 1,652/1,812 (91.2%)
+     - 1,652/1,748 (94.5%)
      - met
    * - ``gdr_rate_recovery``
      - 11/12 (91.7%)
@@ -1759,22 +1772,22 @@ two tops have no coverage points.
    * - ``gdr_sched``
      - 32/33 (97.0%)
      - 74/74 (100.0%)
-     - 2,179/2,722 (80.1%)
+     - 2,295/2,826 (81.2%)
      - met
    * - ``gdr_sched_admit``
-     - 76/76 (100.0%)
-     - 92/92 (100.0%)
-     - 2,513/3,528 (71.2%)
+     - 97/97 (100.0%)
+     - 118/118 (100.0%)
+     - 3,442/4,532 (75.9%)
      - met
    * - ``gdr_sched_dwrr``
-     - 18/18 (100.0%)
-     - 30/34 (88.2%)
-     - 473/574 (82.4%)
-     - missed, listed
+     - 46/46 (100.0%)
+     - 60/62 (96.8%)
+     - 1,660/1,904 (87.2%)
+     - met
    * - ``gdr_sched_fetch``
-     - 17/17 (100.0%)
-     - 38/38 (100.0%)
-     - 2,367/2,976 (79.5%)
+     - 24/24 (100.0%)
+     - 42/42 (100.0%)
+     - 2,743/3,744 (73.3%)
      - met
    * - ``gdr_stream_egress``
      - 16/16 (100.0%)
@@ -1787,24 +1800,20 @@ two tops have no coverage points.
      - 2,252/2,270 (99.2%)
      - met
    * - all units
-     - 1,758/1,779 (98.8%)
-     - 1,982/2,006 (98.8%)
-     - 133,137/147,160 (90.5%)
+     - 1,842/1,863 (98.9%)
+     - 2,070/2,092 (98.9%)
+     - 141,852/158,112 (89.7%)
      - 
 
-The target is met in 58 of the 65 units that have line and branch points.
-The seven units marked "missed, listed" miss it only by the points in the
-Exclusions table. Every unit changed since the previous, merged run meets
-the target except ``gdr_sched_dwrr``, which missed it by the four listed
-branches of ``saturate``, a function since replaced by the deficit limits
-and not measured again. ``gdr_llr_pool``, ``gdr_axi_rd``,
-``gdr_axi_wr``, ``gdr_harq_axi``, ``gdr_harq_sram``, ``gdr_out_order``,
-``gdr_ldpc_sched``, ``gdr_sched_admit``, ``gdr_pool_share``,
-``gdr_harq_ahead_buf``, ``gdr_harq_ahead_pick`` and ``gdr_harq_ahead_share``
-reach every line and branch. The one other point that the changed units
-miss is the default arm of the state machine of ``gdr_harq_ahead``. The
-machine has six states in three bits and moves only to named states, so no
-test can reach that arm.
+The target is met in 59 of the 65 units that have line and branch points.
+The six units marked "missed, listed" miss it only by the points in the
+Exclusions table. ``gdr_sched``, ``gdr_sched_dwrr`` and ``gdr_sched_admit``
+were measured for the first time since the held-round rules and meet it.
+``gdr_sched_admit`` reaches every line and branch. ``gdr_sched`` misses only
+the default arm of its state machine, which has seven states in three bits
+and moves only to named states. ``gdr_sched_dwrr`` misses only the two
+branches that clear the flag of its deficit-limit assertion, which are taken
+only when a deficit stands outside its limit.
 
 The directed cases of the LLR pool reach the overrun of a chain at 64 pages
 with its LLR count saturated at 131,071, a one-beat job in both builds, a
@@ -1826,17 +1835,20 @@ not a branch, so the figures do not show it. It is reached by
 suppress it failed that target alone.
 
 All 72 cover points of the job space were hit, among them every corner case
-of the requirements. Of all 169 cover points, 146 were hit. A cover point of
+of the requirements. Of all 172 cover points, 149 were hit. A cover point of
 the design counts once for each scope it is built in. Those missed in one
 scope were hit in the other for every queue: the timer restart of the
-interrupt coalescing (missed on 12 queues at the top level, hit on all 16 in
-``unit-queue_mgr``), the timer interrupt (missed on 9 queues in
-``unit-queue_mgr``, hit on all 16 at the top level) and a stalled job in the
-parser (hit in ``unit-job_parser`` only). The one point missed in every scope
-is ``c_all_held`` of the HARQ page-allocator proof wrapper
-(``formal-sim-harq_alloc_p8``). Its random stimulus never held all eight
-pages at once in its 200,000 cycles, so that run does not show the
-allocator with every page taken.
+interrupt coalescing (missed on 11 queues at the top level, hit on all 16 in
+``unit-queue_mgr``), the timer interrupt (missed on 8 queues in
+``unit-queue_mgr``, hit on all 16 at the top level), a stalled job in the
+parser (hit in ``unit-job_parser`` only) and an inline ring fetch that waits
+for the window (``fetch_waits_for_window``, hit in ``unit-queue_mgr`` only).
+``c_all_held`` of the HARQ page-allocator proof wrapper
+(``formal-sim-harq_alloc_p8``) was hit 168 times. The two points missed in
+every scope are ``c_join_with_pop`` and ``c_join_takes_last`` of the same
+wrapper. Its random stimulus joined a chain behind the free list 551 times
+but never in a cycle that takes a page from the list, so that run does not
+show a join meeting a pop, nor one that takes the last listed page.
 
 ``make coverage-ci`` has not been timed in one piece. In an earlier run on
 the shared machine the two instrumented top-level models took 1,395 s
@@ -1890,11 +1902,6 @@ the first column of this table.
        ``llr_range``, whose LLRs from -128 to 127 decode as the model's
        ``sat6`` values, and by ``unit-axi_dma``, which compares every pool
        beat with ``sat6`` of random host bytes.
-   * - ``gdr_sched_dwrr``
-     - 4
-     - The arms of ``saturate`` in the run above. The function was replaced
-       since by the deficit limits, which are ordinary branches reached by
-       ``unit-sched``, and the unit was not measured again.
    * - ``gdr_pool_store``
      - 1
      - Default arm of a case over every state of the read state machine.
