@@ -154,7 +154,7 @@ build unless stated.
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages and output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator and 24 to 187 s for the order lists | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
-| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
+| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit | same |
 
 ## Known issues
@@ -303,10 +303,12 @@ which the test runner reads so they do not fail CI.
     meets). In that run the random stimulus of `formal-sim-harq_alloc_p8`
     never joined a chain to the free list in a cycle that takes a page from
     the list (cover points `c_join_with_pop` and `c_join_takes_last`). Two
-    targets outside `dv/known_failures.txt` failed in the run and in builds
-    without coverage: `unit-harq_backend` (12 wrong read words from the
-    128-page on-chip HARQ storage) and `top-in-flush_busy` (a job of the
-    flushed queue completed `OK`). The run was not timed by the target
+    targets failed in the run and in builds without coverage, both for faults
+    of their testbenches that were fixed after it: `unit-harq_backend` wrote
+    a page whose read was presented but not yet accepted and expected the new
+    data (12 read words), and `top-in-flush_busy` expected `FLUSHED` from a
+    job whose decode had ended and which was released before the flush. The
+    run was not timed by the target
     itself, because its unit part was started beside the top-level builds
     to finish in time. It took 5,538 s from start to report, of which the
     two top-level builds took 58 and 65 minutes on the loaded shared
