@@ -1463,14 +1463,19 @@ parallel in 3,451 s (inline) and 3,890 s (look-aside), both top-level suites
 then ran in about 24 minutes, and the unit tests and proof wrappers took
 2,753 s, two targets at a time.
 
-Two targets failed that are not in ``dv/known_failures.txt``, and both fail in
-a build without coverage too. ``unit-harq_backend`` read 12 wrong words within
-20 cycles of the busy phase of its 128-page model of the on-chip HARQ storage.
-The same model passes on the storage RTL from before each bank's read data was
-registered beside its macro. The target stops at its first failing model, so
-its 1,024-page and AXI models were run by hand afterwards into the same data
-folder, and both passed. In ``top-in-flush_busy``, job 8 of the flushed queue
-completed with status ``OK``. The known failures ``top-la-sched_scale_swing``,
+Two targets failed that are not in ``dv/known_failures.txt``, and both failed
+in a build without coverage too, for faults of their testbenches that were
+fixed after the run. ``unit-harq_backend`` read 12 wrong words within 20
+cycles of the busy phase of its 128-page model of the on-chip HARQ storage.
+Its testbench started a write run to a page whose read was presented but not
+yet accepted, and checked the read against the new data. The storage gives no
+order between a read and a write of one page in flight, which the HARQ
+manager never issues for a live page. The target stops at its first failing
+model, so its 1,024-page and AXI models were run by hand afterwards into the
+same data folder, and both passed. In ``top-in-flush_busy``, job 8 of the
+flushed queue completed with status ``OK``. Its decode had ended and it was
+released before the flush took effect, and the test expected ``FLUSHED`` from
+every job posted before the flush. The known failures ``top-la-sched_scale_swing``,
 ``top-in-sched_short_long``, ``top-in-sched_scale_swing``, ``top-la-fair``,
 ``top-in-fair`` and ``unit-sched-front_end`` failed as listed. The data of
 every failing target is merged as well. ``make coverage-report`` passed.
