@@ -1473,9 +1473,10 @@ order between a read and a write of one page in flight, which the HARQ
 manager never issues for a live page. The target stops at its first failing
 model, so its 1,024-page and AXI models were run by hand afterwards into the
 same data folder, and both passed. In ``top-in-flush_busy``, job 8 of the
-flushed queue completed with status ``OK``. Its decode had ended and it was
-released before the flush took effect, and the test expected ``FLUSHED`` from
-every job posted before the flush. The known failures ``top-la-sched_scale_swing``,
+flushed queue completed with status ``OK``. Its decode had ended before the
+flush took effect, and the test expected ``FLUSHED`` from every job posted
+before the flush, although a job released before the flush keeps its own
+status. The known failures ``top-la-sched_scale_swing``,
 ``top-in-sched_short_long``, ``top-in-sched_scale_swing``, ``top-la-fair``,
 ``top-in-fair`` and ``unit-sched-front_end`` failed as listed. The data of
 every failing target is merged as well. ``make coverage-report`` passed.

@@ -307,7 +307,8 @@ which the test runner reads so they do not fail CI.
     of their testbenches that were fixed after it: `unit-harq_backend` wrote
     a page whose read was presented but not yet accepted and expected the new
     data (12 read words), and `top-in-flush_busy` expected `FLUSHED` from a
-    job whose decode had ended and which was released before the flush. The
+    job whose decode had ended before the flush, which may have been
+    released with its own status. The
     run was not timed by the target
     itself, because its unit part was started beside the top-level builds
     to finish in time. It took 5,538 s from start to report, of which the
