@@ -258,7 +258,9 @@ cycles, and a deficit outside the new limits is brought within them.
 
 The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
 prefetch of the LA build uses them to read ahead in the order in which the
-queues will be dispatched (see the HARQ chapter).
+queues will be dispatched (see the HARQ chapter). The front-end deficits Df
+are given on ``fe_deficit_o`` in the same form. They have no reader in
+``gdr_core`` and are shown for the unit testbench.
 
 The ratio in rules 1 and 3 is compared as a difference of base-2 logarithms,
 because Ce / Cf differ between queues only by the weight. The logarithm of De

@@ -417,7 +417,11 @@ module gdr_core
     .bank_free_i        (bank_free),
     .slot_free_valid_i  (slot_free_valid),
     .slot_free_i        (slot_free),
-    .deficit_o          (sched_deficit)
+    .deficit_o          (sched_deficit),
+    // the front-end deficits are shown for the unit testbench only
+    /* verilator lint_off PINCONNECTEMPTY */
+    .fe_deficit_o       ()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // llr pool

@@ -65,7 +65,9 @@ module gdr_sched
     input  logic          [OUT_SLOT_W-1:0] slot_free_i,
 
     // engine deficits, for the HARQ prefetch ahead of dispatch
-    output logic signed [DEFICIT_W-1:0] deficit_o[NUM_QUEUES]
+    output logic signed [DEFICIT_W-1:0] deficit_o   [NUM_QUEUES],
+    // front-end deficits
+    output logic signed [DEFICIT_W-1:0] fe_deficit_o[NUM_QUEUES]
 );
 
   localparam int unsigned JOBS = NUM_QUEUES * RING_SLOTS;
@@ -408,7 +410,8 @@ module gdr_sched
       .correct_valid_i   (correct_valid),
       .correct_queue_i   (correct_queue),
       .correct_cycles_i  (correct_cycles),
-      .deficit_o         (deficit)
+      .deficit_o         (deficit),
+      .fe_deficit_o      (fe_deficit_o)
   );
 
   assign deficit_o = deficit;

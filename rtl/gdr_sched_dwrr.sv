@@ -36,7 +36,8 @@ module gdr_sched_dwrr
     input logic        [     QUEUE_W-1:0] correct_queue_i,
     input logic signed [CORRECTION_W-1:0] correct_cycles_i,
 
-    output logic signed [DEFICIT_W-1:0] deficit_o[NUM_QUEUES]
+    output logic signed [DEFICIT_W-1:0] deficit_o   [NUM_QUEUES],
+    output logic signed [DEFICIT_W-1:0] fe_deficit_o[NUM_QUEUES]
 );
 
   localparam int unsigned CREDIT_W = 8 + CYCLE_W;
@@ -404,6 +405,7 @@ module gdr_sched_dwrr
   end
 
   assign deficit_o = engine_q;
+  assign fe_deficit_o = fe_q;
 
 `ifndef SYNTHESIS
   logic credit_held;
