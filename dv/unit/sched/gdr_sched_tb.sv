@@ -81,7 +81,8 @@ module gdr_sched_tb
     input  logic [ NUM_ENGINES*BANK_W-1:0] bank_free_i,
     input  logic                           slot_free_valid_i,
     input  logic [         OUT_SLOT_W-1:0] slot_free_i,
-    output logic [      NUM_QUEUES*32-1:0] deficit_o
+    output logic [      NUM_QUEUES*32-1:0] deficit_o,
+    output logic [      NUM_QUEUES*32-1:0] fe_deficit_o
 );
 
   gdr_queue_cfg_t              queue_cfg      [ NUM_QUEUES];
@@ -101,6 +102,7 @@ module gdr_sched_tb
   logic                        bank_free_valid[NUM_ENGINES];
   logic           [BANK_W-1:0] bank_free      [NUM_ENGINES];
   logic signed    [      31:0] deficit        [ NUM_QUEUES];
+  logic signed    [      31:0] fe_deficit     [ NUM_QUEUES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -187,11 +189,15 @@ module gdr_sched_tb
       .bank_free_i      (bank_free),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
-      .deficit_o        (deficit)
+      .deficit_o        (deficit),
+      .fe_deficit_o     (fe_deficit)
   );
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) deficit_o[q*32+:32] = deficit[q];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      deficit_o[q*32+:32] = deficit[q];
+      fe_deficit_o[q*32+:32] = fe_deficit[q];
+    end
   end
 
   assign fetch_jid_o = fetch_req.tag;

@@ -65,6 +65,18 @@ struct Stats {
     ++checks;
     if (ok) return;
     if (mismatches < 20) std::printf("mismatch at cycle %llu: %s (%ld, %ld)\n", (unsigned long long)cycle, what, a, b);
+    count_mismatch();
+  }
+
+  void mismatch(uint64_t cycle, const char* what, int queue, long expected, long seen) {
+    ++checks;
+    if (mismatches < 20)
+      std::printf("mismatch at cycle %llu: %s, queue %d, expected %ld, seen %ld\n", (unsigned long long)cycle, what, queue,
+                  expected, seen);
+    count_mismatch();
+  }
+
+  void count_mismatch() {
     ++mismatches;
     // a run this far off is failed at once, so a deliberate fault costs no full run
     if (mismatches == kMismatchStop) {
@@ -167,6 +179,7 @@ class Bench {
   uint64_t model_starts = 0;
   uint64_t model_engines = 0;
   uint64_t model_rounds = 0;
+  uint64_t model_fe_changes = 0;
   uint64_t model_rule3 = 0;
   uint64_t model_rule3_sparse = 0;
   uint64_t model_orders = 0;
@@ -599,9 +612,9 @@ class Bench {
     stats.expect(jid == chosen[0], cycle_, "start choice: the oldest sparse job first", jid, chosen[0]);
   }
 
-  // Deficit rules. deficit_o shows De of every queue, so each change of it must be a charge,
-  // a correction, a round, a cap or the zeroing of an inactive queue. Df is modelled from the
-  // same events. Rounds and dispatches are then judged against the rules.
+  // Deficit rules. deficit_o and fe_deficit_o show De and Df of every queue, so each change
+  // must be a charge, a correction (De only), a round, a limit or the zeroing of an inactive
+  // queue. Rounds and dispatches are then judged against the rules.
   struct DeficitEvent {
     int jid = 0;
     bool charge = false;
@@ -609,6 +622,7 @@ class Bench {
     uint64_t last = 0;
     std::vector<long> values;
     long fe = 0;
+    bool hidden = false;  // the deficits sat at a limit it pushes toward in some cycle of its window
   };
 
   struct Snapshot {
@@ -645,10 +659,12 @@ class Bench {
     return true;
   }
 
+  // A correction that leaves no trace may already be applied, so it does not keep its queue
+  // active.
   bool is_active(int q) const {
     if (stored(q) > 0) return true;
     for (const DeficitEvent& event : deficit_events_[q])
-      if (!event.charge) return true;
+      if (!event.charge && !event.hidden) return true;
     for (int e = 0; e < kEngines; ++e)
       for (int b = 0; b < kBanks; ++b)
         if (bank_owner_[e][b] == q &&
@@ -757,8 +773,18 @@ class Bench {
     deficit_events_[jid / kSlots].push_back(event);
   }
 
-  // the subset of pending events, values and round that turn before into after
-  bool explain(int q, long before, long after, bool round, bool may_zero, std::vector<std::pair<size_t, long>>& used) {
+  // Df after the charges of a pick and an optional round
+  long fe_outcome(int q, long before, const std::vector<std::pair<size_t, long>>& pick, bool round) const {
+    long sum = 0;
+    for (const auto& [index, value] : pick) sum += deficit_events_[q][index].fe;
+    const long limit = fe_cap(q);
+    return std::max(-limit, std::min(before - sum + (round ? fe_credit(q) : 0), limit));
+  }
+
+  // The subset of pending events, values and round that turn De from before into after, and
+  // with fe set Df from fe_before into fe_after as well. A charge reaches both in one cycle.
+  bool explain(int q, long before, long after, long fe_before, long fe_after, bool fe, bool round, bool may_zero,
+               std::vector<std::pair<size_t, long>>& used) {
     std::vector<size_t> open;
     for (size_t i = 0; i < deficit_events_[q].size() && open.size() < 5; ++i) {
       const DeficitEvent& event = deficit_events_[q][i];
@@ -795,7 +821,10 @@ class Bench {
           size_t count = outcomes.size();
           for (size_t i = 0; i < count; ++i) outcomes.push_back(std::min(outcomes[i], 0L));
         }
-        if (std::find(outcomes.begin(), outcomes.end(), after) != outcomes.end()) {
+        if (std::find(outcomes.begin(), outcomes.end(), after) == outcomes.end()) continue;
+        long fe_value = fe_outcome(q, fe_before, pick, round);
+        bool fe_fits = fe_after == fe_value || (may_zero && fe_after == std::min(fe_value, 0L));
+        if (!fe || fe_fits) {
           used = pick;
           return true;
         }
@@ -808,10 +837,7 @@ class Bench {
     std::vector<size_t> drop;
     for (const auto& [index, value] : used) {
       DeficitEvent& event = deficit_events_[q][index];
-      if (event.charge) {
-        charged_[event.jid] = {-value};
-        df_[q] = std::max(-fe_cap(q), df_[q] - event.fe);
-      }
+      if (event.charge) charged_[event.jid] = {-value};
       drop.push_back(index);
     }
     std::sort(drop.rbegin(), drop.rend());
@@ -820,12 +846,18 @@ class Bench {
 
   void watch_deficits() {
     long now[kQueues];
-    for (int q = 0; q < kQueues; ++q) now[q] = long(int32_t(dut_->deficit_o[q]));
+    long fe_now[kQueues];
+    for (int q = 0; q < kQueues; ++q) {
+      now[q] = long(int32_t(dut_->deficit_o[q]));
+      fe_now[q] = long(int32_t(dut_->fe_deficit_o[q]));
+    }
     if (!deficits_seen_) {
       deficits_seen_ = true;
       for (int q = 0; q < kQueues; ++q) {
         stats.expect(now[q] == 0, cycle_, "deficit zero after reset", q, now[q]);
+        stats.expect(fe_now[q] == 0, cycle_, "front-end deficit zero after reset", q, fe_now[q]);
         de_[q] = now[q];
+        df_[q] = fe_now[q];
       }
     }
 
@@ -834,8 +866,6 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) {
       bool active = is_active(q);
       if (active) last_active_[q] = cycle_;
-      // a cycle without activity zeroes a positive Df, which no port shows
-      if (!active) df_[q] = std::min(df_[q], 0L);
       may_zero[q] = !active;
       // the doc leaves open whether a head under retirement is still stored
       size_t head = registered[q].size();
@@ -847,47 +877,53 @@ class Bench {
       }
     }
 
-    // explain the change without a round, else with one
+    // explain both deficits without a round, else with one
     bool changed = false;
-    for (int q = 0; q < kQueues; ++q) changed |= now[q] != de_[q];
+    for (int q = 0; q < kQueues; ++q) changed |= now[q] != de_[q] || fe_now[q] != df_[q];
     if (changed) {
       std::vector<std::pair<size_t, long>> used[kQueues];
       bool round = false;
       bool fits = true;
-      for (int q = 0; q < kQueues && fits; ++q) fits = explain(q, de_[q], now[q], false, may_zero[q], used[q]);
+      for (int q = 0; q < kQueues && fits; ++q)
+        fits = explain(q, de_[q], now[q], df_[q], fe_now[q], true, false, may_zero[q], used[q]);
       if (!fits) {
         round = true;
         fits = true;
-        for (int q = 0; q < kQueues && fits; ++q) fits = explain(q, de_[q], now[q], true, may_zero[q], used[q]);
+        for (int q = 0; q < kQueues && fits; ++q)
+          fits = explain(q, de_[q], now[q], df_[q], fe_now[q], true, true, may_zero[q], used[q]);
       }
       if (!fits) {
-        for (int q = 0; q < kQueues; ++q) {
-          std::vector<std::pair<size_t, long>> scratch;
-          if (explain(q, de_[q], now[q], false, may_zero[q], scratch) || now[q] == de_[q]) continue;
-          stats.expect(false, cycle_, "deficit change that no rule explains", q, now[q] - de_[q]);
-          if (getenv("TB_DEBUG")) dump_deficits(q, now);
-        }
+        report_deficits(now, fe_now, may_zero);
       } else {
-        for (int q = 0; q < kQueues; ++q) apply_used(q, used[q]);
+        for (int q = 0; q < kQueues; ++q) {
+          apply_used(q, used[q]);
+          model_fe_changes += fe_now[q] != df_[q];
+        }
         if (round) {
           ++model_rounds;
           idle_run_[0] = idle_run_[1] = 0;
-          for (int q = 0; q < kQueues; ++q) df_[q] = std::min(df_[q] + fe_credit(q), fe_cap(q));
           check_round();
         }
       }
     }
     for (int q = 0; q < kQueues; ++q) {
       de_[q] = now[q];
+      df_[q] = fe_now[q];
       stats.expect(now[q] <= cap(q), cycle_, "balance above its cap", q, now[q]);
+      stats.expect(fe_now[q] <= fe_cap(q) && fe_now[q] >= -fe_cap(q), cycle_, "front-end balance outside its limits", q,
+                   fe_now[q]);
       if (last_active_[q] + 2 < cycle_) {
         positive_idle_[q] = now[q] > 0 ? positive_idle_[q] + 1 : 0;
+        fe_positive_idle_[q] = fe_now[q] > 0 ? fe_positive_idle_[q] + 1 : 0;
         stats.expect(positive_idle_[q] <= 3, cycle_, "inactive queue kept a positive balance", q, now[q]);
-        df_[q] = std::min(df_[q], 0L);
+        stats.expect(fe_positive_idle_[q] <= 3, cycle_, "inactive queue kept a positive front-end balance", q,
+                     fe_now[q]);
       } else {
         positive_idle_[q] = 0;
+        fe_positive_idle_[q] = 0;
       }
-      // events that leave no trace: zero, or pressed against a limit
+      // An event that leaves no trace is zero or pressed against a limit. It is dropped only when
+      // its window ends, because it may still arrive after the deficit has left the limit.
       for (size_t i = 0; i < deficit_events_[q].size(); ++i) {
         DeficitEvent& event = deficit_events_[q][i];
         if (event.first > cycle_) continue;
@@ -899,17 +935,18 @@ class Bench {
           all_up &= value > 0;
           all_down &= value < 0;
         }
-        bool unseen = all_zero || (all_up && now[q] >= cap(q)) || (all_down && now[q] <= -cap(q));
-        if (!unseen && event.last >= cycle_) continue;
+        bool fe_unseen = event.fe == 0 || fe_now[q] <= -fe_cap(q);
+        bool pinned = all_zero || (all_up && now[q] >= cap(q)) || (all_down && now[q] <= -cap(q));
         // a credit to an inactive queue is zeroed in the cycle after
-        if (!unseen && !event.charge && all_up && now[q] == 0 && may_zero[q]) unseen = true;
-        stats.expect(unseen, cycle_, event.charge ? "charge never reached the deficit" : "correction never reached the deficit",
+        pinned |= !event.charge && all_up && now[q] == 0 && may_zero[q];
+        event.hidden |= fe_unseen && pinned;
+        if (event.last >= cycle_) continue;
+        stats.expect(event.hidden, cycle_, event.charge ? "charge never reached the deficit" : "correction never reached the deficit",
                      event.jid, event.values.front());
         if (event.charge) {
           std::vector<long> nominal;
           for (long value : event.values) nominal.push_back(-value);
           charged_[event.jid] = nominal;
-          df_[q] = std::max(-fe_cap(q), df_[q] - event.fe);
         }
         deficit_events_[q].erase(deficit_events_[q].begin() + long(i--));
       }
@@ -922,7 +959,7 @@ class Bench {
     snap.deciding = deciding_jid_ >= 0;
     for (int q = 0; q < kQueues; ++q) {
       snap.de[q] = now[q];
-      snap.df[q] = df_[q];
+      snap.df[q] = fe_now[q];
       if (is_active(q)) snap.active |= 1u << q;
       if (!head_eligible(q)) continue;
       snap.eligible |= 1u << q;
@@ -935,13 +972,37 @@ class Bench {
     check_idle_engines();
   }
 
+  // A change that no rule explains. The round is taken as the one under which more queues fit.
+  // A queue whose De fits but whose Df does not is reported with the Df that its De implies.
+  void report_deficits(const long* now, const long* fe_now, const bool* may_zero) {
+    int fitting[2] = {};
+    for (int round = 0; round < 2; ++round)
+      for (int q = 0; q < kQueues; ++q) {
+        std::vector<std::pair<size_t, long>> scratch;
+        fitting[round] += explain(q, de_[q], now[q], df_[q], fe_now[q], true, round, may_zero[q], scratch);
+      }
+    bool round = fitting[1] > fitting[0];
+    for (int q = 0; q < kQueues; ++q) {
+      std::vector<std::pair<size_t, long>> pick;
+      if (explain(q, de_[q], now[q], df_[q], fe_now[q], true, round, may_zero[q], pick)) continue;
+      if (explain(q, de_[q], now[q], df_[q], fe_now[q], false, round, may_zero[q], pick)) {
+        long want = fe_outcome(q, df_[q], pick, round);
+        stats.mismatch(cycle_, round ? "Df change against the rules, with a round" : "Df change against the rules", q, want,
+                       fe_now[q]);
+      } else {
+        stats.expect(false, cycle_, "deficit change that no rule explains", q, now[q] - de_[q]);
+      }
+      if (getenv("TB_DEBUG")) dump_deficits(q, now);
+    }
+  }
+
   void dump_deficits(int q, const long* now) const {
     std::printf("  queue %d: De %ld to %ld, active %d, stored %d\n", q, de_[q], now[q], is_active(q), stored(q));
     for (const DeficitEvent& event : deficit_events_[q])
       std::printf("   %s of job %d in cycles %llu to %llu: %ld\n", event.charge ? "charge" : "correction", event.jid,
                   (unsigned long long)event.first, (unsigned long long)event.last, event.values.front());
     for (int other = 0; other < kQueues; ++other)
-      std::printf("   queue %d: De %ld, Df %ld (model), eligible %d\n", other, now[other], df_[other], head_eligible(other));
+      std::printf("   queue %d: De %ld, Df %ld, eligible %d\n", other, now[other], df_[other], head_eligible(other));
   }
 
   // rule 2: a round only while no queue is holding and some eligible queue is short of credit
@@ -970,9 +1031,7 @@ class Bench {
     uint64_t first = request - 7;
     uint64_t last = request - 3;
     bool credit_held = throughout(first, last, [&](const Snapshot& snap) { return entitled(snap, q); });
-    // Df is modelled and misses rounds that leave every De at its cap, so only a debt in De
-    // marks a dispatch without credit
-    bool no_credit = throughout(first, last, [&](const Snapshot& snap) { return snap.de[q] < 0; });
+    bool no_credit = throughout(first, last, [&](const Snapshot& snap) { return !entitled(snap, q); });
     if (no_credit) {
       ++model_rule3;
       bool short_of_work = throughout(request - 9, request - 4, [&](const Snapshot& snap) { return !snap.spare[record.engine]; });
@@ -990,7 +1049,7 @@ class Bench {
       for (uint64_t c = first; c <= last; ++c) {
         const Snapshot* snap = at(c);
         for (int other = 0; other < kQueues && snap != nullptr; ++other)
-          holding |= other != q && (snap->eligible >> other & 1) && snap->de[other] >= 0 && slot_limit[other] > 0;
+          holding |= other != q && (snap->eligible >> other & 1) && entitled(*snap, other) && slot_limit[other] > 0;
       }
       stats.expect(holding, cycle_, "dispatch without credit while no queue was holding", q);
     }
@@ -1446,6 +1505,7 @@ class Bench {
   int harq_jid_ = -1;
   uint64_t last_active_[kQueues] = {};
   int positive_idle_[kQueues] = {};
+  int fe_positive_idle_[kQueues] = {};
   int idle_run_[kEngines] = {};
   Snapshot history_[kHistory];
 };
@@ -1552,9 +1612,11 @@ void test_weights(uint32_t seed, Stats& total, Mix mix, bool check_shares = true
       bench.stats.expect(std::fabs(got - want) <= 0.03, bench.cycle(), "share against the reference",
                          long(got * 1000), long(want * 1000));
   }
-  std::printf("  rule checks: %llu engine choices, %llu starts\n", (unsigned long long)bench.model_engines,
-              (unsigned long long)bench.model_starts);
-  bench.stats.expect(bench.model_starts > 0 && bench.model_engines > 0, bench.cycle(), "rule checks ran");
+  std::printf("  rule checks: %llu engine choices, %llu starts, %llu rounds, %llu changes of Df\n",
+              (unsigned long long)bench.model_engines, (unsigned long long)bench.model_starts,
+              (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_fe_changes);
+  bench.stats.expect(bench.model_starts > 0 && bench.model_engines > 0 && bench.model_fe_changes > 0, bench.cycle(),
+                     "rule checks ran");
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the weights run");
   total.checks += bench.stats.checks;
   total.mismatches += bench.stats.mismatches;
@@ -1885,10 +1947,13 @@ void test_flush_loaded(uint32_t seed, Stats& total) {
 }
 
 void finish(Bench& bench, VerilatedContext* context, Stats& total, const char* name) {
-  std::printf("  %s: %llu rounds, %llu dispatches without credit (%llu into an engine with work), %llu orders checked\n",
-              name, (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_rule3,
-              (unsigned long long)bench.model_rule3_sparse, (unsigned long long)bench.model_orders);
-  bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on deficit_o");
+  std::printf(
+      "  %s: %llu rounds, %llu changes of Df, %llu dispatches without credit (%llu into an engine with work), %llu orders "
+      "checked\n",
+      name, (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_fe_changes,
+      (unsigned long long)bench.model_rule3, (unsigned long long)bench.model_rule3_sparse,
+      (unsigned long long)bench.model_orders);
+  bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on the deficits");
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
   total.checks += bench.stats.checks;
   total.mismatches += bench.stats.mismatches;
