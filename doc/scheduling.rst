@@ -239,9 +239,11 @@ The deficits change as follows:
   decision.
 * When the engine reports the job done, De is corrected by the charged
   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
-  used. Loading and readout are not charged. Corrections are applied one per
-  cycle, engine 0 first, and each reaches the deficit one cycle after it is
-  presented.
+  used. The charged estimate is the scaled estimate of the dispatch, kept
+  with the bank, also when the lower limit took less than that from De and
+  when the queue's scale has changed since. Loading and readout are not
+  charged. Corrections are applied one per cycle, engine 0 first, and each
+  reaches the deficit one cycle after it is presented.
 * A charge and a correction, or a round and a correction, that reach a
   deficit in one cycle are summed, and the limits are applied once to the
   result. A charge never reaches a deficit together with a round. A result above the upper limit
