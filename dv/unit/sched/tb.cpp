@@ -1612,9 +1612,10 @@ void test_weights(uint32_t seed, Stats& total, Mix mix, bool check_shares = true
       bench.stats.expect(std::fabs(got - want) <= 0.03, bench.cycle(), "share against the reference",
                          long(got * 1000), long(want * 1000));
   }
-  std::printf("  rule checks: %llu engine choices, %llu starts, %llu rounds, %llu changes of Df\n",
+  std::printf("  rule checks: %llu engine choices, %llu starts, %llu rounds, %llu changes of Df, %llu dispatches without credit\n",
               (unsigned long long)bench.model_engines, (unsigned long long)bench.model_starts,
-              (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_fe_changes);
+              (unsigned long long)bench.model_rounds, (unsigned long long)bench.model_fe_changes,
+              (unsigned long long)bench.model_rule3);
   bench.stats.expect(bench.model_starts > 0 && bench.model_engines > 0 && bench.model_fe_changes > 0, bench.cycle(),
                      "rule checks ran");
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the weights run");
