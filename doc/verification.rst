@@ -645,6 +645,118 @@ commands above, and the BLER matrix and the gate-level runs by the make
 targets below. Coverage, formal proofs and mutants are not part of the
 harness.
 
+Scheduler unit test
+-------------------
+
+``dv/unit/sched/tb.cpp`` drives ``gdr_sched`` alone through a wrapper with
+flat ports (``gdr_sched_tb.sv``). Its models of the parser, the LLR pool, the
+HARQ manager, the front end, the engines and the output packer apply random
+backpressure, and every record, start and pool release is checked against
+the scheduling chapter. Each target builds and runs the inline build and then
+the look-aside build, and it stops at the first build that fails.
+``SCHED_SEED`` (1 by default) seeds every run of a target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - runs
+   * - ``unit-sched``
+     - weighted queues (engine-bound, paired done, early stop, weights 1 to
+       255), flood, head at the iteration cap, flush with loaded banks,
+       short against long decodes, scale swing, capped decode, idle credit,
+       mixed errors, flush, flush gap, start choice and a transport block of
+       two code blocks
+   * - ``unit-sched-early_stop``
+     - engine shares of weighted queues whose decodes take a twentieth of
+       their estimates, against the reference round robin within 0.03
+   * - ``unit-sched-front_end``
+     - shares and rules of weighted queues bound by the front end
+       (``quantum_i`` 60,000, ``fe_quantum_i`` 256)
+
+Deficits
+~~~~~~~~
+
+Both deficits of every queue are read in every cycle, De on ``deficit_o``
+and Df on ``fe_deficit_o``. Each change must be explained by the rules of the
+scheduling chapter (Deficit round robin): a charge that reaches De and Df in
+one cycle, a correction of De, a round that adds Ce and Cf to every queue,
+the limits, and the zeroing of a positive balance of a queue that was not
+active. A round is assumed only when some change cannot be explained without
+one, and every queue must then fit it. A change that no rule explains fails
+the run. A mismatch of Df gives the cycle, the queue, the Df that follows
+from the explained change of De, and the Df seen.
+
+The testbench knows only a window in which a charge (five cycles from the
+HARQ response) or a correction (seven cycles from the done) reaches the
+deficits. An event that would leave no trace, because it is zero or pushes a
+deficit that sits at a limit, is kept until its window ends, and it is
+accepted if the deficit sat at that limit in some cycle of the window.
+Dropping it earlier is wrong, because a correction can reach De after a
+charge has taken De off its upper limit and would then be taken for a round.
+Such a correction does not keep its queue active in the testbench's view,
+since it may already have been applied.
+
+Rounds, entitlement, rule 3 and the order of dispatch are judged from the
+deficits on the ports. A dispatch of a queue that was not entitled in any of
+the cycles that its decision may have seen must be a rule 3 dispatch: into an
+engine short of work, or of a sparse job of a queue near credit, while
+another queue was holding.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - ``SCHED_SEED``
+     - IN
+     - LA
+   * - ``unit-sched``
+     - 1
+     - passes, 210,509,908 checks
+     - passes, 210,561,612 checks
+   * - ``unit-sched``
+     - 2
+     - passes, 210,453,537 checks
+     - fails, 2 mismatches in 210,388,862 checks: a charge and its
+       correction at different scales (README, known issue 3)
+   * - ``unit-sched``
+     - 3
+     - passes, 209,955,736 checks
+     - passes, 210,029,064 checks
+   * - ``unit-sched-early_stop``
+     - 1
+     - passes, 2,090,315 checks
+     - passes, 2,101,510 checks
+   * - ``unit-sched-early_stop``
+     - 2
+     - fails, weight-4 queue 0.347 against 0.284
+     - fails, weight-4 queue 0.333 against 0.284, weight-3 queue 0.178
+       against 0.214 (run by hand)
+   * - ``unit-sched-early_stop``
+     - 3
+     - passes, 2,070,674 checks
+     - passes, 2,077,996 checks
+   * - ``unit-sched-front_end``
+     - 1
+     - passes, 3,582,059 checks
+     - passes, 3,592,508 checks
+   * - ``unit-sched-front_end``
+     - 2
+     - passes, 3,737,449 checks
+     - passes, 3,746,398 checks
+   * - ``unit-sched-front_end``
+     - 3
+     - passes, 3,733,485 checks
+     - passes, 3,743,777 checks
+
+A run of the look-aside build after a failing inline run was made with the
+binary of the target and the same arguments. In the inline run of
+``unit-sched-front_end`` at seed 1, 199 rounds and 2,469 changes of Df were
+explained, and no dispatch was made without credit.
+
 BLER
 ----
 

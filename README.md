@@ -191,17 +191,18 @@ which the test runner reads so they do not fail CI.
    it gave 6,886 to 9,171 cycles in IN against 7,135 and 6,773 to 10,693 in
    LA against 7,158 (`./build/in/gdr_harness --fair --flood-queue 0 --offered
    4.0 --blocks 2000`, and the same on `build/la`).
-3. `unit-sched-front_end` fails in the inline build: in its run where every
-   queue is bound by the front end (quantum 60,000, `fe_quantum` 256), the
-   testbench sees rounds added while queues with eligible heads hold De at its
-   upper limit and a positive Df in its own model, and three dispatches that
-   take a smaller De per credit. Df is on no port, and an instrumented run of
-   the RTL showed its Df equal to the rounds' credit less the charges, so the
-   testbench's model of Df is suspected, but which side is wrong is not
-   decided. With `SCHED_SEED=2` the look-aside build of `unit-sched` finds a
-   queue whose scale changes during a decision charged at one scale and
-   corrected at the other, so it pays 572 cycles it never used; that defect
-   is not fixed. The top-level `weights` test only checks that the weight-4
+3. With `SCHED_SEED=2` the look-aside build of `unit-sched` finds a queue
+   whose scale changes during a decision charged at one scale and corrected
+   at the other, so it pays 572 cycles it never used (a change of De of
+   -286 that no rule explains, and a correction of +286 that never
+   arrives); that defect is not fixed.
+   `unit-sched-early_stop` passes at its default seed and at seed 3, but at
+   seeds 2 and 4 to 8 the shares of one or both builds miss the reference
+   round robin by more than 0.03: the weight-4 queue gets 0.333 to 0.372 of
+   the engine cycles against 0.283 to 0.285, and the weight-2 and weight-3
+   queues get less than theirs. Every rule check of those runs passes, and
+   their window holds only 7 or 8 rounds. The cause was not traced.
+   The top-level `weights` test only checks that the weight-4
    queue drains first, which a plain round robin would also pass, and
    `head_stuck` does not exhaust the output slots as the case of DR-2 does.
 4. The BLER target is missed in six of seven configurations. The reference
