@@ -239,9 +239,11 @@ The deficits change as follows:
   decision.
 * When the engine reports the job done, De is corrected by the charged
   estimate minus ``done_i.cycles``, so the queue pays the cycles it actually
-  used. Loading and readout are not charged. Corrections are applied one per
-  cycle, engine 0 first, and each reaches the deficit one cycle after it is
-  presented.
+  used. The charged estimate is the scaled estimate of the dispatch, kept
+  with the bank, also when the lower limit took less than that from De and
+  when the queue's scale has changed since. Loading and readout are not
+  charged. Corrections are applied one per cycle, engine 0 first, and each
+  reaches the deficit one cycle after it is presented.
 * A charge and a correction, or a round and a correction, that reach a
   deficit in one cycle are summed, and the limits are applied once to the
   result. A charge never reaches a deficit together with a round. A result above the upper limit
@@ -258,7 +260,9 @@ cycles, and a deficit outside the new limits is brought within them.
 
 The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
 prefetch of the LA build uses them to read ahead in the order in which the
-queues will be dispatched (see the HARQ chapter).
+queues will be dispatched (see the HARQ chapter). The front-end deficits Df
+are given on ``fe_deficit_o`` in the same form. They have no reader in
+``gdr_core`` and are shown for the unit testbench.
 
 The ratio in rules 1 and 3 is compared as a difference of base-2 logarithms,
 because Ce / Cf differ between queues only by the weight. The logarithm of De
