@@ -150,7 +150,7 @@ build unless stated.
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
 | host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
 | HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
-| deliberate one-line faults (62 rows: 30 drawn, two removed with their lines, 34 more over changed logic) | every fault caught, at most two waived | rows 1 to 41 as before the latest changes (the whole-table run of 1,641 s predates them); rows 42 to 64 each run alone on the changed logic, all killed; rows 19, 37 and 40 proved equivalent again on the current RTL; 2 waived with reasons | `make mutants` (in CI), `python3 scripts/mutants.py run --ids ...`, `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
+| deliberate one-line faults (62 rows: 30 drawn, two removed with their lines, 34 more over changed logic) | every fault caught, at most two waived | met: 53 killed, 7 proved equivalent (rows 19, 37 and 40 again on the current RTL), 2 waived with reasons; the whole table in 3,516 s, three rows at a time beside other builds on the shared machine, on the RTL before the front-end deficit port (which no row touches) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages and output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator and 24 to 187 s for the order lists | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
