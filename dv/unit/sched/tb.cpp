@@ -785,6 +785,7 @@ class Bench {
   // with fe set Df from fe_before into fe_after as well. A charge reaches both in one cycle.
   bool explain(int q, long before, long after, long fe_before, long fe_after, bool fe, bool round, bool may_zero,
                std::vector<std::pair<size_t, long>>& used) {
+    charge_alternatives_[q].clear();
     std::vector<size_t> open;
     for (size_t i = 0; i < deficit_events_[q].size() && open.size() < 5; ++i) {
       const DeficitEvent& event = deficit_events_[q][i];
@@ -826,6 +827,20 @@ class Bench {
         bool fe_fits = fe_after == fe_value || (may_zero && fe_after == std::min(fe_value, 0L));
         if (!fe || fe_fits) {
           used = pick;
+          // a charge pressed against a limit hides its scale: every value of it that gives the
+          // same clipped deficit may have been charged, and its correction may use any of them
+          const long credit_now = round ? credit(q) : 0;
+          for (const auto& [index, value] : pick) {
+            const DeficitEvent& event = deficit_events_[q][index];
+            if (!event.charge) continue;
+            std::vector<long>& alternatives = charge_alternatives_[q][event.jid];
+            alternatives.clear();
+            for (long other : event.values) {
+              if (clip(before + sum - value + other + credit_now) == clip(before + sum + credit_now)) {
+                alternatives.push_back(-other);
+              }
+            }
+          }
           return true;
         }
       }
@@ -837,7 +852,14 @@ class Bench {
     std::vector<size_t> drop;
     for (const auto& [index, value] : used) {
       DeficitEvent& event = deficit_events_[q][index];
-      if (event.charge) charged_[event.jid] = {-value};
+      if (event.charge) {
+        auto alternatives = charge_alternatives_[q].find(event.jid);
+        if (alternatives != charge_alternatives_[q].end() && !alternatives->second.empty()) {
+          charged_[event.jid] = alternatives->second;
+        } else {
+          charged_[event.jid] = {-value};
+        }
+      }
       drop.push_back(index);
     }
     std::sort(drop.rbegin(), drop.rend());
@@ -1499,6 +1521,8 @@ class Bench {
   long df_[kQueues] = {};
   std::vector<DeficitEvent> deficit_events_[kQueues];
   std::map<int, std::vector<long>> charged_;
+  // charge values of the last explained change of each queue, by job
+  std::map<int, std::vector<long>> charge_alternatives_[kQueues];
   std::map<int, uint64_t> harq_seen_;
   std::map<int, uint64_t> llr_sent_;
   int deciding_jid_ = -1;
