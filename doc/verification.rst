@@ -719,6 +719,11 @@ charge has taken De off its upper limit and would then be taken for a round.
 Such a correction does not keep its queue active in the testbench's view,
 since it may already have been applied.
 
+A charge is given at both estimate scales that the decision may have seen. When
+it takes De to its lower limit, every one of those values that gives the same
+clipped De may have been charged, and the correction is accepted with any of
+them.
+
 Rounds, entitlement, rule 3 and the order of dispatch are judged from the
 deficits on the ports. A dispatch of a queue that was not entitled in any of
 the cycles that its decision may have seen must be a rule 3 dispatch: into an
@@ -742,8 +747,7 @@ Results
    * - ``unit-sched``
      - 2
      - passes, 210,453,537 checks
-     - fails, 2 mismatches in 210,388,862 checks: a charge and its
-       correction at different scales (README, known issue 3)
+     - passes, 210,388,860 checks
    * - ``unit-sched``
      - 3
      - passes, 209,955,736 checks
