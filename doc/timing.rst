@@ -84,6 +84,15 @@ time. The target prints the twenty worst endpoints in order of slack.
      - 1,382 (1,180 fakeregfile_128x64, 202 fakeregfile_64x64)
      - -208
      - ``make synth-top-la``
+   * - ``gdr_top_la``, LANES=96
+     - fourth run, after the registered write select, fetch walk, shift
+       reduction and look-aside share check, the held-round scheduler rules
+       and the chain join of the HARQ manager
+     - 1,357,997
+     - 171,806
+     - 1,322 (1,120 fakeregfile_128x64, 202 fakeregfile_64x64)
+     - -229
+     - ``make synth-top-la``
    * - ``gdr_top_in``, LANES=96, HARQ_BYTES=262144
      - before the fixes below
      - 1,208,232
@@ -115,8 +124,8 @@ the scheduler (``u_fetch.pages_q`` to ``fetch_req_o``, 70 endpoints) at
 release, the deficit update and the LLR-pool reservation, which failed in
 the second run, are no longer among the failing endpoints. The IN top was
 not run again. The three groups were restructured after this run (see
-Engine, and ``gdr_sched_fetch`` under Fixes), and neither top has been
-synthesized since. The second LA run's report kept the worst 1,000 endpoints,
+Engine, and ``gdr_sched_fetch`` under Fixes), and the fourth run below shows
+the result. The second LA run's report kept the worst 1,000 endpoints,
 and every one of them was negative, so the number of failing endpoints of
 that run is not known. The worst path of each pair of units among them was:
 
@@ -167,6 +176,49 @@ These four paths and the four scheduler paths were shortened after the
 second LA run (see Fixes, ``gdr_sched_dwrr`` and ``gdr_pool_share``). The
 engine's write select and lane-array paths match the engine run (see
 Engine), where both were changed after this top run.
+
+The fourth LA run was made on the current RTL except for the front-end
+deficit port of the scheduler, which only brings a register out. It took
+2 hours 19 minutes of Yosys and timing on the shared machine, beside other
+builds, with 7.3 GB at its peak. Of its worst 2,000 endpoints 130 are
+negative, in five groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - endpoints
+     - worst slack (ps)
+   * - ``gdr_ldpc_sched.write_pick_q`` (engine 0)
+     - ``write_slot_q``, ``write_pos_q``, ``write_col_q``, ``pending_q``
+     - 16
+     - -229
+   * - ``gdr_ldpc_sched.write_pick_q`` (engine 1)
+     - ``write_slot_q``, ``write_pos_q``, ``write_col_q``
+     - 11
+     - -72
+   * - ``u_sched.u_admit.pend_valid_q``
+     - ``u_sched.u_dwrr.cap_room_q``, ``floor_room_q``, ``round_floor_room_q``
+     - 70
+     - -71
+   * - ``u_sched.u_dwrr.fe_floor_q``
+     - ``u_queue_mgr.errors_q``, one HARQ prefetch pick register
+     - 23
+     - -28
+   * - ``gdr_ldpc_fetch.active_rows_q`` (engine 1)
+     - ``next_after_q``, ``next_wrap_q``
+     - 10
+     - -30
+
+The write select was registered after the third run, so that its select
+starts from ``write_pick_q``, and it is at +695 ps or more in ``make
+synth-engine``. In the top, ABC maps the cone from ``write_pick_q`` of engine
+0 as a chain of about fifty gates (AND5, AND4 and OR4 in series), where the
+engine run keeps it shallow, so the loss again depends on how ABC maps each
+instance. The scheduler paths are at +239 ps in ``make synth-unit-gdr_sched``.
+The fixes of the third run's groups did not hold in the top, and both
+attempts at this top are listed as a known issue.
 
 In the IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
@@ -390,16 +442,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 176,448
-     - 296
+     - 176,851
+     - 239
      - ``u_admit.pend_valid_q``
-     - ``u_dwrr.round_floor_room_q``
+     - ``u_dwrr.cap_room_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 198,156
-     - 251
-     - ``u_admit.pend_valid_q``
-     - ``u_dwrr.round_floor_room_q``
+     - 198,508
+     - 271
+     - ``retire_q``
+     - ``base_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521

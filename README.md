@@ -130,7 +130,7 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
 | unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -208 ps worst slack on the current RTL (engine write select; also engine 0's fetch stage at -70 ps and the scheduler's look-aside fetch stage at -18 ps; 130 of the worst 2,000 endpoints fail), 1,273,946 cells, 1,382 register-file macros; -179 ps and -951 ps in the two runs before (`doc/timing.rst`) | `make synth-top-la` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -229 ps worst slack on the current RTL (engine 0's write select from `write_pick_q`, -72 ps in engine 1; the scheduler's admission to deficit-room path at -71 ps; 130 of the worst 2,000 endpoints fail), 1,357,997 cells, 1,322 register-file macros; best run -179 ps (second run, older RTL), then -208 ps (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -293 ps worst slack (engine read select, fixed since and not rerun), 1,208,232 cells, 1,271 macros | `make synth-top-in` |
 | 384-lane engine synthesis | 1,876 ps | not run: the shared machine never had the 10 GiB of free memory the run is started with (`doc/timing.rst`) | `make synth-engine ENGINE_LANES=384` |
 | module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; nine modules stopped in clock-tree synthesis or placement, or not run (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
@@ -270,18 +270,18 @@ which the test runner reads so they do not fail CI.
    took 7.2 to 8.7 GB), so it is laid out as its four submodules, the lane
    array and readout at LANES=16, and the engine as a whole has no layout.
 8. Both tops miss timing before placement in their last runs. The LA top
-   was at -208 ps (`make synth-top-la`, third run; -179 ps in the second and
-   -951 ps in the first), in the engine's write select (down to -208 ps in
-   engine 1, although the same logic was at +245 ps in `make synth-engine`),
-   engine 0's fetch stage (-70 ps) and the scheduler's look-aside fetch stage
-   (-18 ps). The IN top was run on older RTL and was at -293 ps in the
-   engine's read select. Since then the write select, the fetch walk, the
-   shift reduction and the look-aside fetch's share check have been
-   registered (`doc/timing.rst`): `make synth-engine` is at +504 ps (+245 ps
-   before) and the look-aside fetch paths of `make synth-unit-gdr_sched_la`
-   at 473 ps or more (263 ps before). Neither top has been synthesized since,
-   and the 384-lane engine has not been synthesized, because each of these
-   runs needs the machine alone and the layout run had it this time.
+   is at -229 ps in its fourth run (`make synth-top-la`, on the current RTL;
+   -179 ps in the second and -208 ps in the third). Its failing groups are
+   the engine's write select, although it was registered after the third
+   run and is at +695 ps or more in `make synth-engine` (ABC maps the cone
+   of engine 0 as a chain of about fifty gates in the top), the scheduler's
+   admission to deficit-room paths (-71 ps, +239 ps in the unit run), the
+   scheduler's front-end floor into the queue manager's error register
+   (-28 ps) and engine 1's fetch walk (-30 ps). These are the second
+   attempt at the LA top's groups. The IN top was run only on older RTL, at
+   -293 ps in the engine's read select, and was not run again, nor was the
+   384-lane engine (`make synth-engine ENGINE_LANES=384`), because each
+   needs the machine alone for about two hours and the LA top had it.
 9. The gate-level check covers three unit netlists (`make gatesim`), with
     behavioural flip-flop models because Verilator evaluates the platform's
     flip-flop tables out of order, the reset of the whole LA netlist at two
