@@ -412,7 +412,8 @@ The 384-lane engine (``make synth-engine ENGINE_LANES=384``) has not been
 synthesized. The run is started only while at least 10 GiB of memory is
 available, because the shared machine also runs whole-top synthesis and
 layout. Sampled once a minute for about an hour, the available memory never
-exceeded 9.3 GiB, so the run was not started. With about four times the lane
+exceeded 9.3 GiB, so the run was not started, and later the machine was given
+to the whole-top runs instead. With about four times the lane
 logic of the 96-lane engine, it is expected to be close to a whole top in
 size (about a million cells), which took 80 minutes of Yosys and 6.2 GB.
 
