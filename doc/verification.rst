@@ -1262,7 +1262,11 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
        bits are still X at the end. Icarus took 5 min 43 s (compile and
        run) and 6.2 GB.
    * - ``make gatesim-top-in-xcheck``
-     - not run, because the inline netlist was not synthesized
+     - passes on the current RTL: 1,402 checks over 8 reset cycles and 271
+       later cycles, ``ID`` and ``CAPS`` read back as specified. 337 of 369
+       payload bits are still X at the end. The netlist has 574,416 cells
+       and 132 behavioural RAM arrays. Synthesis took 2,070 s and the whole
+       target 44 minutes and 7.3 GB, beside the CI suite.
    * - ``make gatesim-top-la-test``
      - passes: ``retx_qm_e`` at seed 1 on the 491,106-cell netlist, three
        completions, three transport blocks compared with the model, no

@@ -143,7 +143,7 @@ build unless stated.
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum', 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 7 with errors under 'Offset min-sum' | `make bler-reference` |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified, on the RTL before the scheduler's ratio order and estimate scale and the prefetch's dispatch-order pick (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
-| whole IN netlist at two lanes and 4 KiB of HARQ storage, the same check | every control output known | not run: the synthesis was stopped to keep the shared machine's free memory above 3 GB (known issue 18) | `make gatesim-top-in-xcheck` (outside CI) |
+| whole IN netlist at two lanes and 4 KiB of HARQ storage (574,416 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the current RTL: 1,402 checks over 8 reset and 271 later cycles, `ID` and `CAPS` read back as specified (2,070 s of synthesis, 44 minutes in all, 7.3 GB at the peak, beside the CI suite) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,892 cycles, on the current RTL except for the later removal of the scheduler's placement margin (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.05%, eight mixed queues 1.598 / 1.577 / 1.3%, backlogged BG1 rate-1/3 rv0 retransmissions of 10 pages at weights 4,1,1,1,1,1,1,1 1.344 / 1.317 / 2.0%, and BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1% (before the prefetch change, not rerun); missed for the same retransmissions at weights 255,1 (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command at 400 cycles (27,307 / 29,276 cycles, 7.2% longer on LA); every retransmission of the weighted mixes combined (160 of 160) (known issue 6) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
@@ -285,9 +285,10 @@ which the test runner reads so they do not fail CI.
 9. The gate-level check covers three unit netlists (`make gatesim`), with
     behavioural flip-flop models because Verilator evaluates the platform's
     flip-flop tables out of order, the reset of the whole LA netlist at two
-    lanes (`make gatesim-top-la-xcheck`) and one top-level test on that
-    netlist (`make gatesim-top-la-test`). The IN netlist has not been
-    checked (known issue 18).
+    lanes (`make gatesim-top-la-xcheck`), one top-level test on that
+    netlist (`make gatesim-top-la-test`) and the reset of the whole IN
+    netlist at two lanes (`make gatesim-top-in-xcheck`). No top-level test
+    runs on the IN netlist.
 10. The HARQ page allocator proof is bounded (12 cycles after reset, 4
     pages). The LLR-pool allocator is proved complete at 4 pages only (an
     8-page induction did not finish in 15 minutes), and the output order lists
@@ -336,6 +337,5 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-18. The IN netlist (`gatesim-top-in-xcheck`) was not checked, because
-    its synthesis was stopped in its last step when the free memory fell to
-    3 GB. The LA netlist runs a single top-level test, at two lanes.
+18. The IN netlist is checked only out of reset (`gatesim-top-in-xcheck`).
+    The LA netlist runs a single top-level test, at two lanes.
