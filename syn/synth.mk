@@ -33,7 +33,7 @@ synth: $(SYNTH_TARGETS) $(SYNTH_LA_TARGETS)
 # run name, top module, parameters; a run with negative slack fails after printing its line
 define SYNTH_RUN
 @mkdir -p build/synth/$(1)
-@GDR_TOP=$(2) GDR_RUN=$(1) GDR_PARAMS="$(3)" $(YOSYS) -q -l build/synth/$(1)/yosys.log \
+@GDR_TOP=$(2) GDR_RUN=$(1) GDR_PARAMS="$(3)" GDR_KEEP="$(SYNTH_KEEP_$(1))" $(YOSYS) -q -l build/synth/$(1)/yosys.log \
   -c syn/synth_unit.tcl
 @GDR_TOP=$(2) GDR_RUN=$(1) $(OPENROAD) -no_init -no_splash -exit syn/sta_unit.tcl \
   > build/synth/$(1)/sta.log 2>&1
@@ -57,6 +57,8 @@ SYNTH_PARAMS_gdr_top_la := LANES=96
 SYNTH_PARAMS_gdr_top_in := LANES=96 HARQ_BYTES=262144
 SYNTH_ENDPOINTS_gdr_top_la := 20
 SYNTH_ENDPOINTS_gdr_top_in := 20
+SYNTH_KEEP_gdr_top_la := gdr_ldpc_core gdr_sched
+SYNTH_KEEP_gdr_top_in := gdr_ldpc_core gdr_sched
 
 synth-top-la: synth-unit-gdr_top_la
 synth-top-in: synth-unit-gdr_top_in

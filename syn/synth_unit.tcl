@@ -25,8 +25,16 @@ set top_file rtl/$top.sv
 if {![file exists $top_file]} {
   set top_file syn/$top.sv
 }
-yosys read_slang -D GDR_ASAP7_MACROS -D SYNTHESIS -I rtl {*}$params --top $top \
+# modules named in GDR_KEEP are mapped on their own, as in their unit runs, and flattened only
+# after mapping, so their paths do not depend on how abc maps the rest of a whole top
+set keep [expr {[info exists ::env(GDR_KEEP)] ? $::env(GDR_KEEP) : {}}]
+set hierarchy [expr {[llength $keep] ? {--keep-hierarchy} : {}}]
+yosys read_slang -D GDR_ASAP7_MACROS -D SYNTHESIS -I rtl {*}$params {*}$hierarchy --top $top \
   rtl/gdr_pkg.sv {*}[glob rtl/gdr_*_pkg.sv] $top_file -y rtl --libext .sv
+yosys hierarchy -top $top
+foreach module $keep {
+  yosys setattr -mod -set keep_hierarchy 1 $module\$*
+}
 yosys synth -top $top -flatten
 # name flops after their registers
 yosys rename -wire -suffix _reg {t:$_*DFF*}
@@ -45,6 +53,10 @@ foreach lib [concat $std_libs [list $seq_lib]] {
 }
 yosys abc -D $period -script $out/abc.script -constr $out/abc.constr {*}$abc_libs {*}$dont_use
 
+if {[llength $keep]} {
+  yosys setattr -mod -unset keep_hierarchy *
+  yosys flatten
+}
 yosys setundef -zero
 yosys hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
