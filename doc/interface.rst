@@ -495,7 +495,7 @@ transport block.
    * - 40:36
      - status (see :ref:`status`)
    * - 41
-     - code-block CRC passed
+     - code-block CRC passed (valid on the beat with bit 43 set)
    * - 42
      - transport-block CRC passed (valid on the ``tlast`` beat)
    * - 43
