@@ -380,8 +380,7 @@ With the change, ``make unit-ldpc_core`` gave the same cycle count for every
 case of both builds and for every point of the cycle check as on the RTL
 before (largest ratios 1.077 for BG1 at 39 layers and 1.081 for BG2 at 42
 layers), and every run printed a closest dependent read of 4 cycles. The
-whole tops were not synthesized again after the change, so the margin in
-``make synth-top-la`` and ``make synth-top-in`` is not known.
+fourth LA top run (Whole tops) was made after the change.
 
 The write select started at the head slot, which was compared with the
 pending slot of every column, and at the early-termination limit of every

@@ -596,9 +596,7 @@ requests cannot be made to meet in one cycle through the ports.
        write responses
      - ``multi_cb``, scoreboard (look-aside)
 
-``spec_flush_doorbell`` fails on both builds and ``spec_registers`` on the
-look-aside build (README known issues). Every other ``spec_`` test passes on
-the builds it runs on.
+Every ``spec_`` test passes on the builds it runs on.
 
 Throughput
 ~~~~~~~~~~
@@ -1130,11 +1128,11 @@ width and a smaller value does not elaborate.
      - 62,785
      - 1,359 s, 4.7 GB, on a machine shared with other builds
    * - ``gdr_top_in``, ``LANES=2``, ``HARQ_BYTES=4096``
-     - not synthesized
-     -
-     -
-     - stopped after 43 minutes in its final ABC mapping, to keep the
-       shared machine above 3 GB of free memory
+     - 574,416
+     - 132
+     - not recorded
+     - 2,070 s, peak not recorded, beside the CI suite (the whole target
+       took 7.3 GB)
 
 Reset from X
 ^^^^^^^^^^^^
