@@ -498,7 +498,12 @@ for the other engine. Decode is the same in every run (2,386 cycles).
 
 The target is the latency alone (4,198 cycles in IN, 4,213 in LA, at the 99th
 percentile) plus one maximum BG1 decode (2,928 cycles), and it is still
-missed. With the held-round rules the 2,000-block run has not been made.
+missed. The last 2,000-block run, made with the ratio order and the estimate
+scale but before the held-round rules, gave a weight-1 p99 of 6,886 to 9,171
+cycles in IN (4,207 alone) and 6,773 to 10,693 in LA (4,230 alone), every
+weight-1 queue was served all of its demand, and all 2,021 completions of each
+build matched the model. Its split per part was not kept. With the held-round
+rules the 2,000-block run has not been made.
 The 240-block runs give a weight-1 p99 of 6,750 to 10,111 cycles in IN
 (``make top-in-fair``, 4,205 alone) and 6,917 to 10,670 in LA (``make
 top-la-fair``, 4,222 alone), with every weight-1 queue served all of its

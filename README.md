@@ -145,11 +145,11 @@ build unless stated.
 | whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as specified, on the RTL before the scheduler's ratio order and estimate scale and the prefetch's dispatch-order pick (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage (574,416 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the current RTL: 1,402 checks over 8 reset and 271 later cycles, `ID` and `CAPS` read back as specified (2,070 s of synthesis, 44 minutes in all, 7.3 GB at the peak, beside the CI suite) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met: three transport blocks compared with the model, no error, 6,892 cycles, on the current RTL except for the later removal of the scheduler's placement margin (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.05%, eight mixed queues 1.598 / 1.577 / 1.3%, backlogged BG1 rate-1/3 rv0 retransmissions of 10 pages at weights 4,1,1,1,1,1,1,1 1.344 / 1.317 / 2.0%, and BG1 and BG2 rate 1/3 1.829 / 1.827 / 0.1% (before the prefetch change, not rerun); missed for the same retransmissions at weights 255,1 (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command at 400 cycles (27,307 / 29,276 cycles, 7.2% longer on LA); every retransmission of the weighted mixes combined (160 of 160) (known issue 6) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: BG1 rate-8/9 retransmissions 3.181 / 3.179 / 0.05%, eight mixed queues 1.0% and BG1 and BG2 rate 1/3 -0.2% after the prefetch pick change (`doc/design_review.rst`; 1.598 / 1.577 / 1.3% and 1.829 / 1.827 / 0.1% before it), backlogged BG1 rate-1/3 rv0 retransmissions of 10 pages at weights 4,1,1,1,1,1,1,1 1.344 / 1.317 / 2.0%; missed for the same retransmissions at weights 255,1 (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command at 400 cycles (27,307 / 29,276 cycles, 7.2% longer on LA); every retransmission of the weighted mixes combined (160 of 160) (known issue 6) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
-| front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle | `make unit-rate_recovery` |
-| host master reads and writes at 400 cycles of latency | | one beat per cycle | `make unit-axi_dma` |
-| HARQ card-memory reads at 400 cycles of latency | | 0.912 words per cycle | `make unit-harq_backend` |
+| front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
+| host master reads and writes at 400 cycles of latency | one beat per cycle | 1.000 LLR and output beats per cycle at seed 1 | `make unit-axi_dma` |
+| HARQ card-memory reads at 400 cycles of latency | one word per cycle (the test's floor is 0.9) | 0.911 words per cycle at the fixed seed, floor met; the rate moves by about 0.02 with the seed (known issue 15) | `make unit-harq_backend` |
 | deliberate one-line faults (62 rows: 30 drawn, two removed with their lines, 34 more over changed logic) | every fault caught, at most two waived | met: 53 killed, 7 proved equivalent (rows 19, 37 and 40 again on the current RTL), 2 waived with reasons; the whole table in 3,516 s, three rows at a time beside other builds on the shared machine, on the RTL before the front-end deficit port (which no row touches) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages and output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator and 24 to 187 s for the order lists | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
@@ -337,5 +337,3 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
-18. The IN netlist is checked only out of reset (`gatesim-top-in-xcheck`).
-    The LA netlist runs a single top-level test, at two lanes.
