@@ -1502,6 +1502,8 @@ their unit tests on the current RTL (``python3 scripts/mutants.py run --ids
 inside ``make ci`` on a clean clone, in 1,641 s, before the scheduler
 changes, and passed: every row that survived its test was proved equivalent
 or waived in ``dv/mutants/resolved.tsv``, and none was left unrun.
+After the held-round scheduler rules it was run by ``make mutants`` alone in
+3,516 s and inside ``.ci/run`` in 3,280 s, with the same verdicts.
 
 Coverage
 --------
