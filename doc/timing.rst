@@ -407,14 +407,32 @@ makes the same selections in every cycle as before both changes, and
 ``make unit-ldpc_core`` gave the same cycle count for every case of the
 384-lane build and for every point of ``make cycles``.
 
-The 384-lane engine (``make synth-engine ENGINE_LANES=384``) has not been
-synthesized. The run is started only while at least 10 GiB of memory is
-available, because the shared machine also runs whole-top synthesis and
-layout. Sampled once a minute for about an hour, the available memory never
-exceeded 9.3 GiB, so the run was not started, and later the machine was given
-to the whole-top runs instead. With about four times the lane
-logic of the 96-lane engine, it is expected to be close to a whole top in
-size (about a million cells), which took 80 minutes of Yosys and 6.2 GB.
+The 384-lane engine (``make synth-engine ENGINE_LANES=384``) was run once,
+with no other build beside it except a 22-second Yosys elaboration of the IN
+top (0.45 GB). It took 38 minutes (25 minutes of Yosys at 3.8 GB, then the
+timing run), and no process of the run exceeded 3.9 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item (384 lanes)
+     - figure
+   * - cells
+     - 837,492 standard cells and 456 register-file macros (252
+       fakeregfile_128x64, 204 fakeregfile_64x64)
+   * - flip-flops
+     - 118,493
+   * - buffers added by ``repair_design``
+     - 107,196
+   * - worst setup slack
+     - +456 ps, from the row register of the lane array's Q buffer
+       (``u_qbuf_ram.g_macro.rd_row_q``) to ``write_q``
+   * - next groups
+     - fetch walk (``active_rows_q`` to ``next_after_q``) +470 ps, layer
+       summary (``old_mag_q`` to ``summary_q``) +478 ps, read select
+       (``rd_col_o`` to ``read_slot_q``) +524 ps
+   * - write select
+     - not among the worst 1,000 endpoints, which end at +537 ps
 
 Results
 -------
