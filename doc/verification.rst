@@ -716,8 +716,10 @@ deficit that sits at a limit, is kept until its window ends, and it is
 accepted if the deficit sat at that limit in some cycle of the window.
 Dropping it earlier is wrong, because a correction can reach De after a
 charge has taken De off its upper limit and would then be taken for a round.
-Such a correction does not keep its queue active in the testbench's view,
-since it may already have been applied.
+A negative correction is also accepted when a round in its window leaves De
+at the upper limit, because the round and the correction are summed and the
+limit is applied once. Such a correction does not keep its queue active in
+the testbench's view, since it may already have been applied.
 
 A charge is given at both estimate scales that the decision may have seen. When
 it takes De to its lower limit, every one of those values that gives the same
@@ -729,6 +731,29 @@ deficits on the ports. A dispatch of a queue that was not entitled in any of
 the cycles that its decision may have seen must be a rule 3 dispatch: into an
 engine short of work, or of a sparse job of a queue near credit, while
 another queue was holding.
+
+Shares
+~~~~~~
+
+The weights runs compare the shares of the first 900 dispatches, in engine
+cycles (front-end cycles in ``unit-sched-front_end``), with a reference
+deficit round robin that serves the same job lists. The reference charges
+every job its actual cycles at once and keeps every queue waiting from the
+start. A queue that stores no job is not active, and its positive balance is
+set to zero after a round (Deficit round robin), which the reference does not
+model. The pool model therefore completes no LLRs until every queue stores a
+job, and a run in which a balance of any queue is set to zero within the
+window fails.
+
+The hold matters most in ``unit-sched-early_stop``, whose window holds only
+six rounds. Without it the parser model, which refills the lowest-numbered
+queue first, left some of queues 2 to 7 without a job while the queues that
+had one were charged their full estimates (the scale is zero after reset).
+One to three rounds were then added, and the queues that stored no job lost
+their credit. Queue 0 took 0.301 to 0.372 of the engine cycles at seeds 1 to
+8 against a reference of 0.284 to 0.286, and seeds 2 and 4 to 8 failed in one
+or both builds. With the hold, every share at those seeds is within 0.002 of
+the reference on both builds.
 
 Results
 ~~~~~~~
@@ -742,46 +767,44 @@ Results
      - LA
    * - ``unit-sched``
      - 1
-     - passes, 210,509,908 checks
-     - passes, 210,561,612 checks
+     - passes, 210,489,347 checks
+     - passes, 210,575,668 checks
    * - ``unit-sched``
      - 2
-     - passes, 210,453,537 checks
-     - passes, 210,388,860 checks
+     - passes, 210,486,843 checks
+     - passes, 210,434,185 checks
    * - ``unit-sched``
      - 3
-     - passes, 209,955,736 checks
-     - passes, 210,029,064 checks
+     - passes, 209,937,404 checks
+     - passes, 209,973,797 checks
    * - ``unit-sched-early_stop``
      - 1
-     - passes, 2,090,315 checks
-     - passes, 2,101,510 checks
+     - passes, 2,097,533 checks
+     - passes, 2,106,118 checks
    * - ``unit-sched-early_stop``
      - 2
-     - fails, weight-4 queue 0.347 against 0.284
-     - fails, weight-4 queue 0.333 against 0.284, weight-3 queue 0.178
-       against 0.214 (run by hand)
+     - passes, 2,086,344 checks
+     - passes, 2,097,920 checks
    * - ``unit-sched-early_stop``
      - 3
-     - passes, 2,070,674 checks
-     - passes, 2,077,996 checks
+     - passes, 2,072,400 checks
+     - passes, 2,078,136 checks
    * - ``unit-sched-front_end``
      - 1
-     - passes, 3,582,059 checks
-     - passes, 3,592,508 checks
+     - passes, 3,575,795 checks
+     - passes, 3,578,793 checks
    * - ``unit-sched-front_end``
      - 2
-     - passes, 3,737,449 checks
-     - passes, 3,746,398 checks
+     - passes, 3,728,420 checks
+     - passes, 3,736,771 checks
    * - ``unit-sched-front_end``
      - 3
-     - passes, 3,733,485 checks
-     - passes, 3,743,777 checks
+     - passes, 3,748,254 checks
+     - passes, 3,750,887 checks
 
-A run of the look-aside build after a failing inline run was made with the
-binary of the target and the same arguments. In the inline run of
-``unit-sched-front_end`` at seed 1, 199 rounds and 2,469 changes of Df were
-explained, and no dispatch was made without credit.
+``unit-sched-early_stop`` also passes at seeds 4 to 8 on both builds. In the
+inline run of ``unit-sched-front_end`` at seed 1, 197 rounds and 2,475
+changes of Df were explained, and one dispatch was made without credit.
 
 BLER
 ----

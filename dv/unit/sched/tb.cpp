@@ -121,6 +121,7 @@ struct DwrrReference {
   long engine[kQueues] = {};
   long fe[kQueues] = {};
   int last = kQueues - 1;
+  long rounds = 0;
 
   // returns the queue served next among those with a job, charging it
   int next(const std::vector<bool>& eligible, const int weight[kQueues], long quantum, long fe_quantum,
@@ -140,6 +141,7 @@ struct DwrrReference {
         return best;
       }
       // a round credits every queue up to its cap, waiting or not
+      ++rounds;
       for (int q = 0; q < kQueues; ++q) {
         long w = std::max(1, weight[q]);
         engine[q] = std::min(engine[q] + w * quantum, w * quantum + kBalanceMargin);
@@ -176,6 +178,7 @@ class Bench {
   bool paired_done = false;  // a finished decode waits for the other engine so both end in one cycle
   bool model_checks = false;
   bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
+  size_t llr_hold = 0;  // jobs every queue stores before the pool completes any LLRs
   uint64_t model_starts = 0;
   uint64_t model_engines = 0;
   uint64_t model_rounds = 0;
@@ -186,6 +189,19 @@ class Bench {
   uint64_t model_idle_faults = 0;
   int idle_limit = 96;
   long deficit(int q) const { return de_[q]; }
+  long fe_deficit(int q) const { return df_[q]; }
+
+  // where the engine deficit of each queue went, as explained on deficit_o
+  struct Ledger {
+    long rounds = 0;
+    long charged = 0;
+    long corrected = 0;
+    long capped = 0;
+    long forgiven = 0;
+    long zeroed = 0;
+    long fe_zeroed = 0;
+  };
+  Ledger ledger[kQueues];
   std::map<int, uint64_t> done_at;
   std::vector<uint64_t> light_waits;  // load to start of jobs of queues other than 0
 
@@ -848,6 +864,25 @@ class Bench {
     return false;
   }
 
+  void book(int q, const std::vector<std::pair<size_t, long>>& used, bool round, long after, long fe_after) {
+    Ledger& entry = ledger[q];
+    entry.fe_zeroed += fe_outcome(q, df_[q], used, round) - fe_after;
+    long raw = de_[q] + (round ? credit(q) : 0);
+    for (const auto& [index, value] : used) {
+      raw += value;
+      if (deficit_events_[q][index].charge) {
+        entry.charged -= value;
+      } else {
+        entry.corrected += value;
+      }
+    }
+    long clipped = std::max(-cap(q), std::min(raw, cap(q)));
+    entry.rounds += round;
+    entry.capped += std::max(0L, raw - clipped);
+    entry.forgiven += std::max(0L, clipped - raw);
+    entry.zeroed += clipped - after;
+  }
+
   void apply_used(int q, const std::vector<std::pair<size_t, long>>& used) {
     std::vector<size_t> drop;
     for (const auto& [index, value] : used) {
@@ -901,6 +936,7 @@ class Bench {
 
     // explain both deficits without a round, else with one
     bool changed = false;
+    bool round_seen = false;
     for (int q = 0; q < kQueues; ++q) changed |= now[q] != de_[q] || fe_now[q] != df_[q];
     if (changed) {
       std::vector<std::pair<size_t, long>> used[kQueues];
@@ -918,9 +954,11 @@ class Bench {
         report_deficits(now, fe_now, may_zero);
       } else {
         for (int q = 0; q < kQueues; ++q) {
+          book(q, used[q], round, now[q], fe_now[q]);
           apply_used(q, used[q]);
           model_fe_changes += fe_now[q] != df_[q];
         }
+        round_seen = round;
         if (round) {
           ++model_rounds;
           idle_run_[0] = idle_run_[1] = 0;
@@ -929,6 +967,7 @@ class Bench {
       }
     }
     for (int q = 0; q < kQueues; ++q) {
+      const long before = de_[q];
       de_[q] = now[q];
       df_[q] = fe_now[q];
       stats.expect(now[q] <= cap(q), cycle_, "balance above its cap", q, now[q]);
@@ -961,10 +1000,31 @@ class Bench {
         bool pinned = all_zero || (all_up && now[q] >= cap(q)) || (all_down && now[q] <= -cap(q));
         // a credit to an inactive queue is zeroed in the cycle after
         pinned |= !event.charge && all_up && now[q] == 0 && may_zero[q];
+        // a correction summed with a round whose credit still reaches the upper limit
+        bool absorbed = !event.charge && round_seen && now[q] >= cap(q);
+        for (long value : event.values) absorbed &= before + value + credit(q) >= cap(q);
+        pinned |= absorbed;
         event.hidden |= fe_unseen && pinned;
         if (event.last >= cycle_) continue;
         stats.expect(event.hidden, cycle_, event.charge ? "charge never reached the deficit" : "correction never reached the deficit",
                      event.jid, event.values.front());
+        if (event.hidden) {
+          long value = event.values.front();
+          Ledger& entry = ledger[q];
+          if (event.charge) {
+            entry.charged -= value;
+            entry.forgiven -= value;
+          } else {
+            entry.corrected += value;
+            if (value > 0 && now[q] == 0) {
+              entry.zeroed += value;
+            } else if (now[q] > 0) {
+              entry.capped += value;
+            } else {
+              entry.forgiven -= value;
+            }
+          }
+        }
         if (event.charge) {
           std::vector<long> nominal;
           for (long value : event.values) nominal.push_back(-value);
@@ -1195,7 +1255,11 @@ class Bench {
 
     // llr completions from the pool model
     dut_->llr_done_valid_i = 0;
-    for (size_t i = 0; i < pool_done_.size(); ++i) {
+    if (!pool_open_) {
+      pool_open_ = true;
+      for (int q = 0; q < kQueues; ++q) pool_open_ &= next_submit[q] >= std::min(jobs[q].size(), llr_hold);
+    }
+    for (size_t i = 0; i < pool_done_.size() && pool_open_; ++i) {
       if (pool_done_[i].at <= cycle_) {
         dut_->llr_done_valid_i = 1;
         dut_->llr_done_jid_i = pool_done_[i].jid;
@@ -1482,6 +1546,7 @@ class Bench {
   uint64_t present_at_ = 0;
   int job_queue_ = 0;
   std::vector<Timed> pool_done_;
+  bool pool_open_ = false;
   std::set<int> freed_;
   bool harq_pending_ = false;
   uint64_t harq_at_ = 0;
@@ -1571,6 +1636,9 @@ void test_weights(uint32_t seed, Stats& total, Mix mix, bool check_shares = true
   bench.model_checks = true;
   bench.paired_done = mix == Mix::kPairedDone;
   bench.parser_fill = true;
+  // The reference has every queue waiting from the start, but a queue that stores no job is not
+  // active and loses the credit of a round. No job is eligible until every queue stores one.
+  bench.llr_hold = 1;
   if (mix == Mix::kEarlyStop) bench.decode_divisor = 1;
   if (fe_bound) {
     bench.quantum = 60000;
@@ -1595,6 +1663,22 @@ void test_weights(uint32_t seed, Stats& total, Mix mix, bool check_shares = true
   bench.reset();
   while (bench.dispatch_order.size() < window && bench.cycle() < 3000000) bench.step();
   bench.stats.expect(bench.dispatch_order.size() >= window, bench.cycle(), "weights run dispatched the window");
+  for (int q = 0; q < active; ++q) {
+    bench.stats.expect(bench.ledger[q].zeroed == 0, bench.cycle(), "balance of a waiting queue set to zero", q,
+                       bench.ledger[q].zeroed);
+    bench.stats.expect(bench.ledger[q].fe_zeroed == 0, bench.cycle(), "front-end balance of a waiting queue set to zero",
+                       q, bench.ledger[q].fe_zeroed);
+  }
+  if (getenv("TB_DEBUG")) {
+    std::printf("  window ends at cycle %llu\n", (unsigned long long)bench.cycle());
+    for (int q = 0; q < active; ++q) {
+      const Bench::Ledger& entry = bench.ledger[q];
+      std::printf("  queue %d: rounds %ld, charged %ld, corrected %ld, capped %ld, forgiven %ld, zeroed %ld (Df %ld),"
+                  " De %ld, Df %ld\n",
+                  q, entry.rounds, entry.charged, entry.corrected, entry.capped, entry.forgiven, entry.zeroed,
+                  entry.fe_zeroed, bench.deficit(q), bench.fe_deficit(q));
+    }
+  }
 
   // the reference serves the same job lists with every queue always waiting
   DwrrReference reference;
@@ -1614,6 +1698,11 @@ void test_weights(uint32_t seed, Stats& total, Mix mix, bool check_shares = true
     }
     int q = reference.next(eligible, bench.weight, bench.quantum, bench.fe_quantum, head);
     if (q < 0) break;
+    if (getenv("TB_DEBUG") && i + 1 == window) {
+      std::printf("  reference: %ld rounds, De", reference.rounds);
+      for (int other = 0; other < active; ++other) std::printf(" %ld", reference.engine[other]);
+      std::printf("\n");
+    }
     double cost = fe_bound ? head[q]->fe_estimate : head[q]->actual;
     reference_share[q] += cost;
     reference_total += cost;
