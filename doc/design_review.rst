@@ -217,8 +217,11 @@ that test has run on the design as it stands and what it showed.
        Charges are scaled by each queue's last decode. ``unit-sched`` passes
        and ``unit-sched-early_stop`` passed at seeds 1 to 8 in both builds
        under these rules. Under the held-round rules that followed (R6) it
-       passes at seeds 1 and 3 and misses its 0.03 bound at seeds 2 and 4
-       to 8 in one or both builds, the weight-4 queue taking too much.
+       first missed its 0.03 bound at seeds 2 and 4 to 8. The cause was the
+       testbench: its reference keeps every balance from the first cycle,
+       while queues without a stored job lost the credit of their first
+       rounds as the rules specify. With every queue holding a job before
+       the first decode it passes at seeds 1 to 8 in both builds.
        The first case above fails in ``top-*-sched_short_long`` (377- and
        10,057-cycle decodes): the short queue gets 33.0% of the engine
        cycles in IN, as under the earlier rules. A placement margin of

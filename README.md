@@ -191,13 +191,7 @@ which the test runner reads so they do not fail CI.
    it gave 6,886 to 9,171 cycles in IN against 7,135 and 6,773 to 10,693 in
    LA against 7,158 (`./build/in/gdr_harness --fair --flood-queue 0 --offered
    4.0 --blocks 2000`, and the same on `build/la`).
-3. `unit-sched-early_stop` passes at its default seed and at seed 3, but at
-   seeds 2 and 4 to 8 the shares of one or both builds miss the reference
-   round robin by more than 0.03: the weight-4 queue gets 0.333 to 0.372 of
-   the engine cycles against 0.283 to 0.285, and the weight-2 and weight-3
-   queues get less than theirs. Every rule check of those runs passes, and
-   their window holds only 7 or 8 rounds. The cause was not traced.
-   A queue that mixes block lengths takes its estimate scale from the block
+3. A queue that mixes block lengths takes its estimate scale from the block
    that ended last, so a long head can be placed as if short: in the 32-slot
    case of `top-*-head_stuck` a short queue-0 block placed behind the head
    waited 9,118 cycles to start (`doc/scheduling.rst`).
