@@ -31,7 +31,13 @@ the next. The arithmetic follows :doc:`datapath` exactly.
      - circular-buffer position of every row segment, filler skip and wrap
        at Ncb
    * - ``gdr_rr_stage``
-     - staging buffer with its read-modify-write accumulation
+     - staging buffer, made of the four banks and the read select below
+   * - ``gdr_rr_stage_bank``
+     - one bank of both halves: its two RAMs, written flags and
+       read-modify-write accumulation
+   * - ``gdr_rr_stage_read``
+     - read ports of the eight staging RAMs, phase B word select and the
+       written flag of every column
    * - ``gdr_rr_harq_buf``
      - prefetch headers, the two prefetch slots and the conversion of 42-value
        words to column blocks

@@ -57,6 +57,8 @@ rtl/gdr_rr_harq_buf.sv
 rtl/gdr_rr_position.sv
 rtl/gdr_rr_setup.sv
 rtl/gdr_rr_stage.sv
+rtl/gdr_rr_stage_bank.sv
+rtl/gdr_rr_stage_read.sv
 rtl/gdr_rr_writeback.sv
 rtl/gdr_rst_sync.sv
 rtl/gdr_sched.sv

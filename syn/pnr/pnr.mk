@@ -2,7 +2,8 @@
 # the engine, rate recovery, LLR pool, scheduler, output packer and queue manager
 # are laid out as their submodules (doc/timing.rst, Layout)
 PNR_ENGINE := ldpc_fetch ldpc_sched ldpc_lane_array ldpc_readout
-PNR_FRONT := rr_setup rr_position rr_deinterleave rr_combine rr_stage rr_harq_buf rr_writeback
+PNR_FRONT := rr_setup rr_position rr_deinterleave rr_combine rr_stage_bank rr_stage_read rr_harq_buf \
+  rr_writeback
 PNR_HARQ := harq_sram harq_mgr
 PNR_POOL := pool_store pool_alloc pool_share pool_release
 PNR_SCHED := sched_fetch sched_admit sched_dwrr

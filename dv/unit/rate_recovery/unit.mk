@@ -8,6 +8,7 @@ RATE_RECOVERY_DIR := dv/unit/rate_recovery
 RATE_RECOVERY_RTL := rtl/gdr_pkg.sv rtl/gdr_bg_pkg.sv rtl/gdr_rr_pkg.sv \
   rtl/gdr_ram_1r1w.sv rtl/gdr_fifo.sv rtl/gdr_rr_divider.sv rtl/gdr_rr_setup.sv \
   rtl/gdr_rr_deinterleave.sv rtl/gdr_rr_position.sv rtl/gdr_rr_stage.sv \
+  rtl/gdr_rr_stage_bank.sv rtl/gdr_rr_stage_read.sv \
   rtl/gdr_rr_gearbox.sv rtl/gdr_rr_harq_buf.sv rtl/gdr_rr_combine.sv \
   rtl/gdr_rr_writeback.sv rtl/gdr_rate_recovery.sv
 RATE_RECOVERY_TB := $(RATE_RECOVERY_DIR)/tb_rate_recovery.sv
