@@ -1243,9 +1243,13 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - LANES=16
      - 12,940 (0)
    * -
-     - ``gdr_rr_stage``
-     - LANES=16
-     - 51,117 (128)
+     - ``gdr_rr_stage_bank``
+     -
+     - 11,911 (22)
+   * -
+     - ``gdr_rr_stage_read``
+     -
+     - 12,957 (0)
    * -
      - ``gdr_rr_harq_buf``
      - LANES=16
@@ -1255,11 +1259,26 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 27,026 (0)
 
-Three modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
-state and sums of all 16 queues, ``gdr_out_deseg`` the desegmentation
-buffers and the transport-block CRCs, and ``gdr_rr_stage`` the staging
-store of 128 register-file macros. None of them has a size parameter that
+Two modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
+state and sums of all 16 queues, and ``gdr_out_deseg`` the desegmentation
+buffers and the transport-block CRCs. Neither has a size parameter that
 reduces it.
+
+The staging buffer (``gdr_rr_stage``) was 55,465 cells and 88 macros as one
+module at the default LANES=384 (``make pnr-synth-rr_stage`` before the
+split). Nearly all of it is the accumulation path and read select of its
+four banks, which LANES does not size. It is now made of four identical
+banks (``gdr_rr_stage_bank``) and a read select (``gdr_rr_stage_read``), and
+both are laid out at full size, the bank once. A bank holds the two RAMs of
+one bank (one per half), their written flags and the read-modify-write
+pipeline. The read select drives the read ports of all eight RAMs, picks the
+two words of a phase B read and keeps the column flags. The four banks and
+the read select add up to 60,601 cells, 9% more than the single module. An
+eqy check against the single module, run once with two-lane staging words
+and the RAMs as flops, proved every port, register and RAM word equal at
+LANES=2 and at LANES=12 (six words per column, as at LANES=384).
+``make unit-rate_recovery`` gave the same checks and cycle counts before and
+after the split.
 
 First layout of the HARQ storage
 --------------------------------
@@ -1405,8 +1424,8 @@ small ones going.
    * - ``gdr_rr_writeback``
      - stopped in placement to leave the machine to the test run
      - none
-   * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage``,
-       ``gdr_out_deseg``, ``gdr_sched_dwrr``
+   * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage_bank``,
+       ``gdr_rr_stage_read``, ``gdr_out_deseg``, ``gdr_sched_dwrr``
      - not run
      - none
 

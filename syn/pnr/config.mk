@@ -62,6 +62,10 @@ GDR_UTILIZATION_queue_fetch = 15
 GDR_UTILIZATION_out_slots = 15
 # 3,727 ports
 GDR_UTILIZATION_pool_share = 15
+# 22 register-file macros, close to the HARQ buffer's 24 that found no placement at 40%
+GDR_UTILIZATION_rr_stage_bank = 20
+# 4,510 ports
+GDR_UTILIZATION_rr_stage_read = 25
 # clock insertion delay of the port flops, from an earlier layout of the unit
 GDR_IO_LATENCY_harq_sram = 800
 GDR_IO_LATENCY_harq_mgr = 420
