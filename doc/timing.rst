@@ -490,10 +490,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``pool_wr_count_o``
    * - ``gdr_rate_recovery``
      - LANES=96
-     - 180,714
-     - 184
-     - ``u_harq_buf.cursor_q``
-     - ``u_harq_buf.cv_wr_data_q``
+     - 183,373
+     - 73
+     - ``u_writeback.cursor_q``
+     - read address of a ``u_harq_buf`` RAM
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
      - 74,122
@@ -801,6 +801,12 @@ converter path above was at more than 172 ps in one run of
 ``make synth-unit-gdr_rate_recovery`` and at 81 ps in the next, with only
 the other rate-recovery changes in between. A path is counted as fixed only
 where its logic was shortened.
+
+The ``gdr_rate_recovery`` row above comes from a run after the staging
+buffer was split into banks. A run on the RTL just before the split gave
+184,167 cells and 37 ps on the same path, from the write-back cursor of the
+front end to the read address of a HARQ buffer RAM. The unit is below the
+150 ps margin in both runs, and the path was not changed.
 
 The look-aside scheduler was first synthesized before the fetch stage
 change, with ``make synth-unit-gdr_sched SYNTH_PARAMS_gdr_sched=INLINE=0``,
