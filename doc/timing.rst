@@ -520,16 +520,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``ctx_q``
    * - ``gdr_queue_mgr``
      - INLINE=1
-     - 70,082
-     - 268
-     - ``c1_raw_q``
-     - ``not_stored_q``
+     - 70,384
+     - 304
+     - ``db_from_q``
+     - ``g_inline.u_ring.posted_q``
    * - ``gdr_queue_mgr``
      - INLINE=0
-     - 43,638
-     - 141
-     - ``g_host.req_pend_q``
-     - ``errors_q``
+     - 43,985
+     - 204
+     - ``flushing_q``
+     - ``desc_ci_q``
    * - ``gdr_regs``
      - LANES=96
      - 25,793
@@ -930,11 +930,75 @@ fetch path ends at 288 ps or more. A later run of
 ``make synth-unit-gdr_queue_mgr_la`` on the same RTL gave the same figures,
 with the fetch path at 288 ps (``flushing_q`` to ``outstanding_q``) and 304 ps
 (``desc_ci_q``), so the queue manager path of the LA top is gone in the
-unit. The error counters are not part of the fetch path and were not
-changed. ``unit-queue_mgr`` passed with 1,461,897
+unit. ``unit-queue_mgr`` passed with 1,461,897
 checks (``INLINE=0``) and 4,128,052 checks (``INLINE=1``), and the top tests
 ``registers`` and ``random_s1`` passed on both builds. ``random_s1`` on LA
 took 40,841 cycles, as it did with the old pick.
+
+The statistics counters of ``gdr_queue_mgr`` were then the worst paths of
+both builds, and ``u_queue_mgr.errors_q`` was an endpoint of the -28 ps group
+of the fourth LA top run. A counter is enabled from ``c1_advance``, which
+follows ``g_host.req_pend_q`` and the ready inputs of the completion write,
+and the error counter also from the write response. ABC folds such an enable
+into the carry chain of the increment, so it passed through all 32 bits, about
+1.2 ns of OR3 gates and buffers. A first change, which formed the increment of
+the error counter from the register and left the events only the choice, gave
+132 ps on the same path for that reason. The completed, error and HARQ-not-stored
+counters are therefore split in halves. A flag register per counter is set
+while the low half is all ones (bits 15:1 for the error counter, which can
+count by two in one cycle) and is the carry into the upper half, so no chain
+behind an enable is longer than 16 bits. The cycle counter adds a 20-bit value
+and keeps its single add. The counters hold the same values in every cycle as
+before, and an assertion per counter compares the flag with the low half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - INLINE=0 before (ps)
+     - INLINE=0 after (ps)
+     - INLINE=1 before (ps)
+     - INLINE=1 after (ps)
+   * - ``errors_q``
+     - 141
+     - 583
+     - 308
+     - above 589
+   * - ``completed_q``
+     - 225
+     - above 662
+     - 277
+     - above 589
+   * - ``not_stored_q``
+     - 184
+     - 427
+     - 268
+     - above 589
+   * - ``cycles_q``
+     - 382
+     - 377
+     - 478
+     - 455
+   * - worst path of the unit
+     - 141 (``errors_q``)
+     - 204 (``flushing_q`` to ``desc_ci_q``)
+     - 268 (``not_stored_q``)
+     - 304 (``db_from_q`` to ``g_inline.u_ring.posted_q``)
+
+The figures come from ``make synth-unit-gdr_queue_mgr_la`` and ``make
+synth-unit-gdr_queue_mgr``, run on the RTL before and after the change. An
+endpoint given as above a figure is not among the worst 1,000 endpoints of
+its run. The RTL before gave 43,638 and 70,082 cells, as in the earlier runs,
+and the RTL after gives 43,985 and 70,384 cells. The worst path of the
+look-aside build is now the descriptor fetch path, whose logic did not change
+and which was at 304 ps before. In the run of the first change the fetch
+stage's address add (``u_fetch.g_bus.sel_queue_q`` to ``low_sum_q``) was the
+worst path at 108 ps, against 393 ps before and 366 ps after, so that path
+depends on how ABC maps the rest of the unit and stays close to the margin.
+``unit-queue_mgr`` passed with 1,461,897 checks (``INLINE=0``) and 6,109,543
+checks (``INLINE=1``). It does not bring a counter's low half to all ones, so
+the carry into the upper half is not reached in simulation. The LA top was
+not run again.
 
 HARQ manager and back end
 -------------------------

@@ -99,6 +99,9 @@ module gdr_queue_mgr
   logic        [          31:0] errors_q       [NUM_QUEUES];
   logic        [          31:0] not_stored_q   [NUM_QUEUES];
   logic        [          31:0] cycles_q       [NUM_QUEUES];
+  logic        [NUM_QUEUES-1:0] completed_carry_q;
+  logic        [NUM_QUEUES-1:0] errors_carry_q;
+  logic        [NUM_QUEUES-1:0] not_stored_carry_q;
 
   // fetch permission
   logic        [NUM_QUEUES-1:0] allow_q;
@@ -354,6 +357,13 @@ module gdr_queue_mgr
   end
 
   // statistics
+  function automatic logic [31:0] split_increment(input logic [31:0] value, input logic carry);
+    return {value[31:16] + 16'(carry), value[15:0] + 1'b1};
+  endfunction
+
+  // the event counters are split in halves, and a flag set while the low half is all ones
+  // carries into the upper half. Synthesis folds an enable into the carry chain, and these
+  // enables arrive late from the completion write path, so no chain is longer than 16 bits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -362,25 +372,44 @@ module gdr_queue_mgr
         not_stored_q[q] <= '0;
         cycles_q[q] <= '0;
       end
+      completed_carry_q <= '0;
+      errors_carry_q <= '0;
+      not_stored_carry_q <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic counted;
         logic wr_failed;
-        counted   = c1_valid_q && c1_advance && (c1_queue_q == QUEUE_W'(q));
-        wr_failed = written_valid && written_error && (written_queue == QUEUE_W'(q));
+        logic cpl_failed;
+        logic errors_step;
+        counted    = c1_valid_q && c1_advance && (c1_queue_q == QUEUE_W'(q));
+        wr_failed  = written_valid && written_error && (written_queue == QUEUE_W'(q));
+        cpl_failed = counted && (c1_status_q != ST_OK);
         if (counted) begin
-          completed_q[q] <= completed_q[q] + 1'b1;
+          completed_q[q] <= split_increment(completed_q[q], completed_carry_q[q]);
+          completed_carry_q[q] <= completed_q[q][15:0] == 16'hfffe;
           cycles_q[q] <= cycles_q[q] + 32'(c1_cycles_q);
           if ((c1_status_q == ST_OK) && !c1_stored_q) begin
-            not_stored_q[q] <= not_stored_q[q] + 1'b1;
+            not_stored_q[q] <= split_increment(not_stored_q[q], not_stored_carry_q[q]);
+            not_stored_carry_q[q] <= not_stored_q[q][15:0] == 16'hfffe;
           end
         end
-        if ((counted && (c1_status_q != ST_OK)) || wr_failed) begin
-          errors_q[q] <= errors_q[q] + ((counted && (c1_status_q != ST_OK) && wr_failed) ?
-              32'd2 : 32'd1);
+
+        // errors count by 0, 1 or 2, so their flag covers bits 15:1 and bit 0 is kept apart
+        errors_q[q][0] <= errors_q[q][0] ^ cpl_failed ^ wr_failed;
+        errors_step = (cpl_failed && wr_failed) || ((cpl_failed ^ wr_failed) && errors_q[q][0]);
+        if (errors_step) begin
+          errors_q[q][31:1] <= {errors_q[q][31:16] + 16'(errors_carry_q[q]),
+                                errors_q[q][15:1] + 1'b1};
+          errors_carry_q[q] <= errors_q[q][15:1] == 15'h7ffe;
         end
       end
     end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_stat_carry
+    `GDR_ASSERT(completed_carry, completed_carry_q[q] == (completed_q[q][15:0] == 16'hffff))
+    `GDR_ASSERT(not_stored_carry, not_stored_carry_q[q] == (not_stored_q[q][15:0] == 16'hffff))
+    `GDR_ASSERT(errors_carry, errors_carry_q[q] == (errors_q[q][15:1] == 15'h7fff))
   end
 
   if (INLINE) begin : g_inline
