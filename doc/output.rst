@@ -7,9 +7,9 @@ submission order, checks the code-block and transport-block CRCs, removes
 CRC and filler bits, joins the code blocks of a transport block, and returns
 one completion per job. It contains the completion order lists
 (``gdr_out_order``), the slot memory (``gdr_out_slots``), the release stream
-(``gdr_out_deseg`` with ``gdr_out_gather`` and three ``gdr_crc`` instances)
-and the completion stage (``gdr_out_cpl``). In the IN build,
-``gdr_stream_egress`` turns the packer's output beats into the output stream.
+(``gdr_out_deseg``) and the completion stage (``gdr_out_cpl``). In the IN
+build, ``gdr_stream_egress`` turns the packer's output beats into the output
+stream.
 
 Output slots
 ------------
@@ -52,6 +52,27 @@ rate limits the stream to Zc bits per cycle. The words pass the CRC units and
 leave as output beats. A release that writes output takes the number of
 words plus about nine cycles when the output is not stalled, and a release
 without output takes two cycles. One release is in the stream at a time.
+
+The release stream is made of five submodules, which are laid out
+separately. ``gdr_out_deseg`` itself holds only their connections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``gdr_out_deseg_ctrl``
+     - release state, the per-queue transport-block state, the chunk
+       geometry and the finished release
+   * - ``gdr_out_deseg_carry``
+     - the per-queue bit carry and the word captured at the payload end
+   * - ``gdr_out_gather``
+     - slot reads and packing of the columns into words
+   * - ``gdr_out_deseg_crc``
+     - the code-block and transport-block CRCs (three ``gdr_crc``)
+   * - ``gdr_out_deseg_beat``
+     - output beats, a four-beat queue and the chunk's last beat, held until
+       its CRC results are known
 
 CRC checks
 ----------

@@ -1199,9 +1199,25 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - LANES=8
      - 413 (6)
    * -
-     - ``gdr_out_deseg``
-     - LANES=8
-     - 50,644 (0), not set by LANES
+     - ``gdr_out_deseg_ctrl``
+     -
+     - 6,788 (0)
+   * -
+     - ``gdr_out_deseg_carry``
+     -
+     - 22,904 (0)
+   * -
+     - ``gdr_out_gather``
+     -
+     - 23,167 (0)
+   * -
+     - ``gdr_out_deseg_crc``
+     -
+     - 6,026 (0)
+   * -
+     - ``gdr_out_deseg_beat``
+     -
+     - 10,972 (0)
    * -
      - ``gdr_out_order``
      -
@@ -1255,11 +1271,21 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 27,026 (0)
 
-Three modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
-state and sums of all 16 queues, ``gdr_out_deseg`` the desegmentation
-buffers and the transport-block CRCs, and ``gdr_rr_stage`` the staging
-store of 128 register-file macros. None of them has a size parameter that
-reduces it.
+Two modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
+state and sums of all 16 queues, and ``gdr_rr_stage`` the staging store of
+128 register-file macros. Neither has a size parameter that reduces it.
+
+The release stream of the output packer (``gdr_out_deseg``) is 66,506 cells
+at full size and 50,644 at LANES=8, so it is laid out as its five
+submodules, each at full size (see Output, CRC and completions, Release
+stream). The module itself holds only their connections. The per-queue bit
+carry (16 words of 256 bits, kept in flops) takes most of
+``gdr_out_deseg_carry``, and the column queue and packing of 384 lanes most
+of ``gdr_out_gather``. The split does not change the module's behaviour at
+its ports in any cycle. An ABC sequential equivalence check (``dprove``) of
+the module against its form before the split found the two equal at
+LANES=8 and LANES=384, and ``make unit-out_packer`` gave the same cycle
+counts and checks before and after.
 
 First layout of the HARQ storage
 --------------------------------
@@ -1406,7 +1432,8 @@ small ones going.
      - stopped in placement to leave the machine to the test run
      - none
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage``,
-       ``gdr_out_deseg``, ``gdr_sched_dwrr``
+       ``gdr_out_deseg_ctrl``, ``gdr_out_deseg_carry``, ``gdr_out_gather``,
+       ``gdr_out_deseg_crc``, ``gdr_out_deseg_beat``, ``gdr_sched_dwrr``
      - not run
      - none
 

@@ -34,6 +34,10 @@ rtl/gdr_ldpc_sched.sv
 rtl/gdr_llr_pool.sv
 rtl/gdr_out_cpl.sv
 rtl/gdr_out_deseg.sv
+rtl/gdr_out_deseg_beat.sv
+rtl/gdr_out_deseg_carry.sv
+rtl/gdr_out_deseg_crc.sv
+rtl/gdr_out_deseg_ctrl.sv
 rtl/gdr_out_gather.sv
 rtl/gdr_out_order.sv
 rtl/gdr_out_packer.sv

@@ -20,7 +20,6 @@ GDR_PARAMS_rr_combine = LANES 16
 GDR_PARAMS_pool_store = PAGE_COUNT 16
 GDR_PARAMS_pool_alloc = PAGE_COUNT 16
 GDR_PARAMS_pool_share = INLINE 1
-GDR_PARAMS_out_gather = LANES 8
 GDR_PARAMS_out_slots = LANES 8
 export VERILOG_TOP_PARAMS = $(GDR_PARAMS_$(GDR_UNIT))
 

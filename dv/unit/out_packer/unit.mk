@@ -2,7 +2,8 @@ VERILATOR ?= verilator
 OUT_PACKER_BUILD ?= build/unit/out_packer
 OUT_PACKER_OPT ?= -O2
 OUT_PACKER_RTL := rtl/gdr_pkg.sv rtl/gdr_ram_1r1w.sv rtl/gdr_fifo.sv rtl/gdr_crc.sv \
-  rtl/gdr_out_order.sv rtl/gdr_out_slots.sv rtl/gdr_out_gather.sv rtl/gdr_out_deseg.sv \
+  rtl/gdr_out_order.sv rtl/gdr_out_slots.sv rtl/gdr_out_gather.sv rtl/gdr_out_deseg_ctrl.sv \
+  rtl/gdr_out_deseg_carry.sv rtl/gdr_out_deseg_crc.sv rtl/gdr_out_deseg_beat.sv rtl/gdr_out_deseg.sv \
   rtl/gdr_out_cpl.sv rtl/gdr_out_packer.sv rtl/gdr_stream_egress.sv \
   dv/unit/out_packer/gdr_out_packer_tb.sv
 OUT_PACKER_TB := dv/unit/out_packer/tb.cpp

@@ -1,0 +1,45 @@
+module gdr_out_deseg_carry
+  import gdr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // a new release reads its queue's carry and clears the captured word
+    input  logic               accept_i,
+    input  logic [QUEUE_W-1:0] read_queue_i,
+    output logic [ DATA_W-1:0] read_data_o,
+
+    // payload end of a block that leaves its transport block open
+    input logic              capture_i,
+    input logic [DATA_W-1:0] word_data_i,
+
+    // finished block, its captured word becomes the queue's carry
+    input logic               write_i,
+    input logic [QUEUE_W-1:0] write_queue_i
+);
+
+  logic [DATA_W-1:0] carry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (capture_i) begin
+      carry_q <= word_data_i;
+    end else if (accept_i) begin
+      carry_q <= '0;
+    end
+  end
+
+  gdr_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(NUM_QUEUES)
+  ) u_carry_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (accept_i),
+      .rd_addr_i(read_queue_i),
+      .rd_data_o(read_data_o),
+      .wr_en_i  (write_i),
+      .wr_addr_i(write_queue_i),
+      .wr_data_i(carry_q)
+  );
+
+endmodule
