@@ -1362,7 +1362,7 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 27,026 (0)
 
-Two modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
+One module stays above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
 state and sums of all 16 queues. It has no size parameter that reduces it.
 
 The release stream of the output packer (``gdr_out_deseg``) is 66,506 cells
