@@ -57,8 +57,11 @@ SYNTH_PARAMS_gdr_top_la := LANES=96
 SYNTH_PARAMS_gdr_top_in := LANES=96 HARQ_BYTES=262144
 SYNTH_ENDPOINTS_gdr_top_la := 20
 SYNTH_ENDPOINTS_gdr_top_in := 20
-SYNTH_KEEP_gdr_top_la := gdr_ldpc_core gdr_sched
-SYNTH_KEEP_gdr_top_in := gdr_ldpc_core gdr_sched
+# the units of the core that have unit runs are mapped on their own, then flattened
+SYNTH_KEEP_UNITS := gdr_regs gdr_queue_mgr gdr_job_parser gdr_sched gdr_llr_pool gdr_rate_recovery \
+  gdr_harq_mgr gdr_ldpc_core gdr_out_packer
+SYNTH_KEEP_gdr_top_la := $(SYNTH_KEEP_UNITS)
+SYNTH_KEEP_gdr_top_in := $(SYNTH_KEEP_UNITS)
 
 synth-top-la: synth-unit-gdr_top_la
 synth-top-in: synth-unit-gdr_top_in
