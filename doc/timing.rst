@@ -45,11 +45,21 @@ and is not part of ``make synth``.
 Whole tops
 ----------
 
-A whole top is flattened and synthesized in one Yosys run by the same script
-as a unit. On this machine, which is shared with other builds and layout
-runs, one top takes 45 to 65 minutes of Yosys and 6.2 GB at its peak, and the
-timing run another 15 to 35 minutes and 5.6 GB. Only one top is run at a
-time. The target prints the twenty worst endpoints in order of slack.
+A whole top is synthesized in one Yosys run by the same script as a unit.
+The units of ``gdr_core`` that have unit runs (``SYNTH_KEEP_UNITS`` in
+``syn/synth.mk``: the register block, queue manager, parser, scheduler, LLR
+pool, front end, HARQ manager, both engines and the output packer) are read
+with their hierarchy, mapped by ABC one module at a time, and flattened into
+the top after mapping. The rest of the top is flattened before mapping. The
+first four LA runs and the first IN run flattened everything before mapping.
+In those runs the same engine and scheduler logic that met its target by
+hundreds of picoseconds in its own run missed in the top, mapped as long
+chains of gates, so the result depended on how ABC mapped each instance
+inside the whole top. On this machine, which is shared with other builds and
+layout runs, one top takes 45 to 65 minutes of Yosys and 5.4 to 6.2 GB at its
+peak, and the timing run another 15 to 35 minutes and 5.6 to 6.4 GB. Only one
+top is run at a time. The target prints the twenty worst endpoints in order
+of slack.
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +110,16 @@ time. The target prints the twenty worst endpoints in order of slack.
      - 1,271 (32 fakeram7_256x256, 1,044 fakeregfile_128x64, 195
        fakeregfile_64x64)
      - -293
+     - ``make synth-top-in``
+   * - ``gdr_top_in``, LANES=96, HARQ_BYTES=262144
+     - second run, before the staging-buffer and release-stream splits and
+       the queue manager's counter change, engines and scheduler mapped on
+       their own
+     - 1,342,632
+     - 169,629
+     - 1,279 (32 fakeram7_256x256, 1,052 fakeregfile_128x64, 195
+       fakeregfile_64x64)
+     - -1
      - ``make synth-top-in``
 
 The second LA run was made on the RTL that followed the engine read-select
@@ -220,7 +240,46 @@ instance. The scheduler paths are at +239 ps in ``make synth-unit-gdr_sched``.
 The fixes of the third run's groups did not hold in the top, and both
 attempts at this top are listed as a known issue.
 
-In the IN run every one of the worst 1,000 endpoints lies in the engine's
+The second IN run kept the two engines and the scheduler as modules of their
+own through ABC (the other units were added to the list after it). Its Yosys
+run took 61 minutes at 5.4 GB and the whole target 88 minutes, with no
+process above 6.4 GB, beside unit synthesis runs and unit tests. It misses
+by 0.55 ps (printed as -1), and 692 of its worst 1,000 data endpoints are
+below the 150 ps margin, in these groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - endpoints in the worst 1,000
+     - worst slack (ps)
+   * - ``u_queue_mgr.db_from_q`` (doorbell source)
+     - ``g_inline.u_ring.posted_q``
+     - 512
+     - -0.55
+   * - ``u_rate_recovery.u_writeback.cursor_q``
+     - read address of a ``u_harq_buf`` RAM
+     - 186
+     - 68
+   * - ``u_out_packer.u_order.fetch_last_q``
+     - ``stored_q``, the list RAM
+     - 87
+     - 107
+   * - ``u_harq_mgr.u_proc`` table RAM read data
+     - ``u_alloc.used_q``
+     - 17
+     - 115
+
+The doorbell path is at +268 ps in ``make synth-unit-gdr_queue_mgr`` and the
+output order at +290 ps in ``make synth-unit-gdr_out_packer``, so both lost
+their margin in the flattened part of the top, as the engine had before. The
+front-end path is below the margin in its own unit run as well (see
+Results). No engine path is among the worst 1,000 endpoints, which end at
++235 ps, and the scheduler's admission to deficit-room path, -71 ps in the
+fourth LA run, is at +221 ps.
+
+In the first IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,
 -293 ps in engine 0), which the second LA run no longer shows, and the
 engine's write select follows at -180 ps.
