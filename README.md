@@ -249,9 +249,14 @@ which the test runner reads so they do not fail CI.
    HARQ buffer, the LLR pool's beat store and the queue fetch buffer stopped
    at the hold-buffer limit with a port latency of 0 ps. The 256 KiB HARQ storage missed setup
    in three layouts (-984 ps and -819 ps at its ports, then -214 ps inside
-   the unit from a bank macro's read data to its group read register). Five
-   modules were not run and one was stopped in placement. Three of those
-   (`gdr_sched_dwrr`, `gdr_out_deseg`, `gdr_rr_stage`) are above 40,000 cells without a size parameter. The
+   the unit from a bank macro's read data to its group read register). The
+   other modules were not run or were stopped in placement. The front end's
+   staging buffer is now laid out as one of its four identical banks
+   (`gdr_rr_stage_bank`, 11,911 cells, 22 macros) and its read select
+   (`gdr_rr_stage_read`, 12,957 cells), and the output packer's release
+   stream as five submodules at full size (6,026 to 23,167 cells); none of
+   these has been laid out yet. `gdr_sched_dwrr` (62,376 cells) is still
+   above 40,000 cells without a size parameter. The
    parent modules' own logic is not laid out, and the submodule runs were
    made on the RTL before the scheduler's ratio order and estimate scale
    and the prefetch's dispatch-order pick
