@@ -61,6 +61,8 @@ rtl/gdr_rr_writeback.sv
 rtl/gdr_rst_sync.sv
 rtl/gdr_sched.sv
 rtl/gdr_sched_admit.sv
+rtl/gdr_sched_dwrr_queue.sv
+rtl/gdr_sched_dwrr_pick.sv
 rtl/gdr_sched_dwrr.sv
 rtl/gdr_sched_fetch.sv
 rtl/gdr_stream_egress.sv

@@ -20,6 +20,8 @@ GDR_PARAMS_rr_combine = LANES 16
 GDR_PARAMS_pool_store = PAGE_COUNT 16
 GDR_PARAMS_pool_alloc = PAGE_COUNT 16
 GDR_PARAMS_pool_share = INLINE 1
+# the 16 queue instances differ only in the queue number they decode
+GDR_PARAMS_sched_dwrr_queue = QUEUE 0
 GDR_PARAMS_out_gather = LANES 8
 GDR_PARAMS_out_slots = LANES 8
 export VERILOG_TOP_PARAMS = $(GDR_PARAMS_$(GDR_UNIT))
@@ -62,6 +64,8 @@ GDR_UTILIZATION_queue_fetch = 15
 GDR_UTILIZATION_out_slots = 15
 # 3,727 ports
 GDR_UTILIZATION_pool_share = 15
+# 5,290 ports, most of them the queue configuration
+GDR_UTILIZATION_sched_dwrr_pick = 20
 # clock insertion delay of the port flops, from an earlier layout of the unit
 GDR_IO_LATENCY_harq_sram = 800
 GDR_IO_LATENCY_harq_mgr = 420

@@ -1,12 +1,12 @@
 # the submodules and RAMs are the same on both sides, so they are boxes whose inputs are compared
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy -I build/equiv/3/gold build/equiv/3/gold/gdr_pkg.sv build/equiv/3/gold/gdr_sched_pkg.sv build/equiv/3/gold/gdr_ram_1r1w.sv build/equiv/3/gold/gdr_sched_dwrr.sv build/equiv/3/gold/gdr_sched_admit.sv build/equiv/3/gold/gdr_sched_fetch.sv build/equiv/3/gold/gdr_sched.sv --top gdr_sched
+read_slang -D SYNTHESIS --keep-hierarchy -I build/equiv/3/gold build/equiv/3/gold/gdr_pkg.sv build/equiv/3/gold/gdr_sched_pkg.sv build/equiv/3/gold/gdr_ram_1r1w.sv build/equiv/3/gold/gdr_sched_dwrr_queue.sv build/equiv/3/gold/gdr_sched_dwrr_pick.sv build/equiv/3/gold/gdr_sched_dwrr.sv build/equiv/3/gold/gdr_sched_admit.sv build/equiv/3/gold/gdr_sched_fetch.sv build/equiv/3/gold/gdr_sched.sv --top gdr_sched
 blackbox gdr_ram_1r1w* gdr_sched_dwrr* gdr_sched_admit* gdr_sched_fetch*
 prep -top gdr_sched
 setattr -set init 3'b000 w:state_q
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy -I build/equiv/3/gate build/equiv/3/gate/gdr_pkg.sv build/equiv/3/gate/gdr_sched_pkg.sv build/equiv/3/gate/gdr_ram_1r1w.sv build/equiv/3/gate/gdr_sched_dwrr.sv build/equiv/3/gate/gdr_sched_admit.sv build/equiv/3/gate/gdr_sched_fetch.sv build/equiv/3/gate/gdr_sched.sv --top gdr_sched
+read_slang -D SYNTHESIS --keep-hierarchy -I build/equiv/3/gate build/equiv/3/gate/gdr_pkg.sv build/equiv/3/gate/gdr_sched_pkg.sv build/equiv/3/gate/gdr_ram_1r1w.sv build/equiv/3/gate/gdr_sched_dwrr_queue.sv build/equiv/3/gate/gdr_sched_dwrr_pick.sv build/equiv/3/gate/gdr_sched_dwrr.sv build/equiv/3/gate/gdr_sched_admit.sv build/equiv/3/gate/gdr_sched_fetch.sv build/equiv/3/gate/gdr_sched.sv --top gdr_sched
 blackbox gdr_ram_1r1w* gdr_sched_dwrr* gdr_sched_admit* gdr_sched_fetch*
 prep -top gdr_sched
 setattr -set init 3'b000 w:state_q

@@ -2,8 +2,9 @@ VERILATOR ?= verilator
 SCHED_BUILD ?= build/unit/sched
 SCHED_OPT ?= -O2
 SCHED_SEED ?= 1
-SCHED_RTL := rtl/gdr_pkg.sv rtl/gdr_sched_pkg.sv rtl/gdr_ram_1r1w.sv rtl/gdr_sched_dwrr.sv rtl/gdr_sched_admit.sv \
-  rtl/gdr_sched_fetch.sv rtl/gdr_sched.sv dv/unit/sched/gdr_sched_tb.sv
+SCHED_RTL := rtl/gdr_pkg.sv rtl/gdr_sched_pkg.sv rtl/gdr_ram_1r1w.sv rtl/gdr_sched_dwrr_queue.sv \
+  rtl/gdr_sched_dwrr_pick.sv rtl/gdr_sched_dwrr.sv rtl/gdr_sched_admit.sv rtl/gdr_sched_fetch.sv \
+  rtl/gdr_sched.sv dv/unit/sched/gdr_sched_tb.sv
 SCHED_TB := dv/unit/sched/tb.cpp
 SCHED_VLT := dv/unit/sched/waivers.vlt
 
