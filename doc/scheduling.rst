@@ -16,8 +16,12 @@ issues the LLR prefetch requests.
      - job and LLR-completion stores, queue heads, retirement, decision
        sequencing
    * - ``gdr_sched_dwrr``
-     - the two deficits of every queue, rounds, charges and corrections,
-       round-robin choice among entitled queues
+     - deficit round robin, built from the two modules below
+   * - ``gdr_sched_dwrr_queue``
+     - the credits, limits and two deficits of one queue, with its charges,
+       corrections and rounds (one instance per queue)
+   * - ``gdr_sched_dwrr_pick``
+     - ratio order, rounds, and the round-robin choice among entitled queues
    * - ``gdr_sched_admit``
      - bank and output-slot reservation, engine choice, sparse marks and the
        start choice

@@ -216,7 +216,7 @@ starts from ``write_pick_q``, and it is at +695 ps or more in ``make
 synth-engine``. In the top, ABC maps the cone from ``write_pick_q`` of engine
 0 as a chain of about fifty gates (AND5, AND4 and OR4 in series), where the
 engine run keeps it shallow, so the loss again depends on how ABC maps each
-instance. The scheduler paths are at +239 ps in ``make synth-unit-gdr_sched``.
+instance. The scheduler paths are at +262 ps in ``make synth-unit-gdr_sched``.
 The fixes of the third run's groups did not hold in the top, and both
 attempts at this top are listed as a known issue.
 
@@ -427,7 +427,14 @@ buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 ``make synth-unit-<top>`` runs, and the INLINE=0 rows from
 ``make synth-unit-<top>_la``, on the current RTL. Both ``gdr_sched`` rows
 have the held-round deficit rules, whose per-queue limit sums and room
-registers make the unit about 50% larger than before. The other rows come from earlier runs and were not
+registers make the unit about 50% larger than before. Both ``gdr_sched``
+rows were taken after ``gdr_sched_dwrr`` was split into its per-queue and
+choice modules (see Layout, Sizes). Synthesis flattens the unit, so the split
+changes only the names of the registers. Before the split the same targets gave 239 ps (176,851
+cells, ``u_admit.pend_valid_q`` to ``u_dwrr.cap_room_q``) and 271 ps
+(198,508 cells, ``retire_q`` to ``base_q``). The look-aside figure moved by
+25 ps on a path outside the deficit logic, which is within the spread of the
+mapping described below. The other rows come from earlier runs and were not
 repeated, and ``make synth`` as a whole was not
 run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
 to its page decision (see Fixes), which touches the inline build as well.
@@ -443,16 +450,16 @@ to its page decision (see Fixes), which touches the inline build as well.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 176,851
-     - 239
-     - ``u_admit.pend_valid_q``
-     - ``u_dwrr.cap_room_q``
+     - 176,460
+     - 260
+     - ``u_dwrr.g_queue[11].u_queue.fe_q``
+     - ``u_admit.bank_estimate_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 198,508
-     - 271
+     - 198,456
+     - 246
      - ``retire_q``
-     - ``base_q``
+     - ``u_admit.bank_fe_estimate_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 193,521
@@ -1110,8 +1117,9 @@ Flow settings
   because at 40% the macros with their halos left the macro placer no legal
   solution (MPL-0040 and MPL-0065). The queue fetch buffer (7 macros beside
   1,939 cells), the output slot store (6 macros beside 413 cells) and the
-  LLR pool's share check (3,727 ports) are at 15%. Pins may sit one track
-  apart.
+  LLR pool's share check (3,727 ports) are at 15%. The scheduler's order
+  and choice module (5,290 ports on 12,989 cells) is at 20%, which leaves
+  about 7,000 pin positions on its edges. Pins may sit one track apart.
 * The flow stops when Yosys infers a memory above ``SYNTH_MEMORY_MAX_BITS``
   (4,096 bits). For ``gdr_ldpc_fetch`` the limit is 40,960 bits, because the
   base-graph tables (512 by 75 and 256 by 70 bits) are constant case
@@ -1191,9 +1199,13 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 25,788 (0)
    * -
-     - ``gdr_sched_dwrr``
+     - ``gdr_sched_dwrr_queue``
+     - QUEUE=0
+     - 7,486 (0), one of 16 instances
+   * -
+     - ``gdr_sched_dwrr_pick``
      -
-     - 62,376 (0), no size parameter
+     - 12,989 (0)
    * - output packer
      - ``gdr_out_slots``
      - LANES=8
@@ -1255,11 +1267,25 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 27,026 (0)
 
-Three modules stay above 40,000 cells. ``gdr_sched_dwrr`` holds the deficit
-state and sums of all 16 queues, ``gdr_out_deseg`` the desegmentation
-buffers and the transport-block CRCs, and ``gdr_rr_stage`` the staging
-store of 128 register-file macros. None of them has a size parameter that
-reduces it.
+Two modules stay above 40,000 cells. ``gdr_out_deseg`` holds the
+desegmentation buffers and the transport-block CRCs, and ``gdr_rr_stage``
+the staging store of 128 register-file macros. Neither has a size parameter
+that reduces it.
+
+The deficit round robin (``gdr_sched_dwrr``) was 117,164 cells as one
+module with the held-round rules (``make pnr-synth-sched_dwrr`` before the
+split), against 62,376 before those rules. It is laid out as two modules. ``gdr_sched_dwrr_queue`` holds the credits, limits, rooms and both
+deficits of one queue, and the unit has 16 instances of it. The instances
+differ only in the queue number that selects the charge and the correction,
+so one layout at QUEUE=0 stands for all of them. ``gdr_sched_dwrr_pick``
+holds the ratio keys, the order matrix, the near flags and the choice, and
+reads the deficits and credits of every queue. Synthesized apart, the 16
+instances and the choice module come to 132,765 cells, 13% more than the
+whole module, and the cause of the difference was not examined. The register of the negated
+front-end charge, shared by all queues, stays in the parent. In the layout of
+``gdr_sched_dwrr_queue`` it is an input with the port delay of the SDC, so
+the front-end deficit path there starts 375 ps into the cycle. Neither
+module has been laid out.
 
 First layout of the HARQ storage
 --------------------------------
@@ -1406,7 +1432,7 @@ small ones going.
      - stopped in placement to leave the machine to the test run
      - none
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage``,
-       ``gdr_out_deseg``, ``gdr_sched_dwrr``
+       ``gdr_out_deseg``, ``gdr_sched_dwrr_queue``, ``gdr_sched_dwrr_pick``
      - not run
      - none
 
