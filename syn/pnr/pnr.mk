@@ -6,7 +6,7 @@ PNR_FRONT := rr_setup rr_position rr_deinterleave rr_combine rr_stage_bank rr_st
   rr_writeback
 PNR_HARQ := harq_sram harq_mgr
 PNR_POOL := pool_store pool_alloc pool_share pool_release
-PNR_SCHED := sched_fetch sched_admit sched_dwrr
+PNR_SCHED := sched_fetch sched_admit sched_dwrr_queue sched_dwrr_pick
 PNR_OUT := out_slots out_deseg_ctrl out_deseg_carry out_gather out_deseg_crc out_deseg_beat out_order out_cpl
 PNR_HOST := regs queue_fetch queue_ring irq_coalesce
 PNR_UNITS ?= $(PNR_HOST) $(PNR_HARQ) $(PNR_POOL) $(PNR_SCHED) $(PNR_OUT) $(PNR_ENGINE) $(PNR_FRONT)
