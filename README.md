@@ -129,7 +129,7 @@ build unless stated.
 | engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | at most 1.15 x circulants | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers) | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
-| unit synthesis of the other units | 1,876 ps | per unit in `doc/timing.rst` | `make synth` |
+| unit synthesis of the other units, the same conditions | 1,876 ps, 150 ps margin | met in every unit except the front end (`gdr_rate_recovery`, LANES=96: +73 ps, from the write-back cursor to a HARQ buffer RAM address; +37 ps in the run before the staging-buffer split); the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -229 ps worst slack on the current RTL (engine 0's write select from `write_pick_q`, -72 ps in engine 1; the scheduler's admission to deficit-room path at -71 ps; 130 of the worst 2,000 endpoints fail), 1,357,997 cells, 1,322 register-file macros; best run -179 ps (second run, older RTL), then -208 ps (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
 | 384-lane engine synthesis, the same conditions | 1,876 ps, 150 ps margin | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
@@ -229,7 +229,7 @@ which the test runner reads so they do not fail CI.
    and card memory rather than by a backlogged rate. The weighted mixes were
    measured with binaries built by hand and `make throughput` was not run as
    a whole.
-7. `make pnr` does not pass. Of the 28 modules of the layout list, nine
+7. `make pnr` does not pass. Of the 34 modules of the layout list, nine
    are routed and meet their target (`make pnr-<module>`), and `gdr_pool_share`
    is routed with its timing met and two DRC violations left. `gdr_out_order`
    was routed alone this time and met (+269.8 ps setup, 0 DRC), with 12.7 GB
@@ -238,8 +238,7 @@ which the test runner reads so they do not fail CI.
    `gdr_sched_fetch` and `gdr_ldpc_fetch`) have no negative slack after
    global routing on earlier RTL, but were not routed to the end: the kernel
    killed two such runs when several ran at once, others were stopped, and
-   the sequential run of this time reached `gdr_ldpc_lane_array` only as the
-   session ended. The engine and scheduler modules among them changed since
+   the last sequential run was stopped after reaching `gdr_ldpc_lane_array`. The engine and scheduler modules among them changed since
    (write select, fetch walk, held-round rules). The HARQ manager's second run is at -52.3 ps after global
    routing, on a path loaded with hold buffers because its port latency was
    0 ps. The latency is now set to 420 ps, from its flops' 422 ps, and
@@ -255,8 +254,10 @@ which the test runner reads so they do not fail CI.
    (`gdr_rr_stage_bank`, 11,911 cells, 22 macros) and its read select
    (`gdr_rr_stage_read`, 12,957 cells), and the output packer's release
    stream as five submodules at full size (6,026 to 23,167 cells); none of
-   these has been laid out yet. `gdr_sched_dwrr` (62,376 cells) is still
-   above 40,000 cells without a size parameter. The
+   these has been laid out yet. The deficit round robin is laid out
+   as its per-queue module (`gdr_sched_dwrr_queue`, 7,486 cells, one layout
+   at QUEUE=0 for its 16 instances) and its order and choice module
+   (`gdr_sched_dwrr_pick`, 12,989 cells), also not yet run. The
    parent modules' own logic is not laid out, and the submodule runs were
    made on the RTL before the scheduler's ratio order and estimate scale
    and the prefetch's dispatch-order pick
