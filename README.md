@@ -133,7 +133,7 @@ build unless stated.
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -229 ps worst slack on the current RTL (engine 0's write select from `write_pick_q`, -72 ps in engine 1; the scheduler's admission to deficit-room path at -71 ps; 130 of the worst 2,000 endpoints fail), 1,357,997 cells, 1,322 register-file macros; best run -179 ps (second run, older RTL), then -208 ps (`doc/timing.rst`) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
 | 384-lane engine synthesis, the same conditions | 1,876 ps, 150 ps margin | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
-| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (eight of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (nine of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
 | fairness, queue 0 at four times its share, seven weight-1 queues | each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2) | same commands |
 | same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
