@@ -296,7 +296,10 @@ which the test runner reads so they do not fail CI.
     Larger sizes run in `make formal-sim` only. The per-queue share of the
     LLR pool and the page chains of `gdr_harq_proc` and `gdr_llr_pool` are not
     proved.
-11. Coverage misses the 90% line and branch target in six units, each only
+11. The coverage run predates the split of the staging buffer, the release
+    stream and the deficit round robin into submodules, so its per-unit
+    figures name the modules before the split. Coverage misses the 90% line
+    and branch target in six units, each only
     by points listed with their reasons in `doc/verification.rst`
     (elaboration-only functions, arms ending in `return` that Verilator
     5.052 does not count, default arms, and a wait that the APB slave never
