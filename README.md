@@ -340,3 +340,8 @@ which the test runner reads so they do not fail CI.
     set index and mishandles table values equal to Zc + 1 in nrLDPCDecode.
     The vector generator and the floating-point reference work around both
     (`dv/model`).
+18. The queue manager's statistics counters are split into 16-bit halves with
+    a registered carry. No test reaches the upper halves (the largest count
+    in `unit-queue_mgr` is 279), so the carry is checked only by a one-off
+    Yosys equivalence proof against the counters before the split, which is
+    not part of the repository.
