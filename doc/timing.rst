@@ -103,6 +103,15 @@ of slack.
      - 1,322 (1,120 fakeregfile_128x64, 202 fakeregfile_64x64)
      - -229
      - ``make synth-top-la``
+   * - ``gdr_top_la``, LANES=96
+     - fifth run, every unit of the core mapped on its own, on the RTL with
+       the staging-buffer, release-stream and deficit round robin splits and
+       the queue manager's counter change
+     - 1,383,853
+     - 173,604
+     - 1,326
+     - +32
+     - ``make synth-top-la``
    * - ``gdr_top_in``, LANES=96, HARQ_BYTES=262144
      - before the fixes below
      - 1,208,232
@@ -278,6 +287,16 @@ front-end path is below the margin in its own unit run as well (see
 Results). No engine path is among the worst 1,000 endpoints, which end at
 +235 ps, and the scheduler's admission to deficit-room path, -71 ps in the
 fourth LA run, is at +221 ps.
+
+The fifth LA run, with every unit of the core mapped on its own, meets
+timing at +32 ps but not the 150 ps margin. It took 62 minutes of Yosys at
+5.5 GB and 86 minutes in all, with no process above 6.6 GB, beside the CI
+suite. Of its worst 1,000 data endpoints 322 are below the margin, all in
+the front end and its paths out: the write-back cursor to the read address
+of a HARQ buffer RAM (+32 ps, 192 endpoints, +73 ps in the unit run), the
+HARQ buffer cursor to the HARQ manager's prefetch buffer (+120 ps) and the
+position unit's segment FIFO to its row registers (+128 ps). No engine,
+scheduler or queue manager path is among them.
 
 In the first IN run every one of the worst 1,000 endpoints lies in the engine's
 read select (``read_slot_q`` to ``pending_slot_q`` and ``pending_pos_q``,

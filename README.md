@@ -130,7 +130,7 @@ build unless stated.
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
 | unit synthesis of the other units, the same conditions | 1,876 ps, 150 ps margin | met in every unit except the front end (`gdr_rate_recovery`, LANES=96: +73 ps, from the write-back cursor to a HARQ buffer RAM address; +37 ps in the run before the staging-buffer split); the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | not met: -229 ps worst slack on the current RTL (engine 0's write select from `write_pick_q`, -72 ps in engine 1; the scheduler's admission to deficit-room path at -71 ps; 130 of the worst 2,000 endpoints fail), 1,357,997 cells, 1,322 register-file macros; best run -179 ps (second run, older RTL), then -208 ps (`doc/timing.rst`) | `make synth-top-la` |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
 | 384-lane engine synthesis, the same conditions | 1,876 ps, 150 ps margin | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
 | module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (nine of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
@@ -269,19 +269,18 @@ which the test runner reads so they do not fail CI.
    what detailed routing fits in this machine's memory (26,000 to 33,000 cells
    took 7.2 to 8.7 GB), so it is laid out as its four submodules, the lane
    array and readout at LANES=16, and the engine as a whole has no layout.
-8. Both tops miss timing before placement in their last runs. The LA top
-   is at -229 ps in its fourth run (`make synth-top-la`, on the current RTL;
-   -179 ps in the second and -208 ps in the third). Its failing groups are
-   the engine's write select, although it was registered after the third
-   run and is at +695 ps or more in `make synth-engine` (ABC maps the cone
-   of engine 0 as a chain of about fifty gates in the top), the scheduler's
-   admission to deficit-room paths (-71 ps, +239 ps in the unit run), the
-   scheduler's front-end floor into the queue manager's error register
-   (-28 ps) and engine 1's fetch walk (-30 ps). These are the second
-   attempt at the LA top's groups. The IN top was run only on older RTL, at
-   -293 ps in the engine's read select, and was not run again, nor was the
-   384-lane engine (`make synth-engine ENGINE_LANES=384`), because each
-   needs the machine alone for about two hours and the LA top had it.
+8. Both tops miss the 150 ps margin before placement. Whole-top synthesis
+   now maps every unit of the core on its own (`doc/timing.rst`, Whole
+   tops). The LA top meets setup at +32 ps in its fifth run
+   (`make synth-top-la`), with 322 of its worst 1,000 endpoints below the
+   margin, all in the front end: the write-back cursor to a HARQ buffer RAM
+   address (+32 ps, and +73 ps in `make synth-unit-gdr_rate_recovery`), the
+   HARQ buffer cursor to the HARQ manager's prefetch buffer (+120 ps) and
+   the position unit (+128 ps). The IN top is at -1 ps in its second run
+   (`make synth-top-in`, made before the other units were mapped on their
+   own), in the queue manager's doorbell path (+268 ps in its unit run),
+   with the same front-end path at +68 ps. The front-end path was not
+   changed. Earlier flattened runs: LA -179, -208 and -229 ps, IN -293 ps.
 9. The gate-level check covers three unit netlists (`make gatesim`), with
     behavioural flip-flop models because Verilator evaluates the platform's
     flip-flop tables out of order, the reset of the whole LA netlist at two
