@@ -1168,7 +1168,7 @@ or ``dv/gatesim/gdr_top_in_xcheck.sv``) holds ``rst_ni`` low from time zero
 for 8 cycles with every input at an idle, known level, releases it and runs
 256 idle cycles. It then reads ``ID`` and ``CAPS`` over the register port and
 compares them with the values of the interface specification
-(``0x47445201``, and ``LANES`` with 16 queues, with bit 16 set for the inline
+(``0x47445210``, and ``LANES`` with 16 queues, with bit 16 set for the inline
 build). Outputs are sampled on the falling clock edge. The inline testbench
 keeps the input stream idle and the output stream ready, and reads over APB
 with a setup cycle followed by access cycles until ``pready``.

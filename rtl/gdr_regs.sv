@@ -60,7 +60,7 @@ module gdr_regs
     output logic [NUM_QUEUES-1:0] err_irq_o
 );
 
-  localparam logic [31:0] ID_VALUE = 32'h4744_5201;
+  localparam logic [31:0] ID_VALUE = 32'h4744_5210;
 
   typedef enum logic [2:0] {
     ST_IDLE,

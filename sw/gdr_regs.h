@@ -4,7 +4,7 @@
 #include <stdint.h>
 
 #define GDR_NUM_QUEUES 16u
-#define GDR_ID_VALUE 0x47445201u
+#define GDR_ID_VALUE 0x47445210u
 
 /* global registers */
 #define GDR_REG_ID 0x00000u

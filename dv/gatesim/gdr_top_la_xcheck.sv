@@ -22,7 +22,7 @@ module gdr_top_la_xcheck;
   localparam int IDLE_CYCLES = 256;
   localparam int READ_TIMEOUT = 64;
 
-  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4744_5201;
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4744_5210;
   localparam logic [REG_DATA_W-1:0] CAPS_VALUE = (QUEUES << 24) | LANES;
 
   logic clk_i;
