@@ -15,7 +15,7 @@ PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk GDR_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) WORK_HOME=.
 
-.PHONY: pnr $(PNR_TARGETS) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: pnr $(PNR_TARGETS) $(addprefix pnr-synth-,$(PNR_UNITS)) $(addprefix pnr-latency-,$(PNR_UNITS))
 
 # one unit at a time
 pnr:
@@ -33,3 +33,10 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	@mkdir -p build/pnr/$*
 	cd build/pnr/$* && $(PNR_FLOW) GDR_UNIT=$* synth > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	@awk '$$NF == "cells" { print "$*: " $$1 " cells" } /fake/ { print "$*: " $$1 " x " $$3 }' build/pnr/$*/reports/asap7/gdr_$*/base/synth_stat.txt
+
+# clock insertion delay, from a tree built without timing repair, for GDR_IO_LATENCY
+$(addprefix pnr-latency-,$(PNR_UNITS)): pnr-latency-%:
+	@mkdir -p build/pnr/$*-latency
+	cd build/pnr/$*-latency && $(PNR_FLOW) GDR_UNIT=$* SKIP_CTS_REPAIR_TIMING=1 cts > flow.log 2>&1 || { tail -20 flow.log; exit 1; }
+	cd build/pnr/$*-latency && $(PNR_FLOW) GDR_UNIT=$* RUN_SCRIPT=$(CURDIR)/syn/pnr/latency.tcl run > latency.log 2>&1 || { tail -20 latency.log; exit 1; }
+	@sed -n '/^Clock core_clock/,/skew/p' build/pnr/$*-latency/latency.log
