@@ -856,7 +856,11 @@ the AXI back end against a C++ AXI slave with latency up to 400 cycles,
 backpressure and SLVERR and DECERR responses, checking every burst for its
 length, the 4 KiB boundary and the outstanding limits. It measures the read
 rate with an always-ready consumer, which must exceed 0.97 words per cycle
-for the SRAM and 0.9 at 400 cycles of latency for the AXI back end.
+for the SRAM and 0.9 at 400 cycles of latency for the AXI back end. The AXI
+rate is set by the 16 outstanding bursts and is 0.911 words per cycle at the
+test's fixed seed. It moves by about 0.02 with the seed. Twelve other seeds,
+run on the back end before its write skid register, missed the floor on four
+(:doc:`timing`, Fixes).
 
 ``make unit-harq_sram`` drives the SRAM back end alone at 128 and 1,024 pages
 and checks every read word against the rule above, kept as a list of the

@@ -176,7 +176,9 @@ Drops
 ``drop_queue_o``. The ingress pulses its own ``drop_o`` for every beat it
 drops. The core adds both to the drop counter (``DROP_COUNT``), and in the
 inline build it sets ``POOL_DROP`` in the ``E_STATUS`` register of the queue
-of every beat the pool drops.
+of every beat the pool drops. The ingress does not report the queue of a
+beat it drops (slot not posted, other generation, bad ``tkeep``), so these
+beats are counted in ``DROP_COUNT`` only and set no ``E_STATUS`` bit.
 
 Stream ingress
 --------------

@@ -182,6 +182,15 @@ The counters of :doc:`interface` count every completion accepted from the
 output packer, including malformed and flushed jobs. They are updated one
 cycle after acceptance.
 
+``S_COMPLETED``, ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` are each kept as two
+16-bit halves. A flag registered while the low half is about to reach all
+ones carries into the upper half at the next count, so the late count
+enables of the completion path never drive a carry chain longer than 16 bits.
+An assertion compares every flag with its low half in simulation. No test
+reaches an upper half (the largest count in ``unit-queue_mgr`` is 279), so the
+carry itself was checked only by a one-off Yosys equivalence proof against the
+counters before the split, which is not kept in the repository.
+
 Requests that meet
 ------------------
 

@@ -431,6 +431,11 @@ posting to eligible at the median (5,037 in LA), so the short queue's head is
 often not eligible, neither holds rounds back nor dispatches, and the long
 queue is served instead. The time to eligible is set ahead of the scheduler
 (descriptor fetch, parsing and the LLR stream), and the cause was not traced.
+When the short queue does hold rounds back at its slot limit of four, an
+engine is left short of work and the long queue takes it by rule 3 at the
+lower limit of De, where the cycles it takes are not charged
+(:doc:`design_review`, R6-1). Not holding rounds at a queue's own slot limit
+was not measured.
 In ``sched_scale_swing`` the gaps follow early terminations: the remaining
 estimate of the running decode is still above the load time when the decode
 ends, so rule 3 waits until the engine is empty.

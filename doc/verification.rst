@@ -55,6 +55,11 @@ A design assertion that fires fails the test at that cycle. The watchdog
 fails a run after ``--watchdog`` cycles (50 million by default), and every
 wait for a completion, a register response or a flush has its own time-out.
 
+Verilator 5.052 shares the ``$past`` state of an assertion placed in a
+generate loop across the iterations of the loop. The handshake-hold checks
+inside the generate loops of ``gdr_axi_rd`` and ``gdr_out_slots`` are
+therefore written as registered checks instead of the assertion macro.
+
 Bus models
 ~~~~~~~~~~
 
@@ -655,6 +660,62 @@ and it is not held to the target.
      - ``--throughput retx13 --weights 255,1``: the same jobs on two queues,
        16 processes per queue
 
+The figures below are code blocks per 1,000 cycles. The first three mixes
+were measured by ``make throughput`` after the prefetch's dispatch-order
+pick. The two weighted mixes were measured with harness binaries built by
+hand, and ``make throughput`` has not been run as a whole since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mix
+     - IN
+     - LA
+     - LA shortfall
+     - target 5%
+   * - ``retx89``
+     - 3.181
+     - 3.179
+     - 0.05%
+     - met
+   * - ``rate13``
+     - not recorded
+     - not recorded
+     - -0.2%
+     - met
+   * - ``mixed``
+     - not recorded
+     - not recorded
+     - 1.0%
+     - met
+   * - ``retx13-w4``
+     - 1.344
+     - 1.317
+     - 2.0%
+     - met
+   * - ``retx13-w255``
+     - 1.344
+     - 1.274
+     - 5.2%
+     - missed
+
+Every retransmission of the two weighted mixes combined (160 of 160). The
+customer's vector command takes 27,307 cycles on IN and 29,276 on LA, 7.2%
+longer.
+
+In ``retx89`` each engine decodes 72% of the time. The two prefetch slots of
+the front end set the rate there, because the soft bits of job n + 2 wait for
+the write-back of job n. A third slot, about 152 kbit more slot RAM, would
+move the limit to phase A.
+
+In ``retx13-w255`` 107 of the 160 combining jobs are served from the
+look-aside prefetch buffer. The others read card memory when they reach the
+front end, where the two prefetch slots leave too little time to hide 400
+cycles of latency. The shortfall was 5.9% before entries still issuing their
+reads were bound at reservation. Picking a queue for the prefetch only while
+its spare banks are not taken did not change this mix and raised the
+shortfall of ``retx13-w4`` to 7.0%, so it was not kept.
+
 Not in CI
 ~~~~~~~~~
 
@@ -1032,6 +1093,11 @@ and seed for one configuration. The other five were not.
      - missed
      - -0.086
 
+Before the reference was set to ``'Offset min-sum'`` it was ``'Normalized
+min-sum'``. Against it the best earlier runs at 20,000 blocks per point gave
+-0.317 dB for BG1 rate 1/3 and -0.262 dB for BG1 rate 1/2, and the other five
+configurations were within 0.25 dB.
+
 Every gap is negative, so the model reaches 10% BLER at a lower SNR than
 each of py3gpp's decoders. The target is met for BG2 rate 3/4 only. The six
 misses come from the algorithm of the reference, which applies no offset,
@@ -1277,15 +1343,18 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
    * - target
      - result
    * - ``make gatesim-top-la-xcheck``
-     - passes: 4,980 checks over 8 reset cycles and 269 later cycles, every
-       control output known from the first sample in reset, the quiet rule
-       met, ``ID`` and ``CAPS`` read back as specified. 764 of 982 payload
-       bits are still X at the end. Icarus took 5 min 43 s (compile and
-       run) and 6.2 GB.
+     - passes on the RTL before the scheduler's ratio order and estimate
+       scale and the prefetch's dispatch-order pick: 4,980 checks over 8
+       reset cycles and 269 later cycles, every control output known from
+       the first sample in reset, the quiet rule met, ``ID`` and ``CAPS``
+       read back as specified. 764 of 982 payload bits are still X at the
+       end. Icarus took 5 min 43 s (compile and run) and 6.2 GB.
    * - ``make gatesim-top-in-xcheck``
-     - passes on the current RTL: 1,402 checks over 8 reset cycles and 271
-       later cycles, ``ID`` and ``CAPS`` read back as specified. 337 of 369
-       payload bits are still X at the end. The netlist has 574,416 cells
+     - passes on the RTL before the submodule splits for layout, the
+       statistics counter change and the version 1.0 ``ID``: 1,402 checks
+       over 8 reset cycles and 271 later cycles, ``ID`` and ``CAPS`` read
+       back as the testbench then expected. 337 of 369 payload bits are
+       still X at the end. The netlist has 574,416 cells
        and 132 behavioural RAM arrays. Synthesis took 2,070 s and the whole
        target 44 minutes and 7.3 GB, beside the CI suite.
    * - ``make gatesim-top-la-test``
@@ -1294,6 +1363,10 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
        error, in 6,876 cycles as on the RTL. The script took 15 s, Verilator
        575 s and 3.7 GB, the C++ build 626 s, and the test 46.9 s
        (147 cycles per second), 21 minutes in all, on a shared machine.
+       A later netlist of 515,101 cells, on the RTL before the removal of
+       the scheduler's placement margin, passes in 6,892 cycles after
+       1,214 s of synthesis at 4.8 GB and about 15 minutes of Verilator and
+       C++.
 
 An earlier look-aside netlist failed the reset check with
 ``m1_axi_rready_o`` unknown from the third cycle after release, because
@@ -1594,10 +1667,13 @@ coverage builds (``dv/coverage/gdr_func_cov.sv``).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` on the current RTL,
-on the shared machine under the load of a whole-top synthesis and other
-builds. To finish in time, the target was stopped after 30 minutes, while
-its two top-level models were compiling. The compile and both top-level
+The figures below come from one run of ``make coverage`` on the RTL before
+the staging buffer, the release stream and the deficit round robin were split
+into submodules and before the queue manager's statistics counters were
+split, so the rows name the modules as they were then. The run was made on
+the shared machine under the load of a whole-top synthesis and other builds.
+To finish in time, the target was stopped after 30 minutes, while its two
+top-level models were compiling. The compile and both top-level
 suites went on, ``make coverage-unit`` was started beside them, as ``make
 coverage-ci`` does, and ``make coverage-report`` was run once both had
 finished. The run therefore was not timed by the target itself. It took
