@@ -2,6 +2,7 @@ VARIANT ?= la
 PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 
 TOP_la := gdr_top_la
@@ -27,12 +28,18 @@ include $(wildcard syn/pnr/pnr.mk)
 include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/coverage/coverage.mk)
 
-.PHONY: all lint lint-la lint-in elab elab-la elab-in test test-list vectors schedule cycles mutants ci clean
+.PHONY: all lint lint-la lint-in lint-format elab elab-la elab-in test test-list vectors schedule cycles mutants ci clean
 
 all: lint elab test
 
 # lint: verilator -Wall and slang on each shipped build
-lint: lint-la lint-in
+lint: lint-la lint-in lint-format
+
+# every rtl file in verible's default format
+lint-format:
+	@status=0; for file in $(sort $(wildcard rtl/*.sv)); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 define lint_rule
 lint-$(1):
@@ -83,7 +90,7 @@ mutants:
 ci:
 	$(PYTHON) scripts/run_suite.py --jobs 3 --timeout 5400 build/la/gdr_harness build/in/gdr_harness vectors \
 	  $(UNIT_SHARED_BINS) :: \
-	  mutants elab-la elab-in lint-la lint-in bler-smoke $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in) \
+	  mutants elab-la elab-in lint-la lint-in lint-format bler-smoke $(UNIT_TESTS) $(TOP_TESTS_la) $(TOP_TESTS_in) \
 	  $(addprefix formal-,$(FORMAL_SHORT)) $(FORMAL_SIM_TARGETS)
 
 clean:

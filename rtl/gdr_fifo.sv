@@ -1,20 +1,20 @@
 `include "gdr_assert.svh"
 
 module gdr_fifo #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 4,
-  parameter int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             flush_i,
-  input  logic             push_valid_i,
-  output logic             push_ready_o,
-  input  logic [WIDTH-1:0] push_data_i,
-  output logic             pop_valid_o,
-  input  logic             pop_ready_i,
-  output logic [WIDTH-1:0] pop_data_o,
-  output logic [CNT_W-1:0] count_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             flush_i,
+    input  logic             push_valid_i,
+    output logic             push_ready_o,
+    input  logic [WIDTH-1:0] push_data_i,
+    output logic             pop_valid_o,
+    input  logic             pop_ready_i,
+    output logic [WIDTH-1:0] pop_data_o,
+    output logic [CNT_W-1:0] count_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -41,11 +41,11 @@ module gdr_fifo #(
     if (!rst_ni) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else if (flush_i) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
@@ -72,7 +72,7 @@ module gdr_fifo #(
   `GDR_ASSERT(count_in_range, 32'(count_q) <= DEPTH)
   // a flush may drop a stalled head in the next cycle
   `GDR_ASSERT(pop_stable,
-              (pop_valid_o && !pop_ready_i && !flush_i)
-                  |=> (flush_i || (pop_valid_o && $stable(pop_data_o))))
+              (pop_valid_o && !pop_ready_i && !flush_i) |=> (flush_i || (pop_valid_o && $stable
+              (pop_data_o))))
 
 endmodule

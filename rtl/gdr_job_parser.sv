@@ -414,6 +414,7 @@ module gdr_job_parser
 
   // highest position reached
   always_comb begin
+    // the position keeps two bits above Ncb for the compares, and only the low bits are stored
     /* verilator lint_off UNUSEDSIGNAL */
     logic [POS_W+1:0] last;
     /* verilator lint_on UNUSEDSIGNAL */

@@ -139,245 +139,245 @@ package gdr_pkg;
 
   // descriptor as software writes it, unpacked by gdr_desc_unpack
   typedef struct packed {
-    logic [TAG_W-1:0]    tag;
-    gdr_bg_e             bg;
-    logic [ZC_W-1:0]     zc;
-    logic [1:0]          rv;
-    logic [3:0]          qm;
-    logic [E_W-1:0]      e;
-    logic [NCB_W-1:0]    ncb;
-    logic [K_W-1:0]      filler;
-    logic [TBS_W-1:0]    tbs;
-    logic [CB_W-1:0]     cb_count;
-    logic [CB_W-1:0]     cb_index;
-    logic [PROC_W-1:0]   harq_proc;
-    logic                ndi;
-    logic                harq_en;
-    logic                et_en;
-    logic [ITER_W-1:0]   iter_limit;
-    logic [GEN_W-1:0]    generation;
-    logic [ADDR_W-1:0]   llr_addr;
-    logic [ADDR_W-1:0]   out_addr;
+    logic [TAG_W-1:0]  tag;
+    gdr_bg_e           bg;
+    logic [ZC_W-1:0]   zc;
+    logic [1:0]        rv;
+    logic [3:0]        qm;
+    logic [E_W-1:0]    e;
+    logic [NCB_W-1:0]  ncb;
+    logic [K_W-1:0]    filler;
+    logic [TBS_W-1:0]  tbs;
+    logic [CB_W-1:0]   cb_count;
+    logic [CB_W-1:0]   cb_index;
+    logic [PROC_W-1:0] harq_proc;
+    logic              ndi;
+    logic              harq_en;
+    logic              et_en;
+    logic [ITER_W-1:0] iter_limit;
+    logic [GEN_W-1:0]  generation;
+    logic [ADDR_W-1:0] llr_addr;
+    logic [ADDR_W-1:0] out_addr;
   } gdr_desc_t;
 
   // parsed job, written by the parser and carried to dispatch
   typedef struct packed {
-    gdr_jid_t            jid;
-    logic [TAG_W-1:0]    tag;
-    gdr_status_e         status;
-    gdr_bg_e             bg;
-    logic [ZC_W-1:0]     zc;
-    logic [ILS_W-1:0]    ils;
-    logic [3:0]          qm;
-    logic [1:0]          rv;
-    logic [E_W-1:0]      e;
-    logic [NCB_W-1:0]    ncb;
-    logic [NCB_W-1:0]    k0;
-    logic [NCB_W-1:0]    filler_start;
-    logic [K_W-1:0]      filler;
-    logic [K_W-1:0]      kprime;
-    logic [COL_W-1:0]    tx_cols;
-    logic [CB_PAGE_W-1:0] cb_pages;
+    gdr_jid_t              jid;
+    logic [TAG_W-1:0]      tag;
+    gdr_status_e           status;
+    gdr_bg_e               bg;
+    logic [ZC_W-1:0]       zc;
+    logic [ILS_W-1:0]      ils;
+    logic [3:0]            qm;
+    logic [1:0]            rv;
+    logic [E_W-1:0]        e;
+    logic [NCB_W-1:0]      ncb;
+    logic [NCB_W-1:0]      k0;
+    logic [NCB_W-1:0]      filler_start;
+    logic [K_W-1:0]        filler;
+    logic [K_W-1:0]        kprime;
+    logic [COL_W-1:0]      tx_cols;
+    logic [CB_PAGE_W-1:0]  cb_pages;
     logic [JOB_BEAT_W-1:0] beats;
-    logic [CB_W-1:0]     cb_count;
-    logic [CB_W-1:0]     cb_index;
-    logic [TBS_W-1:0]    tbs;
-    logic                tb_crc16;
-    logic [PROC_W-1:0]   harq_proc;
-    logic                ndi;
-    logic                harq_en;
-    logic                et_en;
-    logic [ITER_W-1:0]   iter_limit;
-    logic [CYCLE_W-1:0]  estimate;
-    logic [CYCLE_W-1:0]  fe_estimate;
-    logic [GEN_W-1:0]    generation;
-    logic [ADDR_W-1:0]   llr_addr;
-    logic [ADDR_W-1:0]   out_addr;
+    logic [CB_W-1:0]       cb_count;
+    logic [CB_W-1:0]       cb_index;
+    logic [TBS_W-1:0]      tbs;
+    logic                  tb_crc16;
+    logic [PROC_W-1:0]     harq_proc;
+    logic                  ndi;
+    logic                  harq_en;
+    logic                  et_en;
+    logic [ITER_W-1:0]     iter_limit;
+    logic [CYCLE_W-1:0]    estimate;
+    logic [CYCLE_W-1:0]    fe_estimate;
+    logic [GEN_W-1:0]      generation;
+    logic [ADDR_W-1:0]     llr_addr;
+    logic [ADDR_W-1:0]     out_addr;
   } gdr_job_t;
 
   // dispatch record, scheduler to front end and output packer
   typedef struct packed {
-    gdr_job_t            job;
-    logic [ENGINE_W-1:0] engine;
-    logic [BANK_W-1:0]   bank;
+    gdr_job_t              job;
+    logic [ENGINE_W-1:0]   engine;
+    logic [BANK_W-1:0]     bank;
     logic [OUT_SLOT_W-1:0] out_slot;
-    gdr_harq_act_e       harq_act;
-    logic [COL_W-1:0]    stored_cols;
+    gdr_harq_act_e         harq_act;
+    logic [COL_W-1:0]      stored_cols;
   } gdr_dispatch_t;
 
   // engine job, built by the front end when a bank is loaded
   typedef struct packed {
-    gdr_jid_t            jid;
-    gdr_bg_e             bg;
-    logic [ILS_W-1:0]    ils;
-    logic [ZC_W-1:0]     zc;
-    logic [LAYER_W-1:0]  layers;
-    logic [COL_W-1:0]    cols;
-    logic [ITER_W-1:0]   iter_limit;
-    logic                et_en;
-    logic [COL_W-1:0]    info_cols;
+    gdr_jid_t              jid;
+    gdr_bg_e               bg;
+    logic [ILS_W-1:0]      ils;
+    logic [ZC_W-1:0]       zc;
+    logic [LAYER_W-1:0]    layers;
+    logic [COL_W-1:0]      cols;
+    logic [ITER_W-1:0]     iter_limit;
+    logic                  et_en;
+    logic [COL_W-1:0]      info_cols;
     logic [OUT_SLOT_W-1:0] out_slot;
   } gdr_eng_job_t;
 
   typedef struct packed {
-    gdr_jid_t            jid;
-    logic [BANK_W-1:0]   bank;
+    gdr_jid_t              jid;
+    logic [BANK_W-1:0]     bank;
     logic [OUT_SLOT_W-1:0] out_slot;
-    logic [ITER_W-1:0]   iterations;
-    logic                converged;
-    logic [CYCLE_W-1:0]  cycles;
+    logic [ITER_W-1:0]     iterations;
+    logic                  converged;
+    logic [CYCLE_W-1:0]    cycles;
   } gdr_eng_done_t;
 
   // harq reservation at dispatch
   typedef struct packed {
-    gdr_jid_t            jid;
-    logic [PROC_W-1:0]   proc;
-    logic [CB_W-1:0]     cb_index;
-    logic                ndi;
-    logic                harq_en;
-    gdr_bg_e             bg;
-    logic [ZC_W-1:0]     zc;
-    logic [NCB_W-1:0]    ncb;
+    gdr_jid_t             jid;
+    logic [PROC_W-1:0]    proc;
+    logic [CB_W-1:0]      cb_index;
+    logic                 ndi;
+    logic                 harq_en;
+    gdr_bg_e              bg;
+    logic [ZC_W-1:0]      zc;
+    logic [NCB_W-1:0]     ncb;
     logic [CB_PAGE_W-1:0] cb_pages;
   } gdr_harq_req_t;
 
   typedef struct packed {
-    gdr_harq_act_e       act;
-    logic                geom_error;
-    logic [COL_W-1:0]    stored_cols;
+    gdr_harq_act_e    act;
+    logic             geom_error;
+    logic [COL_W-1:0] stored_cols;
   } gdr_harq_rsp_t;
 
   // prefetch header: the data words of written pages follow in page order
   typedef struct packed {
-    gdr_jid_t            jid;
+    gdr_jid_t                jid;
     logic [MAX_CB_PAGES-1:0] written;
   } gdr_harq_pf_hdr_t;
 
   typedef struct packed {
-    gdr_jid_t            jid;
+    gdr_jid_t             jid;
     logic [CB_PAGE_W-1:0] page;
-    logic [5:0]          word;
-    logic                empty;
-    logic                last;
-    logic [DATA_W-1:0]   data;
+    logic [5:0]           word;
+    logic                 empty;
+    logic                 last;
+    logic [DATA_W-1:0]    data;
   } gdr_harq_wb_t;
 
   typedef struct packed {
-    gdr_jid_t            jid;
-    logic                error;
-    logic                stored;
+    gdr_jid_t jid;
+    logic     error;
+    logic     stored;
   } gdr_harq_done_t;
 
   // end of a transport block, from the output packer
   typedef struct packed {
-    gdr_jid_t            jid;
-    logic [PROC_W-1:0]   proc;
-    logic                crc_ok;
+    gdr_jid_t          jid;
+    logic [PROC_W-1:0] proc;
+    logic              crc_ok;
   } gdr_harq_tb_t;
 
   // harq storage back end, word addressed (page * 64 + word)
   typedef struct packed {
     logic [HARQ_ADDR_W-1:0] addr;
-    logic [6:0]          words;
+    logic [6:0]             words;
   } gdr_hm_req_t;
 
   typedef struct packed {
-    logic [DATA_W-1:0]   data;
-    logic                last;
-    logic                error;
+    logic [DATA_W-1:0] data;
+    logic              last;
+    logic              error;
   } gdr_hm_rdata_t;
 
   typedef struct packed {
     logic [HARQ_ADDR_W-1:0] addr;
-    logic [DATA_W-1:0]   data;
-    logic                last;
+    logic [DATA_W-1:0]      data;
+    logic                   last;
   } gdr_hm_wdata_t;
 
   // internal read and write requests toward an AXI master
   // a request of any length; the bus engine splits it into legal bursts.
   // llrs is the exact LLR count of an llr fetch and zero for other clients
   typedef struct packed {
-    logic [ADDR_W-1:0]   addr;
+    logic [ADDR_W-1:0]      addr;
     logic [BUS_BEATS_W-1:0] beats;
-    logic [E_W-1:0]      llrs;
-    logic [JID_W-1:0]    tag;
+    logic [E_W-1:0]         llrs;
+    logic [JID_W-1:0]       tag;
   } gdr_bus_req_t;
 
   typedef struct packed {
-    logic [DATA_W-1:0]   data;
-    logic                last;
-    logic                error;
-    logic [JID_W-1:0]    tag;
+    logic [DATA_W-1:0] data;
+    logic              last;
+    logic              error;
+    logic [JID_W-1:0]  tag;
   } gdr_rd_data_t;
 
   typedef struct packed {
-    logic [DATA_W-1:0]   data;
-    logic [STRB_W-1:0]   strb;
-    logic                last;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
   } gdr_wr_data_t;
 
   typedef struct packed {
-    logic                error;
-    logic [JID_W-1:0]    tag;
+    logic             error;
+    logic [JID_W-1:0] tag;
   } gdr_wr_rsp_t;
 
   // output beat from the packer, written to host memory (LA) or the output stream (IN)
   typedef struct packed {
-    logic [DATA_W-1:0]   data;
-    logic [STRB_W-1:0]   keep;
-    logic [ADDR_W-1:0]   addr;
-    gdr_jid_t            jid;
-    logic [TAG_W-1:0]    tag;
-    gdr_status_e         status;
-    logic                cb_crc_ok;
-    logic                tb_crc_ok;
-    logic                chunk_last;
-    logic                tb_last;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] keep;
+    logic [ADDR_W-1:0] addr;
+    gdr_jid_t          jid;
+    logic [TAG_W-1:0]  tag;
+    gdr_status_e       status;
+    logic              cb_crc_ok;
+    logic              tb_crc_ok;
+    logic              chunk_last;
+    logic              tb_last;
   } gdr_out_beat_t;
 
   // completion record
   typedef struct packed {
-    logic [TAG_W-1:0]    tag;
-    gdr_status_e         status;
-    logic                cb_crc_ok;
-    logic                tb_crc_ok;
-    logic                tb_last;
-    logic                harq_stored;
-    logic                converged;
-    logic [ITER_W-1:0]   iterations;
-    logic [QUEUE_W-1:0]  queue;
-    logic [15:0]         ring_index;
-    logic [CYCLE_W-1:0]  cycles;
+    logic [TAG_W-1:0]   tag;
+    gdr_status_e        status;
+    logic               cb_crc_ok;
+    logic               tb_crc_ok;
+    logic               tb_last;
+    logic               harq_stored;
+    logic               converged;
+    logic [ITER_W-1:0]  iterations;
+    logic [QUEUE_W-1:0] queue;
+    logic [15:0]        ring_index;
+    logic [CYCLE_W-1:0] cycles;
   } gdr_cpl_t;
 
   // per-queue configuration from the register file
   typedef struct packed {
-    logic                enable;
-    logic [7:0]          weight;
+    logic                 enable;
+    logic [7:0]           weight;
     logic [HARQ_PAGE_W:0] harq_quota;
     logic [POOL_PAGE_W:0] pool_share;
-    logic [OUT_SLOT_W:0] slot_limit;
-    logic [ITER_W-1:0]   iter_cap;
-    logic [4:0]          desc_ring_log2;
-    logic [4:0]          cpl_ring_log2;
-    logic [ADDR_W-1:0]   desc_base;
-    logic [ADDR_W-1:0]   cpl_base;
-    logic [7:0]          irq_count;
-    logic [15:0]         irq_timer;
+    logic [OUT_SLOT_W:0]  slot_limit;
+    logic [ITER_W-1:0]    iter_cap;
+    logic [4:0]           desc_ring_log2;
+    logic [4:0]           cpl_ring_log2;
+    logic [ADDR_W-1:0]    desc_base;
+    logic [ADDR_W-1:0]    cpl_base;
+    logic [7:0]           irq_count;
+    logic [15:0]          irq_timer;
   } gdr_queue_cfg_t;
 
   // per-queue state read back through the register file
   typedef struct packed {
-    logic [15:0]         desc_pi;
-    logic [15:0]         desc_ci;
-    logic [15:0]         cpl_pi;
-    logic [15:0]         cpl_ci;
-    logic                flushing;
-    logic                flush_done;
-    logic [31:0]         completed;
-    logic [31:0]         errors;
-    logic [31:0]         harq_not_stored;
-    logic [31:0]         cycles;
+    logic [15:0] desc_pi;
+    logic [15:0] desc_ci;
+    logic [15:0] cpl_pi;
+    logic [15:0] cpl_ci;
+    logic        flushing;
+    logic        flush_done;
+    logic [31:0] completed;
+    logic [31:0] errors;
+    logic [31:0] harq_not_stored;
+    logic [31:0] cycles;
   } gdr_queue_status_t;
 
   // descriptor word layout in memory (word w is bits 32w+31..32w)

@@ -83,29 +83,29 @@ module gdr_queue_mgr
   localparam int unsigned CPL_HALF = CPL_BYTES;
 
   // ring indices and counts
-  logic        [          15:0] desc_pi_q      [NUM_QUEUES];
-  logic        [          15:0] desc_ci_q      [NUM_QUEUES];
-  logic        [          15:0] cpl_pi_q       [NUM_QUEUES];
-  logic        [          15:0] cpl_ci_q       [NUM_QUEUES];
-  logic        [          15:0] cpl_issue_q    [NUM_QUEUES];
-  logic        [          15:0] done_index_q   [NUM_QUEUES];
-  logic        [     OUT_W-1:0] outstanding_q  [NUM_QUEUES];
+  logic        [          15:0] desc_pi_q          [NUM_QUEUES];
+  logic        [          15:0] desc_ci_q          [NUM_QUEUES];
+  logic        [          15:0] cpl_pi_q           [NUM_QUEUES];
+  logic        [          15:0] cpl_ci_q           [NUM_QUEUES];
+  logic        [          15:0] cpl_issue_q        [NUM_QUEUES];
+  logic        [          15:0] done_index_q       [NUM_QUEUES];
+  logic        [     OUT_W-1:0] outstanding_q      [NUM_QUEUES];
   logic        [NUM_QUEUES-1:0] flushing_q;
   logic        [NUM_QUEUES-1:0] flush_done_q;
   logic        [NUM_QUEUES-1:0] flush_free_q;
 
   // statistics
-  logic        [          31:0] completed_q    [NUM_QUEUES];
-  logic        [          31:0] errors_q       [NUM_QUEUES];
-  logic        [          31:0] not_stored_q   [NUM_QUEUES];
-  logic        [          31:0] cycles_q       [NUM_QUEUES];
+  logic        [          31:0] completed_q        [NUM_QUEUES];
+  logic        [          31:0] errors_q           [NUM_QUEUES];
+  logic        [          31:0] not_stored_q       [NUM_QUEUES];
+  logic        [          31:0] cycles_q           [NUM_QUEUES];
   logic        [NUM_QUEUES-1:0] completed_carry_q;
   logic        [NUM_QUEUES-1:0] errors_carry_q;
   logic        [NUM_QUEUES-1:0] not_stored_carry_q;
 
   // fetch permission
   logic        [NUM_QUEUES-1:0] allow_q;
-  logic        [           2:0] limit_q        [NUM_QUEUES];
+  logic        [           2:0] limit_q            [NUM_QUEUES];
   logic        [NUM_QUEUES-1:0] block;
   logic                         fetch_valid;
   logic        [   QUEUE_W-1:0] fetch_queue;
@@ -398,8 +398,9 @@ module gdr_queue_mgr
         errors_q[q][0] <= errors_q[q][0] ^ cpl_failed ^ wr_failed;
         errors_step = (cpl_failed && wr_failed) || ((cpl_failed ^ wr_failed) && errors_q[q][0]);
         if (errors_step) begin
-          errors_q[q][31:1] <= {errors_q[q][31:16] + 16'(errors_carry_q[q]),
-                                errors_q[q][15:1] + 1'b1};
+          errors_q[q][31:1] <= {
+            errors_q[q][31:16] + 16'(errors_carry_q[q]), errors_q[q][15:1] + 1'b1
+          };
           errors_carry_q[q] <= errors_q[q][15:1] == 15'h7ffe;
         end
       end

@@ -228,6 +228,7 @@ module gdr_queue_ring
   always_comb begin
     logic [15:0] count;
     logic [RING_SLOTS-1:0] run;
+    // only the upper half of the rotated run is the mask, so the lower half is left unread
     /* verilator lint_off UNUSEDSIGNAL */
     logic [2*RING_SLOTS-1:0] doubled;
     /* verilator lint_on UNUSEDSIGNAL */

@@ -40,8 +40,8 @@ module gdr_sched_dwrr
     output logic signed [DEFICIT_W-1:0] fe_deficit_o[NUM_QUEUES]
 );
 
-  logic        [CYCLE_W+7:0] credit         [NUM_QUEUES];
-  logic        [CYCLE_W+7:0] fe_credit      [NUM_QUEUES];
+  logic        [CYCLE_W+7:0] credit          [NUM_QUEUES];
+  logic        [CYCLE_W+7:0] fe_credit       [NUM_QUEUES];
   logic                      round_q;
   logic signed [  CYCLE_W:0] fe_charge_neg_q;
 

@@ -20,8 +20,8 @@ module gdr_sched_dwrr_pick
     // deficits and round credits of every queue
     input logic signed [DEFICIT_W-1:0] deficit_i   [NUM_QUEUES],
     input logic signed [DEFICIT_W-1:0] fe_deficit_i[NUM_QUEUES],
-    input logic        [CYCLE_W+7:0]   credit_i    [NUM_QUEUES],
-    input logic        [CYCLE_W+7:0]   fe_credit_i [NUM_QUEUES],
+    input logic        [  CYCLE_W+7:0] credit_i    [NUM_QUEUES],
+    input logic        [  CYCLE_W+7:0] fe_credit_i [NUM_QUEUES],
 
     // choice
     input  logic               pick_i,

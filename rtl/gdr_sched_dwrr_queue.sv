@@ -33,8 +33,8 @@ module gdr_sched_dwrr_queue
 
     output logic signed [DEFICIT_W-1:0] deficit_o,
     output logic signed [DEFICIT_W-1:0] fe_deficit_o,
-    output logic        [CYCLE_W+7:0]   credit_o,
-    output logic        [CYCLE_W+7:0]   fe_credit_o
+    output logic        [  CYCLE_W+7:0] credit_o,
+    output logic        [  CYCLE_W+7:0] fe_credit_o
 );
 
   localparam int unsigned CREDIT_W = 8 + CYCLE_W;
