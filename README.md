@@ -84,7 +84,7 @@ g++ and Python 3 with py3gpp 0.6.0, NumPy and SciPy
 ```
 make ci                      # the CI command: lint, elab, unit and top-level tests, complete proofs, proof wrappers, mutants
 make test VARIANT=la         # unit tests and the LA top-level suite (VARIANT=in for IN)
-make lint                    # Verilator -Wall and slang on both builds
+make lint                    # Verilator -Wall and slang on both builds, and Verible format check of rtl/
 make elab                    # Yosys elaboration of both builds
 make vectors                 # py3gpp-encoded vectors into vec/
 make cycles                  # engine cycles per iteration against 1.15 times the circulants
@@ -96,6 +96,7 @@ make gatesim                 # unit netlists for ASAP7 under their unit tests
 make gatesim-top             # both tops at two lanes: reset from X in Icarus, one harness test on LA
 make pnr                     # layout of every unit by the OpenROAD flow ($FLOW_HOME), outside CI
 make pnr-harq_sram           # layout of one unit
+make pnr-latency-harq_sram   # clock insertion delay of one unit, from a tree without timing repair
 make formal                  # SymbiYosys proofs (make formal-short: the complete proofs only)
 make formal-sim              # the proof wrappers in Verilator on random stimulus
 make coverage                # merged line, branch, toggle and cover-point coverage, per unit
@@ -128,9 +129,9 @@ Every figure below names the command that produced it. Runs are on a
 
 | item | target | result | command |
 |---|---|---|---|
-| lint of both builds | Verilator -Wall and slang clean, every waiver with a reason | clean on both builds: no Verilator warning, slang 0 errors and 0 warnings. Of the 5 waivers of `dv/lint/waivers.vlt` and the 86 `lint_off` comments in `rtl/` (48 `SYNCASYNCNET`, 27 `PINCONNECTEMPTY`, 11 `UNUSEDSIGNAL`), two `UNUSEDSIGNAL` give no reason (known issue 24) | `make lint` (36 s) |
+| lint of both builds | Verilator -Wall and slang clean, every waiver with a reason | clean on both builds: no Verilator warning, slang 0 errors and 0 warnings. Of the 5 waivers of `dv/lint/waivers.vlt` and the 86 `lint_off` comments in `rtl/` (48 `SYNCASYNCNET`, 27 `PINCONNECTEMPTY`, 11 `UNUSEDSIGNAL`), each with a reason | `make lint` (36 s) |
 | Yosys elaboration of both builds | no unintended latch, combinational loop, undriven or multiply driven net | met: no latch cell, and `check -assert` after flattening reports 0 problems in both builds. The slang front end warns 107 times (LA) and 101 times (IN), each time for a variable declared inside an `always_ff` block ("asynchronous load value missing") | `make elab` (3 min 54 s, two jobs) |
-| RTL formatting | formatted with Verible | not met: 72 of the 82 files of `rtl/` pass, and `gdr_core`, `gdr_fifo`, `gdr_pkg`, `gdr_queue_mgr`, `gdr_rst_sync`, `gdr_sched_dwrr`, `gdr_sched_dwrr_pick`, `gdr_sched_dwrr_queue`, `gdr_top_in` and `gdr_top_la` would be reformatted (known issue 23). The project has no Verible options file, so the default options were used | `verible-verilog-format --verify` on each file of `rtl/` (no make target) |
+| RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
 | test suite in CI | every target passes or is listed in `dv/known_failures.txt` | 167 targets: `lint-la`, `lint-in`, `elab-la`, `elab-in`, `mutants`, 24 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 55 top-level tests per build, 14 complete proofs and 11 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The count of passed targets of the last complete run was not recorded | `make ci` |
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: a local `.ci/run` took 3,372 s, of which `make mutants` took 2,880 s, and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 36 s and 3 min 54 s alone (rows above) | `.ci/run` |
 | deliberate one-line faults | 30 drawn across the units, half in control logic, every survivor proved equivalent or waived, at most two waived | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 3,516 s, three rows at a time beside other builds, on the RTL before the front-end deficit port, and rows 18 and 58 to 62 were run again after the splits of their units (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
@@ -270,7 +271,3 @@ which the test runner reads so they do not fail CI.
     the instrumented top-level builds take 23 to 65 minutes
     (`doc/verification.rst`, Coverage results). The ten-minute aim of lint,
     test and elab was not timed.
-23. Ten files of `rtl/` are not in Verible's format, because no make target
-    or CI step runs `verible-verilog-format --verify`.
-24. Two inline lint waivers (`UNUSEDSIGNAL` of `last` in `gdr_job_parser` and
-    of `doubled` in `gdr_queue_ring`) carry a label where a reason is due.
