@@ -75,7 +75,7 @@ shifter, CRC and base-graph tables) also have testbenches of their own.
 
 ## Build and test
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices and Bitwuzla,
+Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with Yices and Bitwuzla,
 g++ and Python 3 with py3gpp 0.6.0, NumPy and SciPy
 (`pip install py3gpp==0.6.0 numpy scipy`) are needed. `make synth` and
 `make gatesim` also need the ASAP7 platform of the OpenROAD flow under
