@@ -138,8 +138,8 @@ summary select of the engine, the restart of a queue's order after a flush,
 and the 32-byte alignment of the HARQ base register. The IN run was made on
 the RTL before all of these.
 
-The third LA run was made on the RTL that this document describes, after
-the changes listed under Fixes, and took 3,603 s for synthesis and timing
+The third LA run was made on the RTL after the changes listed under Fixes
+that precede it, and took 3,603 s for synthesis and timing
 together. It keeps the worst 2,000 endpoints, of which 130 are negative, in
 three groups. The write select (``u_sched.slot_ok_q`` to ``write_slot_q``,
 ``write_pos_q``, ``write_col_q`` and ``pending_q``) has 46 failing endpoints
@@ -206,8 +206,8 @@ second LA run (see Fixes, ``gdr_sched_dwrr`` and ``gdr_pool_share``). The
 engine's write select and lane-array paths match the engine run (see
 Engine), where both were changed after this top run.
 
-The fourth LA run was made on the current RTL except for the front-end
-deficit port of the scheduler, which only brings a register out. It took
+The fourth LA run was made on the RTL of the time, with the scheduler's
+front-end deficit port (which only brings a register out) still to come. It took
 2 hours 19 minutes of Yosys and timing on the shared machine, beside other
 builds, with 7.3 GB at its peak. Of its worst 2,000 endpoints 130 are
 negative, in five groups:
@@ -247,7 +247,7 @@ synth-engine``. In the top, ABC maps the cone from ``write_pick_q`` of engine
 engine run keeps it shallow, so the loss again depends on how ABC maps each
 instance. The scheduler paths are at +262 ps in ``make synth-unit-gdr_sched``.
 The fixes of the third run's groups did not hold in the top, and both
-attempts at this top are listed as a known issue.
+attempts at this top are listed in README known issue 8.
 
 The second IN run kept the two engines and the scheduler as modules of their
 own through ABC (the other units were added to the list after it). Its Yosys
