@@ -554,7 +554,7 @@ requests cannot be made to meet in one cycle through the ports.
        by a consumer update, level held until the ring is empty
      - ``irq``, ``spec_irq_rules``
    * - statistics
-     - end check
+     - end check, ``unit-queue_mgr-stats_carry``
    * - ring indices modulo the ring size, log2 sizes above 16
      - ``spec_ring_wrap``, ``cpl_ring_full``
    * - fetch held while the completion ring is full
@@ -803,6 +803,72 @@ Results
 ``unit-sched-early_stop`` also passes at seeds 4 to 8 on both builds. In the
 inline run of ``unit-sched-front_end`` at seed 1, 197 rounds and 2,475
 changes of Df were explained, and one dispatch was made without credit.
+
+Queue manager unit test
+-----------------------
+
+``dv/unit/queue_mgr/tb.cpp`` drives ``gdr_queue_mgr`` alone. Each target runs
+the look-aside build and then the inline build, and it stops at the first
+build that fails. ``unit-queue_mgr`` runs the cases listed in the queues
+chapter.
+
+``unit-queue_mgr-stats_carry`` takes the statistics counters of all 16 queues
+far past 16 bits. On every queue ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` pass
+131,071 and ``S_COMPLETED`` passes 262,143, which takes about 283,000
+completions per queue. A queue whose count is within 12 events of a multiple
+of 65,536 holds back its completions until all 32 of its jobs have been handed
+to the parser and then completes them in consecutive cycles. Every crossing of
+such a multiple by these three counters must therefore have an update in the
+cycle before it and in the cycle after it, and the test fails if one does not.
+The engine-cycle field is chosen against the running sum, so the low 16 bits
+of ``S_CYCLES`` land on 0xFFFF and 0x0000. ``S_CYCLES`` must cross a multiple
+of 65,536 in consecutive cycles at least 20 times per queue, and it wraps at
+2^32 about 21 times per queue. In the look-aside build half of the completion
+writes of such a burst of error completions receive an error response, so
+``S_ERRORS`` also steps by two across a multiple of 65,536.
+
+Every counter of every queue is compared in every cycle with the
+testbench's own count of the completions it sent and the write responses it
+returned. A completion accepted in cycle c must be counted from cycle c+1 or
+from cycle c+2, and a counter must keep one of the two latencies for the
+whole run. The look-aside build may count a completion write error with
+either latency, independently of the completions, because the specification
+does not give it. A value that matches neither count, such as an upper half
+that lags its lower half, fails the test. The counters are read at the
+status port of the queue manager, so a register read through the register
+file in the cycle of a carry is not part of the test. ``S_COMPLETED``,
+``S_ERRORS`` and ``S_HARQ_NOT_STORED`` do not reach 2^32, and nothing clears
+a counter, because the specification has no clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cycles
+     - completions
+     - crossings of a multiple of 65,536, all in consecutive cycles
+     - ``S_ERRORS`` by two across one
+     - result
+   * - look-aside
+     - 9,068,237
+     - 4,532,401
+     - 64 ``S_COMPLETED``, 32 ``S_ERRORS``, 32 ``S_HARQ_NOT_STORED``
+     - 21
+     - passes, 593,964,646 checks, 44 s
+   * - inline
+     - 4,632,214
+     - 4,532,247
+     - 64, 32, 32
+     - none (no write responses)
+     - passes, 310,058,711 checks, 26 s
+
+Every update of ``S_COMPLETED``, ``S_ERRORS``, ``S_HARQ_NOT_STORED`` and
+``S_CYCLES`` was seen from cycle c+2, and every completion write error from
+the cycle after its response. Three one-line faults, each applied to a copy
+of the RTL, fail the test: the upper half of ``S_COMPLETED`` and
+``S_HARQ_NOT_STORED`` without its carry (inline build), the same for
+``S_ERRORS`` (look-aside build), and ``S_CYCLES`` added in two halves without a
+carry between them (inline build).
 
 BLER
 ----

@@ -943,11 +943,569 @@ int Bench::run() {
   return (stats_.mismatches == 0 && stats_.checks > 0) ? 0 : 1;
 }
 
+// statistics counters driven past 2^16 and 2^17 on every queue
+class CarryBench {
+ public:
+  explicit CarryBench(VerilatedContext* ctx) : top_(new Vgdr_queue_mgr(ctx)), rng_(4099) {}
+  int run();
+
+ private:
+  // write errors are kept apart from the error completions because the specification
+  // gives the update latency of completions only
+  enum Counter { kCompleted, kErrors, kNotStored, kCycles, kWriteErrors, kCounters };
+  static constexpr int kVisible = kWriteErrors;
+  enum Kind { kKindError, kKindNotStored, kKindStored };
+
+  // past 131,071 with room for the last burst
+  static constexpr uint64_t kTarget = 0x20040;
+  static constexpr int kRing = 32;
+  static constexpr int kApproach = 12;
+  static constexpr int kBurstMin = 24;
+  static constexpr uint64_t kLimit = 40000000;
+
+  struct Offer {
+    int queue;
+    Kind kind;
+    int status;
+    uint32_t cycles;
+    bool write_error;
+  };
+
+  struct CarryQueue {
+    int phase = 0;  // 0 errors, 1 not stored, 2 drain
+    uint16_t desc_pi = 0;
+    uint16_t cpl_ci = 0;
+    uint16_t cpl_written = 0;
+    uint16_t next_fetch = 0;
+    int pending = 0;
+    bool armed = false;
+    uint64_t armed_at = 0;
+    std::deque<bool> write_errors;  // error response of each completion write (look-aside)
+    uint64_t count[kCounters] = {};  // events up to the previous edge
+    uint64_t prev[kCounters] = {};   // events up to the edge before it
+    uint64_t delta[kCounters] = {};  // events at this edge
+    uint64_t changed_at[kVisible] = {};
+    uint64_t crossing_at[kVisible] = {};
+    bool crossing_open[kVisible] = {};
+    bool crossing_dense_before[kVisible] = {};
+    bool crossing_by_one[kVisible] = {};
+    int crossings[kVisible] = {};
+    int dense[kVisible] = {};
+    int double_steps = 0;  // errors read across a boundary by two in one cycle
+    uint32_t errors_seen = 0;
+    int exact_carries = 0;  // cycles stepping from 0x...ffff by one, back to back
+    uint64_t lag_one[kCounters] = {};
+    uint64_t lag_two[kCounters] = {};
+  };
+
+  std::unique_ptr<Vgdr_queue_mgr> top_;
+  std::mt19937_64 rng_;
+  Stats stats_;
+  CarryQueue q_[kQueues];
+  uint64_t cycle_ = 0;
+  int burst_ = -1;
+  int burst_events_ = 0;
+  int rr_cpl_ = 0;
+  int rr_reg_ = 0;
+  bool offered_ = false;
+  Offer offer_{};
+  uint64_t completions_ = 0;
+  uint64_t stalls_ = 0;
+  int field_lsb_[kVisible] = {};
+  int cpl_pi_lsb_ = 0;
+
+  std::deque<ReadBurst> reads_;
+  int read_beat_ = 0;
+  std::deque<int> write_tags_;
+  int write_beats_ = 0;
+  std::deque<std::pair<uint64_t, std::pair<int, bool>>> write_rsps_;
+
+  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool chance(int pct) { return rand_int(0, 99) < pct; }
+
+  uint32_t status_word(int q, int lsb) const {
+    const auto& w = top_->queue_status_o[q];
+    int shift = lsb % 32;
+    uint64_t pair = w[lsb / 32];
+    if (shift != 0) pair |= static_cast<uint64_t>(w[lsb / 32 + 1]) << 32;
+    return static_cast<uint32_t>(pair >> shift);
+  }
+  static uint64_t visible(const uint64_t* counts, int counter) {
+    return counts[counter] + (counter == kErrors ? counts[kWriteErrors] : 0);
+  }
+  bool near(const CarryQueue& s, int counter) const {
+    uint64_t total = visible(s.count, counter);
+    uint64_t low = total & 0xffff;
+    return 0x10000 - low <= kApproach || (total >= 0x10000 && low < 4);
+  }
+  bool near_any(const CarryQueue& s) const {
+    if (near(s, kCompleted)) return true;
+    if (s.phase == 0) return near(s, kErrors);
+    if (s.phase == 1) return near(s, kNotStored);
+    return false;
+  }
+  bool done() const;
+  int pick_queue();
+  Offer make_offer(int queue);
+  void drive_registers();
+  void drive_bus();
+  void sample();
+  void check_counters();
+  void apply_events();
+  void tick();
+};
+
+bool CarryBench::done() const {
+  for (const auto& s : q_) {
+    if (s.phase < 2 || s.pending != 0 || s.next_fetch != s.desc_pi || s.cpl_written != s.desc_pi)
+      return false;
+  }
+  return write_rsps_.empty() && write_tags_.empty();
+}
+
+// a queue near a carry waits until its jobs are all delivered and then completes them
+// back to back, so the events on both sides of the boundary fall in consecutive cycles
+int CarryBench::pick_queue() {
+  if (burst_ >= 0) {
+    CarryQueue& s = q_[burst_];
+    if (s.pending > 0 && (burst_events_ < kBurstMin || near_any(s))) return burst_;
+    if (near_any(s)) {
+      s.armed = true;
+      s.armed_at = cycle_;
+    }
+    burst_ = -1;
+  }
+  for (int q = 0; q < kQueues; q++) {
+    CarryQueue& s = q_[q];
+    if (s.armed && (s.pending >= kRing || cycle_ - s.armed_at > 4000)) {
+      s.armed = false;
+      burst_ = q;
+      burst_events_ = 0;
+      return q;
+    }
+  }
+  for (int i = 0; i < kQueues; i++) {
+    int q = (rr_cpl_ + i) % kQueues;
+    CarryQueue& s = q_[q];
+    if (s.pending == 0 || s.armed) continue;
+    if (near_any(s)) {
+      s.armed = true;
+      s.armed_at = cycle_;
+      continue;
+    }
+    rr_cpl_ = (q + 1) % kQueues;
+    return q;
+  }
+  return -1;
+}
+
+CarryBench::Offer CarryBench::make_offer(int queue) {
+  CarryQueue& s = q_[queue];
+  Offer o;
+  o.queue = queue;
+  bool in_burst = burst_ == queue;
+  int roll = rand_int(0, 99);
+  if (s.phase == 0)
+    o.kind = in_burst || roll < 90 ? kKindError : roll < 95 ? kKindNotStored : kKindStored;
+  else if (s.phase == 1)
+    o.kind = in_burst || roll < 90 ? kKindNotStored : roll < 95 ? kKindError : kKindStored;
+  else
+    o.kind = kKindStored;
+  o.status = o.kind == kKindError ? rand_int(1, 17) : 0;
+  // in the look-aside build half the completion writes of an errors burst fail, so the
+  // count also steps by two across the boundary
+  o.write_error = !kInline && in_burst && s.phase == 0 && chance(50);
+
+  // engine cycles chosen against the running sum so its low half lands on and next to 0xffff
+  uint32_t low = s.count[kCycles] & 0xffff;
+  switch (rand_int(0, 7)) {
+    case 0: o.cycles = rand_int(0, (1 << 20) - 1); break;
+    case 1: o.cycles = (1 << 20) - 1; break;
+    case 2: o.cycles = 0x10000 - low; break;
+    case 3: o.cycles = 0xffff - low; break;
+    case 4: o.cycles = 1; break;
+    case 5: o.cycles = 0; break;
+    case 6: o.cycles = 0xf0000 + ((0x10000 - low) & 0xffff); break;
+    default: o.cycles = rand_int(1, 15); break;
+  }
+  return o;
+}
+
+// one register event per cycle: a consumer update or a doorbell, queues in turn
+void CarryBench::drive_registers() {
+  top_->doorbell_valid_i = 0;
+  top_->cpl_ci_valid_i = 0;
+  for (int i = 0; i < kQueues; i++) {
+    int q = (rr_reg_ + i) % kQueues;
+    CarryQueue& s = q_[q];
+    if (s.cpl_written != s.cpl_ci) {
+      top_->cpl_ci_valid_i = 1;
+      top_->cpl_ci_queue_i = q;
+      top_->cpl_ci_index_i = s.cpl_written;
+      s.cpl_ci = s.cpl_written;
+      rr_reg_ = (q + 1) % kQueues;
+      return;
+    }
+    // the ring is kept at most full counted from the oldest completion not yet written
+    uint16_t room = static_cast<uint16_t>(s.cpl_written + kRing - s.desc_pi);
+    if (s.phase < 2 && room >= 4) {
+      s.desc_pi = static_cast<uint16_t>(s.cpl_written + kRing);
+      top_->doorbell_valid_i = 1;
+      top_->doorbell_queue_i = q;
+      top_->doorbell_index_i = s.desc_pi;
+      rr_reg_ = (q + 1) % kQueues;
+      return;
+    }
+  }
+}
+
+void CarryBench::drive_bus() {
+  if (kInline) return;
+  top_->desc_rd_req_ready_i = 1;
+  top_->desc_rd_data_valid_i = 0;
+  if (!reads_.empty() && reads_.front().due <= cycle_) {
+    const ReadBurst& r = reads_.front();
+    auto& w = top_->desc_rd_data_i;
+    for (int i = 0; i < 9; i++) w[i] = 0;
+    put_bits(w, kRdData.lsb("last"), 1, read_beat_ + 1 == r.beats);
+    put_bits(w, kRdData.lsb("tag"), 9, r.tag);
+    top_->desc_rd_data_valid_i = 1;
+  }
+  top_->cpl_wr_req_ready_i = 1;
+  top_->cpl_wr_data_ready_i = 1;
+  top_->cpl_wr_rsp_valid_i = 0;
+  if (!write_rsps_.empty() && write_rsps_.front().first <= cycle_) {
+    top_->cpl_wr_rsp_valid_i = 1;
+    top_->cpl_wr_rsp_i = (write_rsps_.front().second.second ? 1u << 9 : 0u) |
+                         static_cast<uint32_t>(write_rsps_.front().second.first);
+  }
+}
+
+void CarryBench::sample() {
+  // descriptors to the parser, in ring order per queue
+  if (top_->desc_valid_o && top_->desc_ready_i) {
+    int queue = top_->desc_jid_o >> 5;
+    CarryQueue& s = q_[queue];
+    stats_.expect(s.next_fetch != s.desc_pi, "descriptor delivered beyond the producer index");
+    stats_.expect((top_->desc_jid_o & 31) == (s.next_fetch & 31u), "descriptor slot");
+    stats_.expect(!top_->desc_error_o, "descriptor error flag");
+    s.next_fetch++;
+    s.pending++;
+  }
+
+  // completion accepted at this edge
+  if (offered_ && top_->cpl_ready_o) {
+    CarryQueue& s = q_[offer_.queue];
+    s.delta[kCompleted]++;
+    if (offer_.kind == kKindError) s.delta[kErrors]++;
+    if (offer_.kind == kKindNotStored) s.delta[kNotStored]++;
+    s.delta[kCycles] += offer_.cycles;
+    s.pending--;
+    if (!kInline) s.write_errors.push_back(offer_.write_error);
+    if (burst_ == offer_.queue) burst_events_++;
+    completions_++;
+    offered_ = false;
+  } else if (offered_ && burst_ == offer_.queue) {
+    stalls_++;
+  }
+
+  if (kInline) {
+    for (int q = 0; q < kQueues; q++) {
+      q_[q].cpl_written = status_word(q, cpl_pi_lsb_) & 0xffff;
+    }
+    return;
+  }
+
+  if (top_->desc_rd_req_valid_o && top_->desc_rd_req_ready_i) {
+    const auto& w = top_->desc_rd_req_o;
+    int tag = get_bits(w, kBusReq.lsb("tag"), 9);
+    reads_.push_back({tag >> 5, get_bits(w, kBusReq.lsb("addr"), 64),
+                      static_cast<int>(get_bits(w, kBusReq.lsb("beats"), 13)), tag, cycle_ + 2});
+  }
+  if (top_->desc_rd_data_valid_i && top_->desc_rd_data_ready_o) {
+    if (++read_beat_ == reads_.front().beats) {
+      read_beat_ = 0;
+      reads_.pop_front();
+    }
+  }
+  if (top_->cpl_wr_req_valid_o && top_->cpl_wr_req_ready_i) {
+    write_tags_.push_back(static_cast<int>(get_bits(top_->cpl_wr_req_o, kBusReq.lsb("tag"), 9)));
+  }
+  if (top_->cpl_wr_data_valid_o && top_->cpl_wr_data_ready_i) write_beats_++;
+  while (!write_tags_.empty() && write_beats_ > 0) {
+    int tag = write_tags_.front();
+    write_tags_.pop_front();
+    write_beats_--;
+    CarryQueue& s = q_[tag >> 5];
+    bool error = false;
+    if (s.write_errors.empty()) {
+      stats_.expect(false, "completion write with no completion accepted");
+    } else {
+      error = s.write_errors.front();
+      s.write_errors.pop_front();
+    }
+    write_rsps_.push_back({cycle_ + 3, {tag, error}});
+  }
+  if (top_->cpl_wr_rsp_valid_i) {
+    int tag = write_rsps_.front().second.first;
+    CarryQueue& s = q_[tag >> 5];
+    s.cpl_written++;
+    if (write_rsps_.front().second.second) s.delta[kWriteErrors]++;
+    write_rsps_.pop_front();
+  }
+}
+
+// every counter of every queue is read in every cycle and must equal the count of the
+// events accepted one or two edges earlier, never a mix of the two
+void CarryBench::check_counters() {
+  static const char* const names[kVisible] = {"S_COMPLETED", "S_ERRORS", "S_HARQ_NOT_STORED",
+                                              "S_CYCLES"};
+  for (int q = 0; q < kQueues; q++) {
+    CarryQueue& s = q_[q];
+    for (int c = 0; c < kVisible; c++) {
+      uint32_t seen = status_word(q, field_lsb_[c]);
+      uint32_t after = static_cast<uint32_t>(s.count[c]);
+      uint32_t before = static_cast<uint32_t>(s.prev[c]);
+      bool ok = seen == after || seen == before;
+      if (c == kErrors) {
+        // either latency for the write errors, taken independently
+        uint32_t late = static_cast<uint32_t>(s.prev[kWriteErrors]);
+        uint32_t early = static_cast<uint32_t>(s.count[kWriteErrors]);
+        ok = seen == after + early || seen == after + late || seen == before + early ||
+             seen == before + late;
+        if (after == before && early != late) {
+          if (seen == after + early) s.lag_one[kWriteErrors]++;
+          if (seen == after + late) s.lag_two[kWriteErrors]++;
+        }
+        if (early == late && after != before) {
+          if (seen == after + early) s.lag_one[c]++;
+          if (seen == before + early) s.lag_two[c]++;
+        }
+        after += early;
+        before += late;
+        if (seen - s.errors_seen == 2 && (seen >> 16) != (s.errors_seen >> 16)) s.double_steps++;
+        s.errors_seen = seen;
+      } else if (after != before) {
+        if (seen == after) s.lag_one[c]++;
+        if (seen == before) s.lag_two[c]++;
+      }
+      ++stats_.checks;
+      if (ok) continue;
+      if (stats_.mismatches < 25) {
+        std::printf("mismatch: cycle %llu queue %d %s read 0x%08x, expected 0x%08x or 0x%08x\n",
+                    (unsigned long long)cycle_, q, names[c], seen, before, after);
+      }
+      ++stats_.mismatches;
+    }
+  }
+}
+
+void CarryBench::apply_events() {
+  for (auto& s : q_) {
+    for (int c = 0; c < kVisible; c++) {
+      uint64_t delta = visible(s.delta, c);
+      if (s.crossing_open[c] && s.crossing_at[c] + 1 == cycle_) {
+        s.crossing_open[c] = false;
+        if (s.crossing_dense_before[c] && delta != 0) {
+          s.dense[c]++;
+          if (c == kCycles && s.crossing_by_one[c]) s.exact_carries++;
+        }
+      }
+      if (delta == 0) continue;
+      uint64_t before = visible(s.count, c);
+      uint64_t after = before + delta;
+      if ((before >> 16) != (after >> 16)) {
+        s.crossings[c]++;
+        s.crossing_open[c] = true;
+        s.crossing_at[c] = cycle_;
+        s.crossing_dense_before[c] = s.changed_at[c] + 1 == cycle_;
+        s.crossing_by_one[c] = delta == 1;
+      }
+      s.changed_at[c] = cycle_;
+    }
+    for (int c = 0; c < kCounters; c++) {
+      s.prev[c] = s.count[c];
+      s.count[c] += s.delta[c];
+      s.delta[c] = 0;
+    }
+    if (s.phase == 0 && s.count[kErrors] >= kTarget) s.phase = 1;
+    if (s.phase == 1 && s.count[kNotStored] >= kTarget) s.phase = 2;
+  }
+}
+
+void CarryBench::tick() {
+  drive_registers();
+  if (!offered_) {
+    int q = pick_queue();
+    if (q >= 0) {
+      offer_ = make_offer(q);
+      offered_ = true;
+    }
+  }
+  top_->cpl_valid_i = offered_;
+  if (offered_) {
+    auto& w = top_->cpl_i;
+    for (int k = 0; k < 3; k++) w[k] = 0;
+    put_bits(w, kCpl.lsb("status"), 5, offer_.status);
+    put_bits(w, kCpl.lsb("harq_stored"), 1, offer_.kind == kKindStored);
+    put_bits(w, kCpl.lsb("queue"), 4, offer_.queue);
+    put_bits(w, kCpl.lsb("cycles"), 20, offer_.cycles);
+  }
+  drive_bus();
+
+  top_->clk_i = 0;
+  top_->eval();
+  check_counters();
+  sample();
+  apply_events();
+
+  top_->clk_i = 1;
+  top_->eval();
+  cycle_++;
+}
+
+int CarryBench::run() {
+  static const char* const names[kCounters] = {"completed", "errors", "not stored", "cycles",
+                                               "completion write errors"};
+  static const char* const fields[kVisible] = {"completed", "errors", "harq_not_stored", "cycles"};
+  for (int c = 0; c < kVisible; c++) field_lsb_[c] = kStatus.lsb(fields[c]);
+  cpl_pi_lsb_ = kStatus.lsb("cpl_pi");
+
+  for (int q = 0; q < kQueues; q++) {
+    auto& w = top_->queue_cfg_i[q];
+    for (int i = 0; i < 7; i++) w[i] = 0;
+    put_bits(w, kCfg.lsb("enable"), 1, 1);
+    put_bits(w, kCfg.lsb("desc_ring_log2"), 5, 5);
+    put_bits(w, kCfg.lsb("cpl_ring_log2"), 5, 6);
+    put_bits(w, kCfg.lsb("desc_base"), 64, static_cast<uint64_t>(q + 1) << 24);
+    put_bits(w, kCfg.lsb("cpl_base"), 64, static_cast<uint64_t>(q + 1) << 32);
+  }
+  top_->flush_req_i = 0;
+  top_->harq_idle_i = 0xffff;
+  top_->err_irq_i = 0;
+  top_->desc_ready_i = 1;
+  top_->win_req_valid_i = 0;
+  top_->slot_lookup_queue_i = 0;
+  top_->slot_lookup_slot_i = 0;
+  top_->desc_rd_req_ready_i = 0;
+  top_->desc_rd_data_valid_i = 0;
+  top_->cpl_wr_req_ready_i = 0;
+  top_->cpl_wr_data_ready_i = 0;
+  top_->cpl_wr_rsp_valid_i = 0;
+  top_->doorbell_valid_i = 0;
+  top_->cpl_ci_valid_i = 0;
+  top_->cpl_valid_i = 0;
+
+  top_->rst_ni = 0;
+  top_->clk_i = 0;
+  top_->eval();
+  for (int i = 0; i < 4; i++) {
+    top_->clk_i = 1;
+    top_->eval();
+    top_->clk_i = 0;
+    top_->eval();
+  }
+  top_->rst_ni = 1;
+  top_->eval();
+  // no register event in the two cycles after reset
+  for (int i = 0; i < 3; i++) {
+    top_->clk_i = 0;
+    top_->eval();
+    top_->clk_i = 1;
+    top_->eval();
+  }
+
+  while (!done() && cycle_ < kLimit) tick();
+  stats_.expect(done(), "every queue reached its counts within " + std::to_string(kLimit) +
+                            " cycles");
+  for (int i = 0; i < 8; i++) tick();
+
+  // final values, and the stimulus reached what the checks above rely on
+  auto require = [&](bool ok, const std::string& what) {
+    if (!ok) std::printf("failed: %s\n", what.c_str());
+    stats_.expect(ok, what);
+  };
+  uint64_t crossings[kVisible] = {}, dense[kVisible] = {};
+  uint64_t wraps = 0, lag_one[kCounters] = {}, lag_two[kCounters] = {};
+  int double_steps = 0, exact_carries = 0;
+  for (int q = 0; q < kQueues; q++) {
+    CarryQueue& s = q_[q];
+    std::string queue = "queue " + std::to_string(q) + " ";
+    for (int c = 0; c < kCounters; c++) {
+      require(s.lag_one[c] == 0 || s.lag_two[c] == 0, queue + names[c] + " has one latency");
+      lag_one[c] += s.lag_one[c];
+      lag_two[c] += s.lag_two[c];
+    }
+    for (int c = 0; c < kVisible; c++) {
+      uint32_t seen = status_word(q, field_lsb_[c]);
+      require(seen == static_cast<uint32_t>(visible(s.count, c)), queue + "final " + names[c]);
+      crossings[c] += s.crossings[c];
+      dense[c] += s.dense[c];
+    }
+    for (int c : {kCompleted, kErrors, kNotStored}) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%s%s crossed %d boundaries, %d back to back",
+                    queue.c_str(), names[c], s.crossings[c], s.dense[c]);
+      require(s.crossings[c] == s.dense[c], text);
+    }
+    require(s.count[kCompleted] > 0x3ffff, queue + "completed past 262,143");
+    require(visible(s.count, kErrors) > 131071, queue + "errors past 131,071");
+    require(s.count[kNotStored] > 131071, queue + "not stored past 131,071");
+    require(s.dense[kCycles] >= 20, queue + "cycles crossed back to back 20 times");
+    require(s.count[kCycles] >> 32 != 0, queue + "cycles wrapped at 2^32");
+    wraps += s.count[kCycles] >> 32;
+    double_steps += s.double_steps;
+    exact_carries += s.exact_carries;
+  }
+  if (!kInline) require(double_steps > 0, "errors stepped by two across a boundary");
+  require(exact_carries > 0, "cycles stepped by one from 0xffff back to back");
+
+  std::printf("unit-queue_mgr-stats_carry: %llu cycles, %llu completions, %llu cycles of a "
+              "burst not ready\n",
+              (unsigned long long)cycle_, (unsigned long long)completions_,
+              (unsigned long long)stalls_);
+  for (int c = 0; c < kVisible; c++) {
+    std::printf("unit-queue_mgr-stats_carry: %s crossed 64 Ki boundaries %llu times, %llu back "
+                "to back\n",
+                names[c], (unsigned long long)crossings[c], (unsigned long long)dense[c]);
+  }
+  std::printf("unit-queue_mgr-stats_carry: errors stepped by two across a boundary %d times, "
+              "cycles by one from 0xffff %d times, cycles wrapped %llu times\n",
+              double_steps, exact_carries, (unsigned long long)wraps);
+  for (int c = 0; c < kCounters; c++) {
+    std::printf("unit-queue_mgr-stats_carry: %s updates seen one edge after acceptance %llu "
+                "times, two edges after %llu times\n",
+                names[c], (unsigned long long)lag_one[c], (unsigned long long)lag_two[c]);
+  }
+  const CarryQueue& s0 = q_[0];
+  std::printf("unit-queue_mgr-stats_carry: queue 0 ends at %llu completed, %llu errors, "
+              "%llu not stored\n",
+              (unsigned long long)s0.count[kCompleted],
+              (unsigned long long)visible(s0.count, kErrors),
+              (unsigned long long)s0.count[kNotStored]);
+
+  top_->final();
+  gdr_write_coverage(top_->contextp());
+  std::printf("unit-queue_mgr-stats_carry: %llu checks, %llu mismatches (INLINE %d)\n",
+              (unsigned long long)stats_.checks, (unsigned long long)stats_.mismatches,
+              kInline ? 1 : 0);
+  return (stats_.mismatches == 0 && stats_.checks > 0) ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+  std::string test = ctx->commandArgsPlusMatch("case=");
+  if (test == "+case=stats_carry") {
+    CarryBench bench(ctx.get());
+    return bench.run();
+  }
+  if (!test.empty()) {
+    std::fprintf(stderr, "unknown %s\n", test.c_str());
+    return 2;
+  }
   Bench bench(ctx.get());
   return bench.run();
 }

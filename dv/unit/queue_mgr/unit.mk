@@ -10,11 +10,17 @@ QUEUE_MGR_VLT := dv/unit/queue_mgr/waivers.vlt
 QUEUE_MGR_BUILDS := 0 1
 QUEUE_MGR_BINS := $(foreach b,$(QUEUE_MGR_BUILDS),$(QUEUE_MGR_BUILD)/$(b)/Vgdr_queue_mgr)
 
-UNIT_TESTS += unit-queue_mgr
+UNIT_SHARED_BINS += $(QUEUE_MGR_BINS)
 
-.PHONY: unit-queue_mgr
+UNIT_TESTS += unit-queue_mgr unit-queue_mgr-stats_carry
+
+.PHONY: unit-queue_mgr unit-queue_mgr-stats_carry
 unit-queue_mgr: $(QUEUE_MGR_BINS)
 	@for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 || exit 1; done
+
+# statistics counters of every queue past 2^16 and 2^17, back to back across each carry
+unit-queue_mgr-stats_carry: $(QUEUE_MGR_BINS)
+	@for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 +case=stats_carry || exit 1; done
 
 $(QUEUE_MGR_BUILD)/%/Vgdr_queue_mgr: $(QUEUE_MGR_RTL) $(QUEUE_MGR_TB) $(QUEUE_MGR_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
