@@ -179,17 +179,21 @@ Statistics
 ----------
 
 The counters of :doc:`interface` count every completion accepted from the
-output packer, including malformed and flushed jobs. They are updated one
-cycle after acceptance.
+output packer, including malformed and flushed jobs. A completion accepted
+in cycle c is counted in the value read from cycle c+2. A completion write
+error response (look-aside build) taken in cycle c is counted in ``S_ERRORS``
+from cycle c+1. A read never returns a value other than the count before or
+after an update.
 
 ``S_COMPLETED``, ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` are each kept as two
 16-bit halves. A flag registered while the low half is about to reach all
 ones carries into the upper half at the next count, so the late count
 enables of the completion path never drive a carry chain longer than 16 bits.
-An assertion compares every flag with its low half in simulation. No test
-reaches an upper half (the largest count in ``unit-queue_mgr`` is 279), so the
-carry itself was checked only by a one-off Yosys equivalence proof against the
-counters before the split, which is not kept in the repository.
+An assertion compares every flag with its low half in simulation, and
+``unit-queue_mgr-stats_carry`` drives every counter of every queue across
+each multiple of 65,536 with counts in consecutive cycles
+(:doc:`verification`, Queue manager unit test). ``S_CYCLES`` is one 32-bit
+adder.
 
 Requests that meet
 ------------------

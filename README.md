@@ -250,9 +250,11 @@ which the test runner reads so they do not fail CI.
     faults of py3gpp 0.6.0, the set index of BG2 blocks of 640 bits or fewer
     and edges whose table value equals Zc + 1 (`doc/vectors.rst`, Files, and
     `doc/verification.rst`, BLER).
-18. No test reaches the upper half of the split statistics counters, so their
-    carry was checked only by a one-off equivalence proof that is not in the
-    repository (`doc/queues.rst`, Statistics).
+18. The statistics counters are read across their 16-bit carries only at the
+    queue manager (`unit-queue_mgr-stats_carry`), not through the register
+    file, and the event counters are never taken to their wrap at 2^32,
+    because a top-level test would need 65,536 completions per crossing
+    (`doc/queues.rst`, Statistics).
 19. `top-la-sched_scale_swing` and `top-in-sched_scale_swing` meet their
     shares but leave an engine empty for up to 1,986 cycles against a
     792-cycle load, because after an early termination the dispatch into an
