@@ -1473,6 +1473,24 @@ fails.
        engine, fill and HARQ events
      - k-induction, depth 2 (bitwuzla)
      - proved, 24 to 187 s
+   * - ``pool_share``
+     - ``gdr_pool_share`` with the package cut to 2 queues and 4 ring slots,
+       inline and look-aside builds, shares of 0 to 7 pages in a pool of 8
+     - counts of the wrapper: ``used_o`` of each queue is the pages taken for
+       it less the pages spliced back for it, and it does not change in a
+       cycle with no page or splice of that queue. Inline, ``room_o`` is set
+       exactly while the queue holds less than its share, a queue at or above
+       its share takes no page, and while its share is unchanged since reset
+       it never holds more. Look-aside, a request is forwarded only to a
+       free chain, into an output register that is empty or being taken, and
+       with the queue's pages in use and reserved plus ceil(beats / 64)
+       within the share, and it is forwarded whenever these hold and the
+       register is empty. The pages in use and reserved stay within a share
+       not written since reset, the output register holds the request taken
+       until it is accepted, and the reservation read returns the pages of
+       the job's last forwarded request in the next cycle
+     - PDR
+     - proved, 3 s (inline) and 11 s (look-aside)
 
 The environments keep these rules of the surrounding units. The HARQ
 allocator gets one reservation at a time whose pages are popped before the
@@ -1487,7 +1505,20 @@ process table holds a request until its decision. Quotas and the page count are 
 LLR-pool allocator gets chains that the wrapper builds page by page and
 returns whole, in a cycle that does not add to the returned chain. The order
 lists get at most one engine, fill and HARQ event per decoded job and an
-output slot that no other job in flight holds.
+output slot that no other job in flight holds. The share unit takes a page only
+while fewer than 8 pages are held in all, in the inline build only while it
+reports room for the queue, and in the look-aside build only with a draw of at
+least one page from the queue's reservation. A beat draws at most 64 pages and
+no more than its queue has reserved, a splice returns at most 64 pages and no
+more than the queue holds, and a request has 1 to 4,096 beats. The inline
+build gets no requests. Shares are written in any cycle and the chain-free
+flag, the output ready and the reads are free. Because the share check may
+count pages returned in its own cycle, a forward is checked against the counts
+after that cycle, and it must happen whenever the counts before it leave room.
+The properties leave open what the specification does not state: ``room_o``
+in the look-aside build, a request offered while the output register is being
+taken, and a read of a job never forwarded since reset or forwarded in the
+cycle of the read.
 
 The two complete proofs need invariants beyond their properties, which the
 wrappers state as further properties over the unit's registers and RAM
@@ -1520,26 +1551,48 @@ constants changed, and the rule fails when any of them is not found. PDR
 (``abc pdr``) without these invariants did not close the LLR-pool allocator
 in 7 minutes or the order lists in 19 minutes, and both runs were stopped.
 
+The share unit needs no invariants, and its properties were checked against
+faults in the same way. PDR and a bounded run of the same wrapper (12 cycles,
+``smtbmc``) each found a counterexample for three faults: ``room_o`` set
+while the queue holds exactly its share (inline, ``p_room`` at step 2, then
+``p_refused_at_share`` and ``p_within_share``), a splice taken from the count
+of the beat's queue instead of its own (``p_used`` and ``p_untouched``, steps
+4 and 5), and the share check without the reserved pages (look-aside,
+``p_forward_rule`` at step 3, then ``p_within_share``). Five more faults fail
+each property that these leave passing, in the bounded run at steps 2 to 4:
+the reservation RAM written at the read address (``p_resv_read``), the output
+register emptied without ``llr_fetch_req_ready_i`` (``p_out_valid``), the
+share check with ``<`` (``p_forward_progress``), ``fetch_take_o`` driven by
+the ready alone (``p_take``) and the output register loaded with its own
+value (``p_out_req``). The proof reads the same package copy as the order
+lists.
+
 The allocator proofs show that a page is never handed out twice when every
 holder returns only its own pages. The chains themselves are kept by
-``gdr_harq_proc`` and ``gdr_llr_pool``, which are not proved. The per-queue
-share of the LLR pool is counted in ``gdr_llr_pool`` and is not proved. The
-CRC unit at 256-bit beats, the shifter at 96 lanes, the allocators at 8
-pages and the order lists at full size are run in ``make formal-sim`` only,
+``gdr_harq_proc`` and ``gdr_llr_pool``, which are not proved. The share
+proof takes its pages, splices and reservation draws from the rules above, so
+it does not show that ``gdr_llr_pool`` reports every page of its chains to the
+unit. The CRC unit at 256-bit beats, the shifter at 96 lanes, the allocators
+at 8 pages, the order lists at full size and the share unit with 16 queues of
+32 slots (shares of 0 to 15 pages, a pool of 128) are run in ``make
+formal-sim`` only,
 where the invariants above are checked as well. A proof of the LLR-pool
 allocator at 8 pages with the same invariants did not finish its induction
 step in 15 minutes and was stopped.
 
 ``make formal`` runs every proof, two at a time, and ``make formal-short``
 runs the complete proofs (shifter, FIFO, RAM wrappers, CRC, LLR-pool
-allocator, order lists). The times of the shifter, FIFO, RAM and CRC proofs
+allocator, order lists, share unit). The times of the shifter, FIFO, RAM and CRC proofs
 are from ``make formal FORMAL_JOBS=1``, which took 197 s for them. The HARQ
 allocator proof was run alone with ``make formal-harq_alloc.pages4`` after its
 reference was changed. The LLR-pool allocator and order-list proofs took 10
 and 24 s through ``scripts/run_suite.py``, as ``make formal-short`` runs them,
 and 48 and 187 s in earlier runs with ``make formal-pool_alloc.pages4`` and
 ``make formal-out_order.small``, both on a shared machine at a load average
-near 30 on eight cores. An unbounded proof of the HARQ
+near 30 on eight cores. The share proofs took 3 and 11 s with ``make
+formal-pool_share.inline`` and ``make formal-pool_share.lookaside``, and
+``make formal-sim-pool_share_in`` and ``make formal-sim-pool_share_la`` took
+11 and 10 s each, the Verilator build included. An unbounded proof of the HARQ
 allocator with PDR (``abc pdr``) reached frame 21 in 20 minutes without
 closing and was stopped. ``make ci`` runs the complete proofs and ``make
 formal-sim``. The bounded proof of the HARQ allocator runs outside CI.

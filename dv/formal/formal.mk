@@ -6,7 +6,8 @@ SBY ?= sby
 # file and task of every proof; the sby files state the sizes and depths
 FORMAL_SHORT := circ_shifter.lanes8_stages1 circ_shifter.lanes8_stages2 circ_shifter.lanes8_stages4 \
   circ_shifter.lanes13_stages3 fifo.depth1 fifo.depth3 fifo.depth4 ram.depth4 ram.depth5 \
-  crc.crc24a_w8 crc.crc24b_w8 crc.crc16_w8 pool_alloc.pages4 out_order.small
+  crc.crc24a_w8 crc.crc24b_w8 crc.crc16_w8 pool_alloc.pages4 out_order.small \
+  pool_share.inline pool_share.lookaside
 FORMAL_LONG := harq_alloc.pages4
 FORMAL_PROOFS := $(FORMAL_SHORT) $(FORMAL_LONG)
 
@@ -24,18 +25,20 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f $(basename $*).sby \
 	  -d $(abspath $(FORMAL_DIR))/$(subst .,_,$*) $(subst .,,$(suffix $*))
 
-# gdr_out_order has no parameters, so its proof reads the package with fewer queues and slots
+# gdr_out_order and gdr_pool_share take their sizes from the package, so their proofs read it
+# with fewer queues and slots
 FORMAL_SMALL_PKG := build/formal/gdr_pkg_small.sv
 
+# proofs run in parallel may write the copy at once, so each writes its own temporary file
 $(FORMAL_SMALL_PKG): rtl/gdr_pkg.sv
 	@mkdir -p $(dir $@)
+	tmp=$@.$$$$.tmp; \
 	sed -e 's/NUM_QUEUES = 16;/NUM_QUEUES = 2;/' -e 's/QUEUE_W = 4;/QUEUE_W = 1;/' \
 	  -e 's/RING_SLOTS = 32;/RING_SLOTS = 4;/' -e 's/ SLOT_W = 5;/ SLOT_W = 2;/' \
-	  -e 's/OUT_SLOTS = 32;/OUT_SLOTS = 4;/' -e 's/OUT_SLOT_W = 5;/OUT_SLOT_W = 2;/' $< > $@.tmp
-	test $$(diff $< $@.tmp | grep -c '^>') -eq 6
-	mv $@.tmp $@
+	  -e 's/OUT_SLOTS = 32;/OUT_SLOTS = 4;/' -e 's/OUT_SLOT_W = 5;/OUT_SLOT_W = 2;/' $< > $$tmp \
+	  && test $$(diff $< $$tmp | grep -c '^>') -eq 6 && mv $$tmp $@
 
-formal-out_order.small: $(FORMAL_SMALL_PKG)
+formal-out_order.small formal-pool_share.inline formal-pool_share.lookaside: $(FORMAL_SMALL_PKG)
 
 # the same properties as concurrent assertions in Verilator, on random stimulus
 FORMAL_SIM_BUILD ?= build/formal_sim
@@ -53,7 +56,9 @@ FORMAL_SIMS := \
   crc16_w256:gdr_crc_prop:-GCRC_W=16,-GPOLY=16\'h1021,-GDATA_W=256:rtl/gdr_crc.sv \
   harq_alloc_p8:gdr_harq_alloc_prop:-GPAGE_COUNT=8:rtl/gdr_pkg.sv,rtl/gdr_harq_alloc.sv \
   pool_alloc_p8:gdr_pool_alloc_prop:-GPAGE_COUNT=8,-GPREFETCH=4:rtl/gdr_pkg.sv,rtl/gdr_pool_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_fifo.sv,rtl/gdr_pool_alloc.sv \
-  out_order:gdr_out_order_prop::rtl/gdr_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_out_order.sv
+  out_order:gdr_out_order_prop::rtl/gdr_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_out_order.sv \
+  pool_share_in:gdr_pool_share_prop:-GINLINE=1,-GPAGE_COUNT=128,-GSHARE_W=4,-GWRITE_W=6,-GBEATS_W=13,-GAMOUNT_W=3,-GPAYLOAD_W=8:rtl/gdr_pkg.sv,rtl/gdr_pool_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_pool_share.sv \
+  pool_share_la:gdr_pool_share_prop:-GINLINE=0,-GPAGE_COUNT=128,-GSHARE_W=4,-GWRITE_W=6,-GBEATS_W=10,-GAMOUNT_W=3,-GPAYLOAD_W=8:rtl/gdr_pkg.sv,rtl/gdr_pool_pkg.sv,rtl/gdr_ram_1r1w.sv,rtl/gdr_pool_share.sv
 
 formal_sim_field = $(subst $(comma), ,$(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_SIMS)))))
 comma := ,
