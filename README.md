@@ -135,9 +135,9 @@ Every figure below names the command that produced it. Runs are on a
 | test suite in CI | every target passes or is listed in `dv/known_failures.txt` | 167 targets: `lint-la`, `lint-in`, `elab-la`, `elab-in`, `mutants`, 24 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 55 top-level tests per build, 14 complete proofs and 11 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The count of passed targets of the last complete run was not recorded | `make ci` |
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: a local `.ci/run` took 3,372 s, of which `make mutants` took 2,880 s, and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 36 s and 3 min 54 s alone (rows above) | `.ci/run` |
 | deliberate one-line faults | 30 drawn across the units, half in control logic, every survivor proved equivalent or waived, at most two waived | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 3,516 s, three rows at a time beside other builds, on the RTL before the front-end deficit port, and rows 18 and 58 to 62 were run again after the splits of their units (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
-| complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages and output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator and 24 to 187 s for the order lists | `make formal-short` (in CI) |
+| complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
-| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 11 of 11 pass (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
+| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
 | cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit | same |
 | engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | at most 1.15 x circulants | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers) | `make cycles` |
@@ -216,10 +216,11 @@ which the test runner reads so they do not fail CI.
    20 to 45 minutes and up to 7.3 GB, so these runs are made by hand outside
    CI (`doc/verification.rst`, Gate-level simulation).
 10. The proofs are small or bounded (HARQ page allocator 12 cycles at 4
-    pages, LLR-pool allocator 4 pages, order lists 2 queues), because larger
-    and unbounded runs did not finish in 15 to 20 minutes, and the page
-    chains and pool shares have no proof (`doc/verification.rst`, Formal
-    proofs).
+    pages, LLR-pool allocator 4 pages, order lists and LLR-pool share 2
+    queues), because larger and unbounded runs did not finish in 15 to 20
+    minutes, and the page chains have no proof, so the share proof takes its
+    page and splice events from the specification (`doc/verification.rst`,
+    Formal proofs).
 11. The coverage run was not repeated after the staging-buffer,
     release-stream and deficit-round-robin splits and the statistics counter
     change.
