@@ -603,6 +603,21 @@ requests cannot be made to meet in one cycle through the ports.
 
 Every ``spec_`` test passes on the builds it runs on.
 
+Seed sweep
+----------
+
+Before the release the random, flush and reset-traffic tests were run at
+seeds beyond those of the suite, one harness binary per build, with the
+options of the seeded targets: ``random`` at seeds 5 to 283 (look-aside) and
+5 to 400 (inline), ``flush`` and ``reset_traffic`` at seeds 3 to 12 with two
+option sets per build, 971 runs and 22.9 million cycles in all. Every run
+passed, no watchdog fired and no assertion failed. Fourteen other flush and
+HARQ tests at seeds 2 to 5 under latency 200 or backpressure 0.3 (112 runs)
+found faults of two testbenches, not of the design (see the known failures
+list). The random test keeps at most one transport block per queue in flight
+and makes 24 transmissions per run, so the sweep says little about deep
+backlogs.
+
 Throughput
 ~~~~~~~~~~
 

@@ -274,3 +274,8 @@ which the test runner reads so they do not fail CI.
     the instrumented top-level builds take 23 to 65 minutes
     (`doc/verification.rst`, Coverage results). The ten-minute aim of lint,
     test and elab was not timed.
+23. The random top-level test keeps at most one transport block per queue in
+    flight and makes 24 transmissions per run, so it exercises little backlog
+    and ring depth. A sweep of 971 runs at new seeds (random, flush and
+    reset_traffic, both builds, 25.9 million cycles with other flush and HARQ
+    tests) found no design fault (`doc/verification.rst`, Seed sweep).
