@@ -261,6 +261,7 @@ module gdr_rate_recovery
   logic [COL_W-1:0] b_wr_col;
   logic [1:0][BLOCK_LANES-1:0][LLR_W-1:0] b_wr_data;
   logic [1:0][MAX_COLS-1:0] col_stored;
+  logic w_stream;
   logic w_rd_valid;
   logic w_slot;
   logic [WORD_W-1:0] w_rd_word;
@@ -294,6 +295,7 @@ module gdr_rate_recovery
       .b_wr_col_i     (b_wr_col),
       .b_wr_data_i    (b_wr_data),
       .col_stored_o   (col_stored),
+      .w_stream_i     (w_stream),
       .w_rd_valid_i   (w_rd_valid),
       .w_slot_i       (w_slot),
       .w_rd_word_i    (w_rd_word),
@@ -393,6 +395,7 @@ module gdr_rate_recovery
       .job_valid_i   (b2w_valid),
       .job_ready_o   (b2w_ready),
       .job_i         (b2w_job),
+      .rd_stream_o   (w_stream),
       .rd_valid_o    (w_rd_valid),
       .rd_slot_o     (w_slot),
       .rd_word_o     (w_rd_word),

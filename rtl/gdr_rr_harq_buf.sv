@@ -34,6 +34,7 @@ module gdr_rr_harq_buf
     input  logic             [      COL_W-1:0]                             b_wr_col_i,
     input  logic             [            1:0][BLOCK_LANES-1:0][LLR_W-1:0] b_wr_data_i,
     output logic             [            1:0][   MAX_COLS-1:0]            col_stored_o,
+    input  logic                                                           w_stream_i,
     input  logic                                                           w_rd_valid_i,
     input  logic                                                           w_slot_i,
     input  logic             [     WORD_W-1:0]                             w_rd_word_i,
@@ -193,7 +194,7 @@ module gdr_rr_harq_buf
   logic block_write;
   logic [POS_W:0] valid_llrs;
   // blocks past the end of the buffer are drained without a write
-  logic in_buffer;
+  logic in_buffer_q;
 
   assign word_llrs = pf_data_i[HARQ_WORD_LLRS*LLR_W-1:0];
   assign valid_llrs = ((POS_W + 1)'(cv_geom_q.ncb) > (POS_W + 1)'(push_pos_q))
@@ -222,9 +223,17 @@ module gdr_rr_harq_buf
     return (GEAR_W + 1)'(stop - (LANE_W + 1)'(lane));
   endfunction
 
-  // a word is taken when it fits after this cycle's pop
+  // A word is taken when it fits after this cycle's pop. The fill after a block pop and after a
+  // drain pop are both formed from registers, and the registered flag only selects one.
+  logic block_room;
+  logic drain_room;
+
+  assign block_room = (gear_fill >= block_len_q) ? (32'(gear_fill - block_len_q) <= PUSH_ROOM)
+                                                 : (32'(gear_fill) <= PUSH_ROOM);
+  assign drain_room = (gear_fill > (GEAR_W + 1)'(BLOCK_LANES))
+                      ? (32'(gear_fill) - BLOCK_LANES <= PUSH_ROOM) : 1'b1;
   assign pf_data_ready_o = (cv_state_q == CV_STREAM) && !run_in_done_q
-                           && ((32'(gear_fill) - (gear_pop ? 32'(gear_pop_count) : 0)) <= PUSH_ROOM);
+                           && (in_buffer_q ? block_room : drain_room);
   assign gear_push = pf_data_valid_i && pf_data_ready_o;
   assign gear_clear = (cv_state_q == CV_NEXT);
 
@@ -232,7 +241,7 @@ module gdr_rr_harq_buf
     gear_pop = 1'b0;
     gear_pop_count = block_len_q;
     if (cv_state_q == CV_STREAM) begin
-      if (!in_buffer) begin
+      if (!in_buffer_q) begin
         gear_pop = (gear_fill != '0);
         gear_pop_count = (gear_fill > (GEAR_W + 1)'(BLOCK_LANES)) ? (GEAR_W + 1)'(BLOCK_LANES)
                                                                  : gear_fill;
@@ -245,9 +254,15 @@ module gdr_rr_harq_buf
     end
   end
 
-  assign in_buffer = (cursor_q.col < cv_geom_q.ncb_col)
-                     || ((cursor_q.col == cv_geom_q.ncb_col) && (cursor_q.lane < cv_geom_q.ncb_lane));
-  assign block_write = gear_pop && in_buffer;
+  // The position of the cursor against ncb is registered as the cursor moves, because the
+  // gearbox pop and the data ready both wait on it.
+  function automatic logic before_ncb(input logic [COL_W-1:0] col, input logic [LANE_W:0] lane,
+                                      input logic [COL_W-1:0] ncb_col,
+                                      input logic [LANE_W-1:0] ncb_lane);
+    return (col < ncb_col) || ((col == ncb_col) && (lane < (LANE_W + 1)'(ncb_lane)));
+  endfunction
+
+  assign block_write = gear_pop && in_buffer_q;
 
   gdr_rr_gearbox #(
       .IN_N (HARQ_WORD_LLRS),
@@ -262,7 +277,7 @@ module gdr_rr_harq_buf
       .push_data_i (push_llrs),
       .pop_i       (gear_pop),
       .pop_count_i (gear_pop_count),
-      .pop_offset_i(in_buffer ? GEAR_W'(cursor_q.lane[BLOCK_SHIFT-1:0]) : '0),
+      .pop_offset_i(in_buffer_q ? GEAR_W'(cursor_q.lane[BLOCK_SHIFT-1:0]) : '0),
       .pop_data_o  (gear_out),
       .fill_o      (gear_fill)
   );
@@ -287,6 +302,7 @@ module gdr_rr_harq_buf
       push_pos_q <= '0;
       cursor_q <= '0;
       block_len_q <= '0;
+      in_buffer_q <= 1'b0;
     end else begin
       unique case (cv_state_q)
         CV_IDLE: begin
@@ -313,6 +329,8 @@ module gdr_rr_harq_buf
             cursor_q.col <= div_quot;
             cursor_q.lane <= LANE_W'(div_rem);
             block_len_q <= first_len(LANE_W'(div_rem), cv_geom_q.zc);
+            in_buffer_q <= before_ncb(div_quot, (LANE_W + 1)'(LANE_W'(div_rem)),
+                                      cv_geom_q.ncb_col, cv_geom_q.ncb_lane);
             cursor_q.word <= gdr_rr_col_word(
                 div_quot, cv_geom_q.nb
             ) + WORD_W'(div_rem >> BLOCK_SHIFT);
@@ -338,9 +356,13 @@ module gdr_rr_harq_buf
               cursor_q.col  <= cursor_q.col + 1'b1;
               cursor_q.lane <= '0;
               block_len_q   <= first_len('0, cv_geom_q.zc);
+              in_buffer_q   <= before_ncb(cursor_q.col + 1'b1, '0, cv_geom_q.ncb_col,
+                                          cv_geom_q.ncb_lane);
             end else begin
               cursor_q.lane <= LANE_W'(block_stop);
               block_len_q   <= first_len(LANE_W'(block_stop), cv_geom_q.zc);
+              in_buffer_q   <= before_ncb(cursor_q.col, block_stop, cv_geom_q.ncb_col,
+                                          cv_geom_q.ncb_lane);
             end
           end
           if (run_end) begin
@@ -474,16 +496,28 @@ module gdr_rr_harq_buf
     end
 
     if (b_rd_valid_i) begin
-      ram_rd_en[b_slot_i][b_rd_word_i[0]]   = 1'b1;
-      ram_rd_addr[b_slot_i][b_rd_word_i[0]] = BANK_AW'(b_rd_word_i >> 1);
+      ram_rd_en[b_slot_i][b_rd_word_i[0]] = 1'b1;
       if (b_rd_second_i) begin
-        ram_rd_en[b_slot_i][b_rd_word_next[0]]   = 1'b1;
-        ram_rd_addr[b_slot_i][b_rd_word_next[0]] = BANK_AW'(b_rd_word_next >> 1);
+        ram_rd_en[b_slot_i][b_rd_word_next[0]] = 1'b1;
       end
     end
     if (w_rd_valid_i) begin
       ram_rd_en[w_slot_i][w_rd_word_i[0]]   = 1'b1;
-      ram_rd_addr[w_slot_i][w_rd_word_i[0]] = BANK_AW'(w_rd_word_i >> 1);
+    end
+
+    // A slot's read address follows the write-back while it streams from that slot and phase B
+    // otherwise. Neither read valid reaches the address pins, and phase B never reads the slot
+    // that the write-back streams.
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned bank = 0; bank < SLOT_BANKS; bank++) begin
+        if (w_stream_i && (w_slot_i == 1'(s))) begin
+          ram_rd_addr[s][bank] = BANK_AW'(w_rd_word_i >> 1);
+        end else if (b_rd_word_i[0] == 1'(bank)) begin
+          ram_rd_addr[s][bank] = BANK_AW'(b_rd_word_i >> 1);
+        end else begin
+          ram_rd_addr[s][bank] = BANK_AW'(b_rd_word_next >> 1);
+        end
+      end
     end
   end
 
@@ -528,11 +562,16 @@ module gdr_rr_harq_buf
                     geom.jid, cv_geom_q.jid, hdr_count, geom_count};
 
   `GDR_ASSERT(header_matches_job, hdr_pop |-> (hdr.jid == geom.jid))
-  `GDR_ASSERT(reads_apart, (b_rd_valid_i && w_rd_valid_i) |-> (b_slot_i != w_slot_i))
+  `GDR_ASSERT(reads_apart, (b_rd_valid_i && w_stream_i) |-> (b_slot_i != w_slot_i))
+  `GDR_ASSERT(read_in_stream, w_rd_valid_i |-> w_stream_i)
   `GDR_ASSERT(writes_apart, (cv_wr_valid_q && (|b_wr_valid_i)) |-> (b_slot_i != cv_wr_slot_q))
   `GDR_ASSERT(read_after_writes, b_rd_valid_i |-> !(cv_wr_valid_q && (cv_wr_slot_q == b_slot_i)))
   `GDR_ASSERT(take_converted, b_take_i |-> converted_q[b_slot_i])
   `GDR_ASSERT(block_len_tracks, (cv_state_q == CV_STREAM) |-> (block_len_q == block_len))
+  `GDR_ASSERT(in_buffer_tracks,
+              (cv_state_q == CV_STREAM)
+              |-> (in_buffer_q == before_ncb(cursor_q.col, (LANE_W + 1)'(cursor_q.lane),
+                                             cv_geom_q.ncb_col, cv_geom_q.ncb_lane)))
   `GDR_ASSERT(free_busy, free_i |-> busy_q[free_slot_i])
   `GDR_ASSERT(word_in_range, block_write |-> (32'(cursor_q.word) < WORDS))
   `GDR_ASSERT_HOLD(pf_hold, pf_data_valid_i, pf_data_ready_o, pf_data_i)
@@ -540,5 +579,7 @@ module gdr_rr_harq_buf
       pf_pad_zero,
       (pf_data_valid_i && pf_data_ready_o) |-> (pf_data_i[DATA_W-1:HARQ_WORD_LLRS*LLR_W] == '0))
   `GDR_ASSERT_KNOWN(pf_ready_known, pf_data_ready_o)
+  `GDR_ASSERT(pf_ready_room, ((cv_state_q == CV_STREAM) && !run_in_done_q) |-> (pf_data_ready_o
+              == ((32'(gear_fill) - (gear_pop ? 32'(gear_pop_count) : 0)) <= PUSH_ROOM)))
 
 endmodule

@@ -274,6 +274,9 @@ module gdr_rr_position
     logic [SEG_CNT_W:0] take0;
     logic [SEG_CNT_W:0] take1;
     logic [SEG_CNT_W:0] take2;
+    logic [SEG_CNT_W+2:0] end_of0;
+    logic [SEG_CNT_W+2:0] end_of1;
+    logic [SEG_CNT_W+2:0] end_of2;
     logic full0;
     logic full1;
     logic full2;
@@ -303,19 +306,26 @@ module gdr_rr_position
     room2b = start_room(ahead1.limit);
     room2 = end0 ? room2b : room1b;
 
+    // The segment offsets where the pieces end are summed from registers, so the count from
+    // the queue meets only parallel compares and one subtraction each. A left or full value
+    // matters only when the pieces before it are full, where it equals the chained form.
+    end_of0 = (SEG_CNT_W + 3)'(offset_q) + (SEG_CNT_W + 3)'(room0);
+    end_of1 = end_of0 + (SEG_CNT_W + 3)'(room1);
+    end_of2 = end_of1 + (SEG_CNT_W + 3)'(room2);
+
     // counts depend on what is left of the segment
     left0 = (SEG_CNT_W + 1)'(seg.count) - (SEG_CNT_W + 1)'(offset_q);
-    full0 = (left0 >= room0);
+    left1 = (SEG_CNT_W + 1)'(seg.count) - (SEG_CNT_W + 1)'(end_of0);
+    left2 = (SEG_CNT_W + 1)'(seg.count) - (SEG_CNT_W + 1)'(end_of1);
+    full0 = ((SEG_CNT_W + 3)'(seg.count) >= end_of0);
     take0 = full0 ? room0 : left0;
-    left1 = left0 - room0;
     has1 = full0 && (left1 != '0) && !(end0 && ahead0.jump);
-    full1 = (left1 >= room1);
+    full1 = ((SEG_CNT_W + 3)'(seg.count) >= end_of1);
     take1 = full1 ? room1 : left1;
-    left2 = left1 - room1;
     has2a = has1 && !end0 && full1 && end1a && (left2 != '0) && !ahead0.jump;
     has2b = has1 && end0 && full1 && end1b && (left2 != '0) && !ahead1.jump;
     has2 = has2a || has2b;
-    full2 = (left2 >= room2);
+    full2 = ((SEG_CNT_W + 3)'(seg.count) >= end_of2);
     take2 = full2 ? room2 : left2;
 
     piece = '0;
@@ -373,7 +383,7 @@ module gdr_rr_position
           cursor: '{col: ahead0.col, lane: LANE_W'(has2a ? left2 : left1), word: ahead0.word},
           limit: ahead0.limit,
           rest: first_rest(ahead0.limit),
-          room: room1b - (has2a ? left2 : left1),
+          room: has2a ? (room1b - left2) : (room1b - left1),
           at_end: end1b,
           ahead: '{after1, ahead1}
       };

@@ -13,6 +13,7 @@ module gdr_rr_writeback
     input  logic                                      job_valid_i,
     output logic                                      job_ready_o,
     input  gdr_rr_job_t                               job_i,
+    output logic                                      rd_stream_o,
     output logic                                      rd_valid_o,
     output logic                                      rd_slot_o,
     output logic         [     WORD_W-1:0]            rd_word_o,
@@ -42,8 +43,8 @@ module gdr_rr_writeback
   logic slot_q;
   logic [MAX_CB_PAGES-1:0] mask_q;
   gdr_rr_cursor_t cursor_q;
-  logic [POS_W-1:0] push_pos_q;
-  logic [POS_W-1:0] run_end_q;
+  logic [BLOCK_SHIFT:0] block_len_q;
+  logic [POS_W-1:0] run_left_q;
   logic [PAGE_W-1:0] out_page_q;
   logic [PAGE_WORDS_W-1:0] out_word_q;
   logic [PAGE_W-1:0] run_last_q;
@@ -104,8 +105,6 @@ module gdr_rr_writeback
   // block reads feed a gearbox that cuts 42-value words
   logic [LANE_W:0] block_end;
   logic [LANE_W:0] block_stop;
-  logic [POS_W:0] block_len;
-  logic [POS_W:0] run_left;
   logic [GEAR_W:0] issue_count;
   logic issue;
   logic issue_read;
@@ -120,18 +119,40 @@ module gdr_rr_writeback
 
   assign block_end = (LANE_W + 1)'({cursor_q.lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b1}}}) + 1'b1;
   assign block_stop = (block_end < (LANE_W + 1)'(job_q.zc)) ? block_end : (LANE_W + 1)'(job_q.zc);
-  assign block_len = (POS_W + 1)'(block_stop - (LANE_W + 1)'(cursor_q.lane));
-  assign run_left = (POS_W + 1)'(run_end_q) - (POS_W + 1)'(push_pos_q);
+
+  // length of the block that starts at a lane
+  function automatic logic [BLOCK_SHIFT:0] first_len(input logic [LANE_W-1:0] lane,
+                                                     input logic [ZC_W-1:0] zc);
+    logic [LANE_W:0] stop;
+    stop = (LANE_W + 1)'({lane[LANE_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b1}}}) + 1'b1;
+    if (stop > (LANE_W + 1)'(zc)) begin
+      stop = (LANE_W + 1)'(zc);
+    end
+    return (BLOCK_SHIFT + 1)'(stop - (LANE_W + 1)'(lane));
+  endfunction
+
+  // the shorter of a length and what is left of the run
+  function automatic logic [GEAR_W:0] run_count(input logic [BLOCK_SHIFT:0] len,
+                                                input logic [POS_W-1:0] left);
+    if ((left[POS_W-1:BLOCK_SHIFT+1] == '0) && (left[BLOCK_SHIFT:0] < len)) begin
+      return (GEAR_W + 1)'(left[BLOCK_SHIFT:0]);
+    end
+    return (GEAR_W + 1)'(len);
+  endfunction
+
   // past the end of the buffer the page is padded with zeros
   logic in_buffer;
-  logic [POS_W:0] issue_len;
+  logic [GEAR_W:0] block_count;
+  logic [GEAR_W:0] pad_count;
 
   assign in_buffer = (cursor_q.col < job_q.ncb_col)
                      || ((cursor_q.col == job_q.ncb_col) && (cursor_q.lane < job_q.ncb_lane));
-  assign issue_len = in_buffer ? block_len : (POS_W + 1)'(BLOCK_LANES);
-  assign issue_count = (GEAR_W + 1)'((issue_len < run_left) ? issue_len : run_left);
+  assign block_count = run_count(block_len_q, run_left_q);
+  assign pad_count = run_count((BLOCK_SHIFT + 1)'(BLOCK_LANES), run_left_q);
+  assign issue_count = in_buffer ? block_count : pad_count;
   assign issue_read = issue && in_buffer;
 
+  assign rd_stream_o = (state_q == ST_STREAM);
   assign rd_valid_o = issue_read;
   assign rd_slot_o = slot_q;
   assign rd_word_o = cursor_q.word;
@@ -180,17 +201,25 @@ module gdr_rr_writeback
 
   // A read is issued when its block fits next cycle, counting this cycle's pop and a pop next
   // cycle that the output queue already has room for. Counting only the fill left the gearbox
-  // short of a word every other cycle.
+  // short of a word every other cycle. The room is formed from the gearbox state alone and both
+  // possible counts are compared with it, so the cursor only selects the result.
   logic [GEAR_W+1:0] fill_next;
   logic pop_next;
+  logic [GEAR_W+1:0] fill_limit;
+  logic [GEAR_W+1:0] room;
+  logic block_fits;
+  logic pad_fits;
 
   assign fill_next = (GEAR_W + 2)'(gear_fill) + (pend_valid_q ? (GEAR_W + 2)'(pend_count_q) : '0)
                      - (gear_pop ? (GEAR_W + 2)'(HARQ_WORD_LLRS) : '0);
   assign pop_next = (fill_next >= (GEAR_W + 2)'(HARQ_WORD_LLRS))
                     && ((32'(out_count) + 32'(gear_pop)) < OUT_DEPTH);
-  assign issue = (state_q == ST_STREAM) && (run_left != '0)
-                 && ((32'(fill_next) + 32'(issue_count))
-                     <= (GEAR_SLOTS + (pop_next ? HARQ_WORD_LLRS : 0)));
+  assign fill_limit = (GEAR_W + 2)'(GEAR_SLOTS + (pop_next ? HARQ_WORD_LLRS : 0));
+  assign room = fill_limit - fill_next;
+  assign block_fits = (fill_next <= fill_limit) && ((GEAR_W + 2)'(block_count) <= room);
+  assign pad_fits = (fill_next <= fill_limit) && ((GEAR_W + 2)'(pad_count) <= room);
+  assign issue = (state_q == ST_STREAM) && (run_left_q != '0)
+                 && (in_buffer ? block_fits : pad_fits);
 
   assign gear_pop = (state_q == ST_STREAM) && out_free
                     && (gear_fill >= (GEAR_W + 1)'(HARQ_WORD_LLRS));
@@ -222,8 +251,8 @@ module gdr_rr_writeback
       slot_q <= 1'b0;
       mask_q <= '0;
       cursor_q <= '0;
-      push_pos_q <= '0;
-      run_end_q <= '0;
+      block_len_q <= '0;
+      run_left_q <= '0;
       out_page_q <= '0;
       out_word_q <= '0;
       run_last_q <= '0;
@@ -260,8 +289,7 @@ module gdr_rr_writeback
             out_page_q <= first_page;
             out_word_q <= '0;
             run_last_q <= last_page;
-            push_pos_q <= page_start(first_page);
-            run_end_q <= page_start(last_page + 1'b1);
+            run_left_q <= page_start(last_page - first_page + 1'b1);
             state_q <= ST_DIV;
           end else begin
             state_q <= ST_FINISH;
@@ -271,21 +299,24 @@ module gdr_rr_writeback
           if (div_done) begin
             cursor_q.col <= div_quot;
             cursor_q.lane <= LANE_W'(div_rem);
+            block_len_q <= first_len(LANE_W'(div_rem), job_q.zc);
             cursor_q.word <= gdr_rr_col_word(div_quot, job_q.nb) + WORD_W'(div_rem >> BLOCK_SHIFT);
             state_q <= ST_STREAM;
           end
         end
         ST_STREAM: begin
           if (issue) begin
-            push_pos_q <= push_pos_q + POS_W'(issue_count);
+            run_left_q <= run_left_q - POS_W'(issue_count);
           end
           if (issue_read) begin
             cursor_q.word <= cursor_q.word + 1'b1;
             if (block_stop == (LANE_W + 1)'(job_q.zc)) begin
               cursor_q.col  <= cursor_q.col + 1'b1;
               cursor_q.lane <= '0;
+              block_len_q   <= first_len('0, job_q.zc);
             end else begin
               cursor_q.lane <= LANE_W'(block_stop);
+              block_len_q   <= first_len(LANE_W'(block_stop), job_q.zc);
             end
           end
           if (gear_pop) begin
@@ -330,5 +361,8 @@ module gdr_rr_writeback
       stream_has_pages,
       (state_q == ST_IDLE) && job_valid_i && (job_i.harq_act != HARQ_NONE) |-> (job_i.touched != '0))
   `GDR_ASSERT(read_in_buffer, rd_valid_o |-> (cursor_q.col >= COL_W'(2)))
+  `GDR_ASSERT(block_len_tracks, (state_q == ST_STREAM) |-> (block_len_q == (BLOCK_SHIFT + 1)'(
+              block_stop - (LANE_W + 1)'(cursor_q.lane))))
+  `GDR_ASSERT(fill_in_limit, (state_q == ST_STREAM) |-> (fill_next <= (GEAR_W + 2)'(GEAR_SLOTS)))
 
 endmodule
