@@ -130,7 +130,9 @@ The staging buffer keeps position j at column c, lane l of codeword bit
 j + 2Zc = c times Zc + l. A staging word is one block of 64 lanes of a
 column (lanes 64k to 64k + 63), so a column has ceil(Zc/64) words, and words
 are spread over four banks by word index. A row segment writes up to three
-consecutive words in one cycle. Every word keeps an exact 11-bit sum: the
+consecutive words in one cycle. The segment offsets at which these pieces end
+are summed from the row's registers, and the segment length is compared with
+each of them in parallel. Every word keeps an exact 11-bit sum: the
 first write to a word after job start stores the segment and zeros elsewhere,
 and every later write adds to it, so repeats give the same sum whatever the
 order in which the rows reach a position. The sum is reduced with ``sat6``
@@ -149,6 +151,12 @@ bits 255:252 must be zero.
 The words of consecutive written pages are converted into the same column
 layout as the staging buffer. A value at a position at or beyond Ncb is
 dropped. Positions in pages that are not written read as zero.
+
+The converter takes a data word when the word fits in its gearbox after the
+pop of the cycle. The fill left by a block pop and the fill left by a drain
+pop past Ncb are both formed from registers. A flag that tells whether the
+converter cursor lies before Ncb is registered as the cursor moves, and it
+selects one of the two for ``pf_data_ready_o`` and for the gearbox pop.
 
 Phase B
 -------
@@ -235,6 +243,17 @@ order, at most one word per cycle.
 
 Pages that this transmission does not reach are never sent, so their stored
 contents stay as they are.
+
+The write-back reads one block of its prefetch slot per cycle into a gearbox
+that cuts 42-value words. The length of the block at the cursor and the
+number of positions left in the page run are kept in registers and updated
+as the cursor moves. The room in the gearbox is compared with the block
+length and with the padding length in parallel, and the position of the
+cursor against Ncb selects the result. While the write-back streams from a
+slot, the read address of that slot's RAMs follows the write-back cursor
+whether or not a read is issued. At other times it follows phase B, which
+never reads the slot that the write-back streams, because the slot is
+converted again only after the write-back has finished.
 
 Flush and reset
 ---------------

@@ -575,10 +575,10 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``pool_wr_count_o``
    * - ``gdr_rate_recovery``
      - LANES=96
-     - 183,373
-     - 73
-     - ``u_writeback.cursor_q``
-     - read address of a ``u_harq_buf`` RAM
+     - 184,191
+     - 209
+     - ``u_position.work_q``
+     - ``u_position.row_q``
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
      - 74,122
@@ -759,6 +759,35 @@ Fixes
      - 81
      - The length of the next block is registered when the converter cursor
        moves, so the pop decision starts from a register.
+   * - ``gdr_rr_writeback``
+     - write-back cursor through the block length, the positions left in the
+       run, the gearbox room compare and the read valid to the read address
+       of every ``gdr_rr_harq_buf`` RAM
+     - 73
+     - The block length at the cursor and the positions left in the run are
+       registers that move with the cursor. The gearbox room is formed from
+       the gearbox state and compared with the block and padding lengths in
+       parallel, and the cursor's position against Ncb selects the result.
+       The read address of a slot's RAMs is selected by the write-back's
+       streaming state, a register, instead of the read valids. Phase B never
+       reads the slot that the write-back streams, which an assertion checks.
+   * - ``gdr_rr_harq_buf``
+     - converter cursor through its Ncb compare and the gearbox pop to the
+       converter write data, and through the fill after the pop to
+       ``pf_data_ready_o`` and the HARQ manager's prefetch buffer
+     - 165 (unit), 37 (one unit run during the changes), 120 (LA top)
+     - Whether the converter cursor lies before Ncb is registered as the
+       cursor moves. The fill after a block pop and after a drain pop are
+       formed from registers, and the flag selects one for the data ready.
+   * - ``gdr_rr_position``
+     - segment queue head through three chained count subtractions and
+       compares to the row registers, and the row being placed through the
+       piece select to the room of the next column
+     - 148 (unit), 128 (LA top)
+     - The segment offsets at which the pieces end are summed from the row's
+       registers, and the segment count is compared with each in parallel.
+       The room left in the next column is subtracted for both piece counts
+       ahead of the select.
    * - ``gdr_harq_axi``
      - read byte address through the burst length and the 64-bit address
        add back to itself, and the request from the prefetch order into the
@@ -887,11 +916,21 @@ converter path above was at more than 172 ps in one run of
 the other rate-recovery changes in between. A path is counted as fixed only
 where its logic was shortened.
 
-The ``gdr_rate_recovery`` row above comes from a run after the staging
-buffer was split into banks. A run on the RTL just before the split gave
-184,167 cells and 37 ps on the same path, from the write-back cursor of the
-front end to the read address of a HARQ buffer RAM. The unit is below the
-150 ps margin in both runs, and the path was not changed.
+The ``gdr_rate_recovery`` row above comes from a run after the write-back,
+converter and position changes under Fixes. On the RTL before them the same
+target gave 183,373 cells and 73 ps, with 193 endpoints below the 150 ps
+margin. From the write-back cursor these were 168 read address pins and 18
+read enables of the HARQ buffer RAMs and six bits of the cursor itself, and
+one more was a row register of the position unit, reached from its segment
+queue at 148 ps. After the changes no endpoint is below the margin. The worst
+1,000 endpoints end at 347 ps, and no path from either cursor or the segment
+queue and no RAM address pin is among them. The worst path is the position
+unit's row being placed, through the look-ahead column limits and the piece
+compares, to the row registers. In runs between the changes that loop was at
+158 ps before the room subtraction was moved ahead of the piece select, and
+the converter cursor reached the converter's write data at 37 ps before the
+converter's Ncb flag was registered. The target took 8 to 11 minutes, with no
+process above 1.4 GB.
 
 The look-aside scheduler was first synthesized before the fetch stage
 change, with ``make synth-unit-gdr_sched SYNTH_PARAMS_gdr_sched=INLINE=0``,
