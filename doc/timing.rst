@@ -930,7 +930,11 @@ compares, to the row registers. In runs between the changes that loop was at
 158 ps before the room subtraction was moved ahead of the piece select, and
 the converter cursor reached the converter's write data at 37 ps before the
 converter's Ncb flag was registered. The target took 8 to 11 minutes, with no
-process above 1.4 GB.
+process above 1.4 GB. After the changes ``make unit-rate_recovery`` gave the
+same checks (305,305, 149,069 and 20,535) and cycle counts as before, and the
+top-level tests ``harq_rv0rv2``, ``retx_qm_e``, ``limited_buffer``,
+``rv_all``, ``fe_flood`` and ``random_s1`` gave the same cycle counts in both
+builds.
 
 The look-aside scheduler was first synthesized before the fetch stage
 change, with ``make synth-unit-gdr_sched SYNTH_PARAMS_gdr_sched=INLINE=0``,
