@@ -329,8 +329,9 @@ module gdr_rr_harq_buf
             cursor_q.col <= div_quot;
             cursor_q.lane <= LANE_W'(div_rem);
             block_len_q <= first_len(LANE_W'(div_rem), cv_geom_q.zc);
-            in_buffer_q <= before_ncb(div_quot, (LANE_W + 1)'(LANE_W'(div_rem)),
-                                      cv_geom_q.ncb_col, cv_geom_q.ncb_lane);
+            in_buffer_q <= before_ncb(
+                div_quot, (LANE_W + 1)'(LANE_W'(div_rem)), cv_geom_q.ncb_col, cv_geom_q.ncb_lane
+            );
             cursor_q.word <= gdr_rr_col_word(
                 div_quot, cv_geom_q.nb
             ) + WORD_W'(div_rem >> BLOCK_SHIFT);
@@ -353,16 +354,18 @@ module gdr_rr_harq_buf
           if (block_write) begin
             cursor_q.word <= cursor_q.word + 1'b1;
             if (block_stop == (LANE_W + 1)'(cv_geom_q.zc)) begin
-              cursor_q.col  <= cursor_q.col + 1'b1;
+              cursor_q.col <= cursor_q.col + 1'b1;
               cursor_q.lane <= '0;
-              block_len_q   <= first_len('0, cv_geom_q.zc);
-              in_buffer_q   <= before_ncb(cursor_q.col + 1'b1, '0, cv_geom_q.ncb_col,
-                                          cv_geom_q.ncb_lane);
+              block_len_q <= first_len('0, cv_geom_q.zc);
+              in_buffer_q <= before_ncb(
+                  cursor_q.col + 1'b1, '0, cv_geom_q.ncb_col, cv_geom_q.ncb_lane
+              );
             end else begin
               cursor_q.lane <= LANE_W'(block_stop);
-              block_len_q   <= first_len(LANE_W'(block_stop), cv_geom_q.zc);
-              in_buffer_q   <= before_ncb(cursor_q.col, block_stop, cv_geom_q.ncb_col,
-                                          cv_geom_q.ncb_lane);
+              block_len_q <= first_len(LANE_W'(block_stop), cv_geom_q.zc);
+              in_buffer_q <= before_ncb(
+                  cursor_q.col, block_stop, cv_geom_q.ncb_col, cv_geom_q.ncb_lane
+              );
             end
           end
           if (run_end) begin
@@ -502,7 +505,7 @@ module gdr_rr_harq_buf
       end
     end
     if (w_rd_valid_i) begin
-      ram_rd_en[w_slot_i][w_rd_word_i[0]]   = 1'b1;
+      ram_rd_en[w_slot_i][w_rd_word_i[0]] = 1'b1;
     end
 
     // A slot's read address follows the write-back while it streams from that slot and phase B
@@ -568,10 +571,9 @@ module gdr_rr_harq_buf
   `GDR_ASSERT(read_after_writes, b_rd_valid_i |-> !(cv_wr_valid_q && (cv_wr_slot_q == b_slot_i)))
   `GDR_ASSERT(take_converted, b_take_i |-> converted_q[b_slot_i])
   `GDR_ASSERT(block_len_tracks, (cv_state_q == CV_STREAM) |-> (block_len_q == block_len))
-  `GDR_ASSERT(in_buffer_tracks,
-              (cv_state_q == CV_STREAM)
-              |-> (in_buffer_q == before_ncb(cursor_q.col, (LANE_W + 1)'(cursor_q.lane),
-                                             cv_geom_q.ncb_col, cv_geom_q.ncb_lane)))
+  `GDR_ASSERT(in_buffer_tracks, (cv_state_q == CV_STREAM) |-> (in_buffer_q == before_ncb(
+                                cursor_q.col, (LANE_W + 1)'(cursor_q.lane), cv_geom_q.ncb_col,
+                                cv_geom_q.ncb_lane)))
   `GDR_ASSERT(free_busy, free_i |-> busy_q[free_slot_i])
   `GDR_ASSERT(word_in_range, block_write |-> (32'(cursor_q.word) < WORDS))
   `GDR_ASSERT_HOLD(pf_hold, pf_data_valid_i, pf_data_ready_o, pf_data_i)
@@ -579,7 +581,8 @@ module gdr_rr_harq_buf
       pf_pad_zero,
       (pf_data_valid_i && pf_data_ready_o) |-> (pf_data_i[DATA_W-1:HARQ_WORD_LLRS*LLR_W] == '0))
   `GDR_ASSERT_KNOWN(pf_ready_known, pf_data_ready_o)
-  `GDR_ASSERT(pf_ready_room, ((cv_state_q == CV_STREAM) && !run_in_done_q) |-> (pf_data_ready_o
-              == ((32'(gear_fill) - (gear_pop ? 32'(gear_pop_count) : 0)) <= PUSH_ROOM)))
+  `GDR_ASSERT(
+      pf_ready_room,
+      ((cv_state_q == CV_STREAM) && !run_in_done_q) |-> (pf_data_ready_o == ((32'(gear_fill) - (gear_pop ? 32'(gear_pop_count) : 0)) <= PUSH_ROOM)))
 
 endmodule

@@ -361,8 +361,9 @@ module gdr_rr_writeback
       stream_has_pages,
       (state_q == ST_IDLE) && job_valid_i && (job_i.harq_act != HARQ_NONE) |-> (job_i.touched != '0))
   `GDR_ASSERT(read_in_buffer, rd_valid_o |-> (cursor_q.col >= COL_W'(2)))
-  `GDR_ASSERT(block_len_tracks, (state_q == ST_STREAM) |-> (block_len_q == (BLOCK_SHIFT + 1)'(
-              block_stop - (LANE_W + 1)'(cursor_q.lane))))
+  `GDR_ASSERT(
+      block_len_tracks,
+      (state_q == ST_STREAM) |-> (block_len_q == (BLOCK_SHIFT + 1)'(block_stop - (LANE_W + 1)'(cursor_q.lane))))
   `GDR_ASSERT(fill_in_limit, (state_q == ST_STREAM) |-> (fill_next <= (GEAR_W + 2)'(GEAR_SLOTS)))
 
 endmodule
