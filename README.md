@@ -160,7 +160,7 @@ Every figure below names the command that produced it. Runs are on a
 | full-size design (384 lanes, 2 MiB of HARQ storage) synthesized and timed | 1,876 ps, 150 ps margin | not run: `make synth` runs the units at reduced sizes (`doc/timing.rst`, Results) and was not run again as a whole. The tops were synthesized at the layout configuration (96 lanes, 256 KiB) and the engine alone at 384 lanes (rows below, known issue 21) | `make synth` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
 | 384-lane engine synthesis, the same conditions | 1,876 ps, 150 ps margin | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
-| unit synthesis of the other units, the same conditions | 1,876 ps, 150 ps margin | met in every unit except the front end (`gdr_rate_recovery`, LANES=96: +73 ps, from the write-back cursor to a HARQ buffer RAM address; +37 ps in the run before the staging-buffer split); the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
+| unit synthesis of the other units, the same conditions | 1,876 ps, 150 ps margin | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
 | module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (nine of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
@@ -207,9 +207,10 @@ which the test runner reads so they do not fail CI.
    and 20 were stopped or not run for lack of memory and time on the shared
    machine (`doc/timing.rst`, Layout results).
 8. Both tops miss the 150 ps margin before placement, LA at +32 ps and IN at
-   -1 ps, because the front end's write-back cursor to a HARQ buffer RAM
-   address has too little margin even in its unit run (+73 ps) and the IN run
-   predates mapping every unit on its own (`doc/timing.rst`, Whole tops).
+   -1 ps, in runs made before the front end's write-back, converter and
+   position paths were shortened (its unit run is now at +209 ps from +73
+   ps), because a whole-top run takes 86 minutes or more and was not
+   repeated since (`doc/timing.rst`, Whole tops and Results).
 9. Gate-level simulation covers three unit netlists and both tops at two
    lanes only, no top-level test runs on the IN netlist, and no top run was
    repeated on the current RTL, whose `ID` value differs. Each top run takes
