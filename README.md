@@ -166,7 +166,7 @@ Every figure below names the command that produced it. Runs are on a
 | module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (nine of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as then specified, on the RTL before the scheduler's ratio order and estimate scale and the prefetch's dispatch-order pick (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
-| whole IN netlist at two lanes and 4 KiB of HARQ storage (574,416 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the RTL before the submodule splits for layout, the statistics counter change and the version 1.0 `ID`: 1,402 checks over 8 reset and 271 later cycles, `ID` and `CAPS` read back as then specified (2,070 s of synthesis, 44 minutes in all, 7.3 GB at the peak, beside the CI suite) | `make gatesim-top-in-xcheck` (outside CI) |
+| whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the version 1.0 RTL before the front end's timing change: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met on earlier RTL, before the removal of the scheduler's placement margin: three transport blocks compared with the model, no error, 6,892 cycles (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
 
 ## Known issues
