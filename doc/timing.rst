@@ -1537,8 +1537,9 @@ instances and the choice module come to 132,765 cells, 13% more than the
 whole module, and the cause of the difference was not examined. The register of the negated
 front-end charge, shared by all queues, stays in the parent. In the layout of
 ``gdr_sched_dwrr_queue`` it is an input with the port delay of the SDC, so
-the front-end deficit path there starts 375 ps into the cycle. Neither
-module has been laid out.
+the front-end deficit path there starts 375 ps into the cycle.
+``gdr_sched_dwrr_queue`` has been laid out and met (Layout results).
+``gdr_sched_dwrr_pick`` has not been laid out.
 
 First layout of the HARQ storage
 --------------------------------
@@ -1635,6 +1636,11 @@ small ones going.
      - routed, met
      - setup +424.4 / +963.0 ps, hold +27.2 / +45.1 ps, 0 DRC, 0 antenna,
        41.6%, 9.13 mW
+   * - ``gdr_sched_dwrr_queue``
+     - routed, met (QUEUE=0, current RTL, run alone with four threads, 24
+       minutes, 3.6 GB at the peak)
+     - setup +477.7 / +1,055.9 ps, hold +28.8 / +26.0 ps, 0 DRC, 0 antenna,
+       42.8%, 5.006 mW
    * - ``gdr_ldpc_fetch``
      - stopped in its fourth detailed-routing pass (2,225 violations after
        the third) to leave the machine to the test run
@@ -1687,7 +1693,7 @@ small ones going.
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage_bank``,
        ``gdr_rr_stage_read``, ``gdr_out_deseg_ctrl``, ``gdr_out_deseg_carry``,
        ``gdr_out_gather``, ``gdr_out_deseg_crc``, ``gdr_out_deseg_beat``,
-       ``gdr_sched_dwrr_queue``, ``gdr_sched_dwrr_pick``
+       ``gdr_sched_dwrr_pick``
      - not run
      - none
 
