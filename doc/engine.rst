@@ -125,7 +125,7 @@ A layer in flight occupies one of eight slots from its first fetched edge
 until it is resolved. A slot holds the row, degree, iteration, the column and
 reduced shift of every edge, the read and write-back progress, the parity and
 change results, and the per-lane layer summary (min1, min2, index of min1 and
-sign product, 18 bits per lane). The fetcher may run ahead of the reading
+sign product, 16 bits per lane). The fetcher may run ahead of the reading
 layer as long as a slot is free. With four slots the engine missed the cycle
 target for most active-layer counts, because short layers waiting for their
 write-back held the slots.

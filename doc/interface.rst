@@ -451,8 +451,9 @@ Input stream
 
 Each beat carries up to 32 LLRs of 8 bits, LLR i in ``tdata[8i+7:8i]``.
 ``tkeep`` marks the valid LLRs, which must be the low bytes of the beat. A
-beat with ``tkeep`` zero is dropped. ``tlast`` ends the LLRs of one job.
-``s_axis_llr_tready`` is low only during reset.
+beat whose ``tkeep`` is zero, or whose set bits do not run from byte 0
+without a gap, is dropped. ``tlast`` ends the LLRs of one job, and a dropped
+beat ends nothing. ``s_axis_llr_tready`` is low only during reset.
 
 .. list-table::
    :header-rows: 1
@@ -578,10 +579,11 @@ ignored.
        aligned, the same in every code block of a transport block)
 
 In the look-aside build the LLRs of a job are read from the LLR address as
-bytes, one 8-bit LLR per byte in transmission order, E bytes in all. Every
-transmission of a transport block posts all C code blocks in index order as
-consecutive descriptors of one queue. The checks and their status codes are
-given in :doc:`parser`.
+bytes, one 8-bit LLR per byte in transmission order, E bytes in all. They are
+read as ceil(E / 32) whole beats, so up to 31 bytes past the last LLR are read
+and ignored. Every transmission of a transport block posts all C code blocks
+in index order as consecutive descriptors of one queue. The checks and their
+status codes are given in :doc:`parser`.
 
 Completion
 ----------
@@ -707,15 +709,17 @@ off, pages refused, a code block beyond the stored ones, a descriptor error)
 and when its soft bits were dropped.
 
 On a ``FLUSHED`` completion the flag tells whether the job's soft bits had
-reached HARQ storage before the flush suppressed its write-back. A
-write-back that began before the flush took effect (bit 1 of ``Q_CTRL``
-reading 1) finishes in full, and its job reports the flag set. A job whose
-write-back had not begun, and a fetched job that was never dispatched,
-report the flag clear. The write-back runs as the job is loaded into an
-engine, so a job that was decoding or waiting in an engine at the flush
-normally reports the flag set. In either case the queue's processes are
-freed when the flush ends, so nothing stored before the flush is combined
-afterwards, and a retransmission posted after flush-done starts a new chain.
+reached HARQ storage before the flush suppressed its write-back. The HARQ
+manager decides this when it accepts the first beat of the job's write-back.
+A write-back whose first beat was accepted before the flush took effect (bit 1
+of ``Q_CTRL`` reading 1) finishes in full, and its job reports the flag by the
+rule above. A job whose write-back had not reached that point, and a fetched
+job that was never dispatched, report the flag clear. The write-back follows
+the load of the job's bank, so a job that was decoding or waiting in an engine
+at the flush normally reports the flag set. In either case the queue's
+processes are freed when the flush ends, so nothing stored before the flush is
+combined afterwards, and a retransmission posted after flush-done starts a new
+chain.
 
 Registers
 ---------

@@ -94,8 +94,9 @@ Completions
 
 Completions arrive from the output packer in submission order for each queue.
 The queue manager fills in the ring index of the descriptor, counts the
-statistics at acceptance and writes the entry at position ``cpl_pi`` (plus the
-writes in flight) of the queue's completion ring.
+statistics as the entry leaves its first stage and writes the entry at
+position ``cpl_pi`` (plus the writes in flight) of the queue's completion
+ring.
 
 In the look-aside build an entry is written as one 32-byte beat to
 ``cpl_base + 16 (position mod R)`` rounded down to 32 bytes, with the 16 byte
@@ -180,10 +181,13 @@ Statistics
 
 The counters of :doc:`interface` count every completion accepted from the
 output packer, including malformed and flushed jobs. A completion accepted
-in cycle c is counted in the value read from cycle c+2. A completion write
-error response (look-aside build) taken in cycle c is counted in ``S_ERRORS``
-from cycle c+1. A read never returns a value other than the count before or
-after an update.
+in cycle c is counted in the value read from cycle c+2 when the entry leaves
+the first stage in cycle c+1. In the look-aside build an entry stays in the
+first stage while the entry ahead of it waits for the write engine to take its
+request and data, and its count then appears in the cycle after it moves on.
+A completion write error response (look-aside build) taken in cycle c is
+counted in ``S_ERRORS`` from cycle c+1. A read never returns a value other
+than the count before or after an update.
 
 ``S_COMPLETED``, ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` are each kept as two
 16-bit halves. A flag registered while the low half is about to reach all

@@ -32,7 +32,7 @@ Queue order
 -----------
 
 Parsed jobs arrive on ``job_*`` in ring order for each queue, with any
-interleaving across queues. ``job_ready_o`` is high from the first cycle after
+interleaving across queues. ``job_ready_o`` is high from the second cycle after
 reset release. A queue stores at most 32 jobs, one per ring slot.
 
 A flush breaks the ring order once. The descriptors it drops are never parsed,
