@@ -138,11 +138,14 @@ the released chain. No completion of the chain follows. The pages return to the 
 within a few cycles. A chain that is being read must not be released.
 
 ``flush_free_i[q]`` releases every chain of queue q that is not being read,
-one ring slot per cycle, starting two cycles after the pulse. Queues are
-walked one at a time, each through all 32 slots, lowest pending queue first,
-and a pulse for a queue that is being walked walks it again afterwards. A job
-released before any of its beats arrived is forgotten by the flush. Releases
-from ``free_*`` are served first and hold the walk for that cycle.
+at most one ring slot per cycle, starting two cycles after the pulse. Queues
+are walked one at a time, each through all 32 slots, lowest pending queue
+first, and a pulse for a queue that is being walked walks it again afterwards.
+A job released before any of its beats arrived is forgotten by the flush.
+Releases from ``free_*`` are served first and hold the walk for that cycle.
+A released chain that holds pages waits in a four-entry queue for the lookup
+of its record, which takes at least three cycles, and the walk pauses while
+more than two such chains wait.
 
 Reads
 -----
