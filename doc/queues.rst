@@ -233,7 +233,9 @@ Verification
 ``make unit-queue_mgr`` runs both builds against a reference of the rules
 above: random traffic on every queue, a queue that stops reading its
 completions, a flush with a doorbell during it, a disabled queue, and a long
-run with random flushes and back-pressure. In the look-aside build completion
+run with random flushes and back-pressure, ending with completions offered in
+every cycle while the write engine stalls. The statistics are compared in
+every cycle with the rule above. In the look-aside build completion
 writes and descriptor fetches receive error responses, and the error events
 are compared per queue. Software consumes a ring wholly or in part, and the
 interrupt level is compared in every cycle with the reference, whose age

@@ -559,7 +559,8 @@ requests cannot be made to meet in one cycle through the ports.
        by a consumer update, level held until the ring is empty
      - ``irq``, ``spec_irq_rules``
    * - statistics
-     - end check, ``unit-queue_mgr-stats_carry``
+     - end check, unit: ``unit-queue_mgr`` (timing under completion write
+       back-pressure), ``unit-queue_mgr-stats_carry``
    * - ring indices modulo the ring size, log2 sizes above 16
      - ``spec_ring_wrap``, ``cpl_ring_full``
    * - fetch held while the completion ring is full
@@ -884,9 +885,66 @@ Queue manager unit test
 -----------------------
 
 ``dv/unit/queue_mgr/tb.cpp`` drives ``gdr_queue_mgr`` alone. Each target runs
-the look-aside build and then the inline build, and it stops at the first
-build that fails. ``unit-queue_mgr`` runs the cases listed in the queues
-chapter.
+the look-aside build and then the inline build. ``unit-queue_mgr`` runs both
+and fails if either fails, and ``unit-queue_mgr-stats_carry`` stops at the
+first build that fails. ``unit-queue_mgr`` runs the cases listed in the queues
+chapter from seed 777, which ``+seed=`` changes. Its last phase offers a
+completion in every cycle in which a job is delivered and not yet completed.
+In the look-aside build the write engine then refuses the completion write
+request and the write data independently, in spells of 1 to 24 cycles that
+start with a chance of 12% in a cycle, and otherwise takes each with a chance
+of 90%. Write responses return 1 to 30 cycles after both have been taken.
+
+In every cycle of every phase, ``S_COMPLETED``, ``S_ERRORS``,
+``S_HARQ_NOT_STORED`` and ``S_CYCLES`` of every queue must equal the
+testbench's own prediction from the statistics rule of the queues chapter, so
+a count that appears early fails as well as one that appears late. The
+testbench keeps the accepted completions in acceptance order. An entry leaves
+the first stage in the cycle after its acceptance unless the entry ahead of it
+is still in the first stage, or has been offered to the write engine and has
+not had both its request and its data taken. Its count is due from the cycle
+after it leaves. An entry counts as waiting for the write engine from the
+first cycle in which its request or its data is valid, because a write engine
+that takes every offer must leave every count at c+2. Write requests are
+matched to entries by the queue in their tag and data to requests in order. A
+write error response is due in ``S_ERRORS`` from the cycle after it is taken.
+In the inline build the rule gives c+2 for every completion. The figures
+below come from ``make unit-queue_mgr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - entries held in the first stage
+     - ``S_COMPLETED`` reads above the prediction, below it
+     - result
+   * - look-aside
+     - 1,910 (up to 70 cycles)
+     - 7,062, 855
+     - fails, 20,206 of 3,080,396 checks
+   * - inline
+     - none
+     - none
+     - passes, 15,482,962 checks
+
+The look-aside build fails at seeds 1, 2 and 3 as well, and the inline build
+passes at those seeds. Both kinds of error occur at seed 777. A completion of
+queue 0 accepted in cycle 89 is read in ``S_COMPLETED`` from cycle 91, while
+the entry ahead of it (queue 0, accepted in cycle 87) was offered in cycle 90
+and had its data taken only in cycle 91, so the rule gives cycle 92. A
+completion of queue 4 accepted in cycle 275 is read from cycle 278, while the
+entry ahead of it (queue 15, accepted in cycle 273) was not offered until
+cycle 278, so the rule gives cycle 277. In cycle 276 only the entry two ahead
+(queue 4, accepted in cycle 272) was waiting, for its data, which was taken
+in cycle 277. The counts match a path with a second stage between the first
+stage and the write stage that offers the request and data. An entry leaves
+the first stage once the entry ahead of it has left the second stage, and an
+entry leaves the second stage once the entry in the write stage has had its
+request and data taken. A local copy of the testbench with that rule found no
+count early or late at seeds 777, 1, 2 and 3. With the statistics comparison
+turned off in a local copy, the other checks of the look-aside build pass at
+the same seeds. ``unit-queue_mgr`` is listed in ``dv/known_failures.txt``, so
+a new fault in its other checks does not fail CI either.
 
 ``unit-queue_mgr-stats_carry`` takes the statistics counters of all 16 queues
 far past 16 bits. On every queue ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` pass
@@ -905,11 +963,13 @@ writes of such a burst of error completions receive an error response, so
 
 Every counter of every queue is compared in every cycle with the
 testbench's own count of the completions it sent and the write responses it
-returned. A completion accepted in cycle c must be counted from cycle c+1 or
-from cycle c+2, and a counter must keep one of the two latencies for the
-whole run. The look-aside build may count a completion write error with
-either latency, independently of the completions, because the specification
-does not give it. A value that matches neither count, such as an upper half
+returned. The write engine of this test takes every request and data beat in
+the cycle it is offered, so no entry waits in the first stage. A completion
+accepted in cycle c must be counted from cycle c+1 or from cycle c+2, and a
+counter must keep one of the two latencies for the whole run. The look-aside
+build may count a completion write error with either latency, independently
+of the completions. These bounds are looser than the statistics rule, which
+``unit-queue_mgr`` checks exactly. A value that matches neither count, such as an upper half
 that lags its lower half, fails the test. The counters are read at the
 status port of the queue manager, so a register read through the register
 file in the cycle of a carry is not part of the test. ``S_COMPLETED``,

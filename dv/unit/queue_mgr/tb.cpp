@@ -156,6 +156,22 @@ struct WriteReq {
   int tag;
 };
 
+enum StatField { kStatCompleted, kStatErrors, kStatNotStored, kStatCycles, kStatFields };
+const char* const kStatNames[kStatFields] = {"completed", "errors", "harq_not_stored", "cycles"};
+const char* const kStatRegisters[kStatFields] = {"S_COMPLETED", "S_ERRORS", "S_HARQ_NOT_STORED",
+                                                 "S_CYCLES"};
+
+// an accepted completion on its way through the first stage, in acceptance order
+struct StatEntry {
+  int queue;
+  uint64_t accepted;
+  int64_t left = -1;
+  int64_t offered = -1;
+  int64_t req_at = -1;
+  int64_t data_at = -1;
+  uint64_t delta[kStatFields] = {};
+};
+
 struct Queue {
   bool enabled = true;
   int desc_log2 = 5;
@@ -178,6 +194,8 @@ struct Queue {
   int flush_free_seen = 0;
   uint64_t flush_clear_at = 0;
   uint64_t flush_set_at = 0;
+  uint64_t shown[kStatFields] = {};  // statistics the rule allows to be read now
+  uint64_t last_accepted = 0, last_left = 0;
   // irq reference
   uint32_t age = 0;
   uint16_t last_ci = 0;
@@ -187,12 +205,14 @@ struct Queue {
 
 class Bench {
  public:
-  explicit Bench(VerilatedContext* ctx) : top_(new Vgdr_queue_mgr(ctx)), rng_(777) {}
+  Bench(VerilatedContext* ctx, uint64_t seed)
+      : top_(new Vgdr_queue_mgr(ctx)), rng_(seed), seed_(seed) {}
   int run();
 
  private:
   std::unique_ptr<Vgdr_queue_mgr> top_;
   std::mt19937_64 rng_;
+  uint64_t seed_;
   Stats stats_;
   Queue q_[kQueues];
   uint64_t cycle_ = 0;
@@ -207,6 +227,23 @@ class Bench {
   uint64_t timer_restarts_ = 0;
   uint64_t desc_errors_seen_ = 0;
   uint64_t cpl_errors_seen_ = 0;
+
+  // completion write stalls
+  bool hold_writes_ = false;
+  int req_stall_ = 0;
+  int data_stall_ = 0;
+
+  // statistics timing reference
+  std::deque<StatEntry> stat_pipe_;
+  uint64_t stat_base_ = 0;
+  std::deque<uint64_t> data_owed_;      // entries whose request was taken before their data
+  std::deque<uint64_t> early_data_;     // data taken before their request, by cycle
+  uint64_t held_ = 0;
+  uint64_t held_longest_ = 0;
+  uint64_t held_by_data_ = 0;
+  uint64_t split_writes_ = 0;
+  uint64_t stat_early_ = 0;
+  uint64_t stat_late_ = 0;
 
   // event inputs for the next edge
   struct Doorbell {
@@ -252,6 +289,9 @@ class Bench {
   void sample_outputs(bool& cpl_taken);
   void check_status();
   void check_irq();
+  void take_write(bool request);
+  void mark_offers();
+  void advance_stats();
   void settle(int cycles) {
     for (int i = 0; i < cycles; i++) tick();
   }
@@ -350,6 +390,29 @@ void Bench::check_status() {
                         field("harq_not_stored") == (s.not_stored & 0xffffffffu) &&
                         field("cycles") == (s.cycles & 0xffffffffu),
                     text);
+    }
+    for (int f = 0; f < kStatFields; f++) {
+      uint64_t seen = field(kStatNames[f]);
+      uint64_t want = s.shown[f] & 0xffffffffu;
+      ++stats_.checks;
+      if (seen == want) continue;
+      if (f == kStatCompleted) (seen > want ? stat_early_ : stat_late_)++;
+      if (stats_.mismatches < 25) {
+        long long waiting = -1;
+        for (const auto& e : stat_pipe_) {
+          if (e.queue == q && e.left < 0) {
+            waiting = static_cast<long long>(e.accepted);
+            break;
+          }
+        }
+        std::printf("mismatch: cycle %llu queue %d %s read %llu, the rule gives %llu (last "
+                    "counted completion accepted in cycle %llu and moved on in cycle %llu, "
+                    "oldest not counted accepted in cycle %lld)\n",
+                    (unsigned long long)cycle_, q, kStatRegisters[f], (unsigned long long)seen,
+                    (unsigned long long)want, (unsigned long long)s.last_accepted,
+                    (unsigned long long)s.last_left, waiting);
+      }
+      ++stats_.mismatches;
     }
     if (db_pending_[q] == 0 && cycle_ > stable_until_[q]) {
       stats_.expect(field("desc_pi") == s.desc_pi, "queue " + std::to_string(q) + " desc_pi");
@@ -454,6 +517,14 @@ void Bench::sample_outputs(bool& cpl_taken) {
     if (c.status != 0) s.errors++;
     if (c.status == 0 && !c.stored) s.not_stored++;
     s.cycles += c.cycles;
+    StatEntry e;
+    e.queue = queue;
+    e.accepted = cycle_;
+    e.delta[kStatCompleted] = 1;
+    e.delta[kStatErrors] = c.status != 0;
+    e.delta[kStatNotStored] = c.status == 0 && !c.stored;
+    e.delta[kStatCycles] = c.cycles;
+    stat_pipe_.push_back(e);
   }
 
   if (!kInline) {
@@ -478,10 +549,12 @@ void Bench::sample_outputs(bool& cpl_taken) {
       reads_.push_back({queue, addr, beats, tag, cycle_ + rand_int(2, 40)});
     }
     // completion write requests and data
+    mark_offers();
     if (top_->cpl_wr_req_valid_o && top_->cpl_wr_req_ready_i) {
       const auto& w = top_->cpl_wr_req_o;
       write_reqs_.push_back({get_bits(w, kBusReq.lsb("addr"), 64),
                              static_cast<int>(get_bits(w, kBusReq.lsb("tag"), 9))});
+      take_write(true);
       stats_.expect(get_bits(w, kBusReq.lsb("beats"), 13) == 1, "completion write is one beat");
     }
     if (top_->cpl_wr_data_valid_o && top_->cpl_wr_data_ready_i) {
@@ -491,6 +564,7 @@ void Bench::sample_outputs(bool& cpl_taken) {
       uint32_t strb = get_bits(top_->cpl_wr_data_o, kWrData.lsb("strb"), 32);
       stats_.expect(get_bits(top_->cpl_wr_data_o, kWrData.lsb("last"), 1) == 1, "write last");
       write_data_.push_back({data, strb});
+      take_write(false);
     }
   }
 
@@ -505,6 +579,100 @@ void Bench::sample_outputs(bool& cpl_taken) {
       s.flush_free_seen++;
       flush_ending_ |= 1u << q;
     }
+  }
+}
+
+// the write request offered belongs to its queue's oldest completion without one, and data
+// follow the requests in order
+void Bench::mark_offers() {
+  if (top_->cpl_wr_req_valid_o) {
+    int queue = get_bits(top_->cpl_wr_req_o, kBusReq.lsb("tag"), 9) >> 5;
+    for (auto& e : stat_pipe_) {
+      if (e.queue != queue || e.req_at >= 0) continue;
+      if (e.offered < 0) e.offered = cycle_;
+      break;
+    }
+  }
+  if (top_->cpl_wr_data_valid_o) {
+    StatEntry* owner = nullptr;
+    if (!data_owed_.empty()) {
+      owner = &stat_pipe_[data_owed_.front() - stat_base_];
+    } else {
+      size_t skip = early_data_.size();
+      for (auto& e : stat_pipe_) {
+        if (e.req_at >= 0) continue;
+        if (skip == 0) {
+          owner = &e;
+          break;
+        }
+        skip--;
+      }
+    }
+    if (owner && owner->offered < 0) owner->offered = cycle_;
+  }
+}
+
+// data may be taken before their request
+void Bench::take_write(bool request) {
+  if (!request) {
+    if (data_owed_.empty()) {
+      early_data_.push_back(cycle_);
+    } else {
+      stat_pipe_[data_owed_.front() - stat_base_].data_at = cycle_;
+      data_owed_.pop_front();
+    }
+    return;
+  }
+  int queue = get_bits(top_->cpl_wr_req_o, kBusReq.lsb("tag"), 9) >> 5;
+  for (size_t i = 0; i < stat_pipe_.size(); i++) {
+    StatEntry& e = stat_pipe_[i];
+    if (e.queue != queue || e.req_at >= 0) continue;
+    e.req_at = cycle_;
+    if (early_data_.empty()) {
+      data_owed_.push_back(stat_base_ + i);
+    } else {
+      e.data_at = early_data_.front();
+      early_data_.pop_front();
+    }
+    return;
+  }
+  stats_.expect(false, "completion write request of queue " + std::to_string(queue) +
+                           " with no completion accepted");
+}
+
+// an entry leaves the first stage in the cycle after acceptance unless the entry ahead is
+// still in it, or has been offered to the write engine and not yet had both request and
+// data taken; its count is read from the next cycle
+void Bench::advance_stats() {
+  for (size_t i = 0; i < stat_pipe_.size(); i++) {
+    StatEntry& e = stat_pipe_[i];
+    if (e.left >= 0) continue;
+    if (cycle_ < e.accepted + 1) break;
+    if (i > 0) {
+      const StatEntry& ahead = stat_pipe_[i - 1];
+      if (ahead.left < 0 || static_cast<uint64_t>(ahead.left) >= cycle_) break;
+      bool taken = ahead.req_at >= 0 && ahead.data_at >= 0;
+      if (!kInline && ahead.offered >= 0 && !taken) break;
+    }
+    e.left = static_cast<int64_t>(cycle_);
+    Queue& s = q_[e.queue];
+    for (int f = 0; f < kStatFields; f++) s.shown[f] += e.delta[f];
+    s.last_accepted = e.accepted;
+    s.last_left = cycle_;
+    if (cycle_ > e.accepted + 1) {
+      held_++;
+      held_longest_ = std::max<uint64_t>(held_longest_, cycle_ - e.accepted - 1);
+      if (i > 0 && stat_pipe_[i - 1].data_at > stat_pipe_[i - 1].req_at &&
+          static_cast<uint64_t>(stat_pipe_[i - 1].data_at) == cycle_)
+        held_by_data_++;
+    }
+  }
+  while (!stat_pipe_.empty()) {
+    const StatEntry& e = stat_pipe_.front();
+    if (e.left < 0 || (!kInline && (e.req_at < 0 || e.data_at < 0))) break;
+    if (e.req_at != e.data_at) split_writes_++;
+    stat_pipe_.pop_front();
+    stat_base_++;
   }
 }
 
@@ -606,8 +774,18 @@ void Bench::tick() {
       put_bits(w, kRdData.lsb("tag"), 9, r.tag);
       top_->desc_rd_data_valid_i = 1;
     }
-    top_->cpl_wr_req_ready_i = chance(ready_pct_);
-    top_->cpl_wr_data_ready_i = chance(ready_pct_);
+    if (hold_writes_) {
+      // request and data stall independently, for spells of up to 24 cycles
+      if (req_stall_ == 0 && chance(12)) req_stall_ = rand_int(1, 24);
+      if (data_stall_ == 0 && chance(12)) data_stall_ = rand_int(1, 24);
+      top_->cpl_wr_req_ready_i = req_stall_ == 0 && chance(ready_pct_);
+      top_->cpl_wr_data_ready_i = data_stall_ == 0 && chance(ready_pct_);
+      if (req_stall_ > 0) req_stall_--;
+      if (data_stall_ > 0) data_stall_--;
+    } else {
+      top_->cpl_wr_req_ready_i = chance(ready_pct_);
+      top_->cpl_wr_data_ready_i = chance(ready_pct_);
+    }
     top_->cpl_wr_rsp_valid_i = 0;
     if (!write_rsps_.empty() && write_rsps_.front().first <= cycle_) {
       top_->cpl_wr_rsp_valid_i = 1;
@@ -646,6 +824,7 @@ void Bench::tick() {
   sample_outputs(cpl_taken);
   check_irq();
   check_status();
+  advance_stats();
 
   if (!kInline) {
     if (top_->desc_rd_data_valid_i && top_->desc_rd_data_ready_o) {
@@ -686,6 +865,7 @@ void Bench::tick() {
       uint64_t addr = s.cpl_base + 16ull * (s.cpl_written & ((1u << s.cpl_log2) - 1));
       if (error) {
         s.errors++;
+        s.shown[kStatErrors]++;
       } else {
         auto it = host_cpl_.find(addr);
         stats_.expect(it != host_cpl_.end(), "completion written at its ring position");
@@ -923,23 +1103,45 @@ int Bench::run() {
   run_until_idle(200000, "long random run");
   settle(50);
 
+  // completions offered in every cycle while the write engine stalls
+  hold_writes_ = true;
+  cpl_pct_ = 100;
+  for (int round = 0; round < 400; round++) {
+    post_some(rand_int(0, kQueues - 1), 8);
+    settle(rand_int(0, 10));
+  }
+  run_until_idle(200000, "completion writes held up");
+  hold_writes_ = false;
+  cpl_pct_ = 50;
+  settle(50);
+
   // the cases the checks above rely on did occur
   stats_.expect(timer_restarts_ > 0, "no partial consumption restarted an interrupt timer");
   if (!kInline) {
     stats_.expect(desc_errors_seen_ > 0, "no descriptor error event");
     stats_.expect(cpl_errors_seen_ > 0, "no completion write error event");
+    stats_.expect(held_ > 0, "no completion held in the first stage");
+    stats_.expect(held_by_data_ > 0, "no completion held by write data after the request");
   } else {
     stats_.expect(top_->err_cpl_wr_o == 0 && top_->err_desc_rd_o == 0, "no bus error events inline");
   }
   std::printf("unit-queue_mgr: %u timer restarts, %llu descriptor and %llu completion write errors\n",
               static_cast<unsigned>(timer_restarts_), (unsigned long long)desc_errors_seen_,
               (unsigned long long)cpl_errors_seen_);
+  std::printf("unit-queue_mgr: %llu completions held in the first stage, longest %llu cycles, "
+              "%llu released by write data taken after the request, %llu writes with request "
+              "and data in different cycles\n",
+              (unsigned long long)held_, (unsigned long long)held_longest_,
+              (unsigned long long)held_by_data_, (unsigned long long)split_writes_);
+  std::printf("unit-queue_mgr: S_COMPLETED read above the rule in %llu queue cycles and below it "
+              "in %llu\n",
+              (unsigned long long)stat_early_, (unsigned long long)stat_late_);
 
   top_->final();
   gdr_write_coverage(top_->contextp());
-  std::printf("unit-queue_mgr: %llu checks, %llu mismatches (INLINE %d)\n",
+  std::printf("unit-queue_mgr: %llu checks, %llu mismatches (INLINE %d, seed %llu)\n",
               (unsigned long long)stats_.checks, (unsigned long long)stats_.mismatches,
-              kInline ? 1 : 0);
+              kInline ? 1 : 0, (unsigned long long)seed_);
   return (stats_.mismatches == 0 && stats_.checks > 0) ? 0 : 1;
 }
 
@@ -1506,6 +1708,9 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "unknown %s\n", test.c_str());
     return 2;
   }
-  Bench bench(ctx.get());
+  uint64_t seed = 777;
+  std::string seed_arg = ctx->commandArgsPlusMatch("seed=");
+  if (!seed_arg.empty()) seed = std::strtoull(seed_arg.c_str() + 6, nullptr, 10);
+  Bench bench(ctx.get(), seed);
   return bench.run();
 }

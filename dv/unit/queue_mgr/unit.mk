@@ -16,7 +16,8 @@ UNIT_TESTS += unit-queue_mgr unit-queue_mgr-stats_carry
 
 .PHONY: unit-queue_mgr unit-queue_mgr-stats_carry
 unit-queue_mgr: $(QUEUE_MGR_BINS)
-	@for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 || exit 1; done
+	@status=0; for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 || status=1; done; \
+	  exit $$status
 
 # statistics counters of every queue past 2^16 and 2^17, back to back across each carry
 unit-queue_mgr-stats_carry: $(QUEUE_MGR_BINS)
