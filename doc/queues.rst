@@ -181,10 +181,19 @@ Statistics
 
 The counters of :doc:`interface` count every completion accepted from the
 output packer, including malformed and flushed jobs. A completion accepted
-in cycle c is counted in the value read from cycle c+2 when the entry leaves
-the first stage in cycle c+1. In the look-aside build an entry stays in the
-first stage while the entry ahead of it waits for the write engine to take its
-request and data, and its count then appears in the cycle after it moves on.
+in cycle c enters the first stage in cycle c+1 and is counted in the value
+read from the cycle after it leaves that stage. In the inline build it leaves
+at once, so the count appears in cycle c+2.
+
+In the look-aside build a completion passes through three stages: the first
+stage, an address stage and the write stage, which presents the request and
+the data to the write engine. The write stage can take a new entry in a
+cycle in which it is empty, or in which the request and the data it holds
+have each been taken, in that cycle or earlier. The address stage passes its
+entry on in every cycle in which the write stage can take it, and the first
+stage passes its entry on in every cycle in which the address stage is empty
+or passes its own entry on. Without stalls of the write engine the count
+again appears in cycle c+2.
 A completion write error response (look-aside build) taken in cycle c is
 counted in ``S_ERRORS`` from cycle c+1. A read never returns a value other
 than the count before or after an update.
