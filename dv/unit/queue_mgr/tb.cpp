@@ -6,6 +6,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <optional>
 #include <random>
 #include <string>
 #include <utility>
@@ -161,14 +162,14 @@ const char* const kStatNames[kStatFields] = {"completed", "errors", "harq_not_st
 const char* const kStatRegisters[kStatFields] = {"S_COMPLETED", "S_ERRORS", "S_HARQ_NOT_STORED",
                                                  "S_CYCLES"};
 
-// an accepted completion on its way through the first stage, in acceptance order
+// an accepted completion on its way through the completion stages
 struct StatEntry {
   int queue;
   uint64_t accepted;
-  int64_t left = -1;
-  int64_t offered = -1;
+  uint64_t entered = 0;  // cycle it entered its present stage
   int64_t req_at = -1;
   int64_t data_at = -1;
+  bool late_entry = false;
   uint64_t delta[kStatFields] = {};
 };
 
@@ -233,14 +234,15 @@ class Bench {
   int req_stall_ = 0;
   int data_stall_ = 0;
 
-  // statistics timing reference
-  std::deque<StatEntry> stat_pipe_;
-  uint64_t stat_base_ = 0;
-  std::deque<uint64_t> data_owed_;      // entries whose request was taken before their data
-  std::deque<uint64_t> early_data_;     // data taken before their request, by cycle
+  // statistics timing reference: first, address and write stage
+  std::deque<StatEntry> stat_accepted_;  // first stage from the next cycle
+  std::optional<StatEntry> stat_first_;
+  std::optional<StatEntry> stat_address_;
+  std::optional<StatEntry> stat_write_;
   uint64_t held_ = 0;
   uint64_t held_longest_ = 0;
   uint64_t held_by_data_ = 0;
+  uint64_t address_held_ = 0;
   uint64_t split_writes_ = 0;
   uint64_t stat_early_ = 0;
   uint64_t stat_late_ = 0;
@@ -289,8 +291,8 @@ class Bench {
   void sample_outputs(bool& cpl_taken);
   void check_status();
   void check_irq();
+  void check_offers();
   void take_write(bool request);
-  void mark_offers();
   void advance_stats();
   void settle(int cycles) {
     for (int i = 0; i < cycles; i++) tick();
@@ -399,15 +401,19 @@ void Bench::check_status() {
       if (f == kStatCompleted) (seen > want ? stat_early_ : stat_late_)++;
       if (stats_.mismatches < 25) {
         long long waiting = -1;
-        for (const auto& e : stat_pipe_) {
-          if (e.queue == q && e.left < 0) {
-            waiting = static_cast<long long>(e.accepted);
-            break;
+        if (stat_first_ && stat_first_->queue == q) {
+          waiting = static_cast<long long>(stat_first_->accepted);
+        } else {
+          for (const auto& e : stat_accepted_) {
+            if (e.queue == q) {
+              waiting = static_cast<long long>(e.accepted);
+              break;
+            }
           }
         }
         std::printf("mismatch: cycle %llu queue %d %s read %llu, the rule gives %llu (last "
-                    "counted completion accepted in cycle %llu and moved on in cycle %llu, "
-                    "oldest not counted accepted in cycle %lld)\n",
+                    "counted completion accepted in cycle %llu and left the first stage in "
+                    "cycle %llu, oldest not counted accepted in cycle %lld)\n",
                     (unsigned long long)cycle_, q, kStatRegisters[f], (unsigned long long)seen,
                     (unsigned long long)want, (unsigned long long)s.last_accepted,
                     (unsigned long long)s.last_left, waiting);
@@ -524,7 +530,7 @@ void Bench::sample_outputs(bool& cpl_taken) {
     e.delta[kStatErrors] = c.status != 0;
     e.delta[kStatNotStored] = c.status == 0 && !c.stored;
     e.delta[kStatCycles] = c.cycles;
-    stat_pipe_.push_back(e);
+    stat_accepted_.push_back(e);
   }
 
   if (!kInline) {
@@ -549,7 +555,7 @@ void Bench::sample_outputs(bool& cpl_taken) {
       reads_.push_back({queue, addr, beats, tag, cycle_ + rand_int(2, 40)});
     }
     // completion write requests and data
-    mark_offers();
+    check_offers();
     if (top_->cpl_wr_req_valid_o && top_->cpl_wr_req_ready_i) {
       const auto& w = top_->cpl_wr_req_o;
       write_reqs_.push_back({get_bits(w, kBusReq.lsb("addr"), 64),
@@ -582,79 +588,55 @@ void Bench::sample_outputs(bool& cpl_taken) {
   }
 }
 
-// the write request offered belongs to its queue's oldest completion without one, and data
-// follow the requests in order
-void Bench::mark_offers() {
+// only the write stage presents a request and data, each until it is taken
+void Bench::check_offers() {
+  std::string at = " in cycle " + std::to_string(cycle_);
   if (top_->cpl_wr_req_valid_o) {
     int queue = get_bits(top_->cpl_wr_req_o, kBusReq.lsb("tag"), 9) >> 5;
-    for (auto& e : stat_pipe_) {
-      if (e.queue != queue || e.req_at >= 0) continue;
-      if (e.offered < 0) e.offered = cycle_;
-      break;
-    }
+    bool held = stat_write_ && stat_write_->req_at < 0;
+    stats_.expect(held, "completion write request offered with none in the write stage" + at);
+    if (held)
+      stats_.expect(queue == stat_write_->queue,
+                    "completion write request of queue " + std::to_string(queue) +
+                        " while the write stage holds queue " +
+                        std::to_string(stat_write_->queue) + at);
   }
   if (top_->cpl_wr_data_valid_o) {
-    StatEntry* owner = nullptr;
-    if (!data_owed_.empty()) {
-      owner = &stat_pipe_[data_owed_.front() - stat_base_];
-    } else {
-      size_t skip = early_data_.size();
-      for (auto& e : stat_pipe_) {
-        if (e.req_at >= 0) continue;
-        if (skip == 0) {
-          owner = &e;
-          break;
-        }
-        skip--;
-      }
-    }
-    if (owner && owner->offered < 0) owner->offered = cycle_;
+    stats_.expect(stat_write_ && stat_write_->data_at < 0,
+                  "completion write data offered with none in the write stage" + at);
   }
 }
 
-// data may be taken before their request
 void Bench::take_write(bool request) {
-  if (!request) {
-    if (data_owed_.empty()) {
-      early_data_.push_back(cycle_);
-    } else {
-      stat_pipe_[data_owed_.front() - stat_base_].data_at = cycle_;
-      data_owed_.pop_front();
-    }
-    return;
-  }
-  int queue = get_bits(top_->cpl_wr_req_o, kBusReq.lsb("tag"), 9) >> 5;
-  for (size_t i = 0; i < stat_pipe_.size(); i++) {
-    StatEntry& e = stat_pipe_[i];
-    if (e.queue != queue || e.req_at >= 0) continue;
-    e.req_at = cycle_;
-    if (early_data_.empty()) {
-      data_owed_.push_back(stat_base_ + i);
-    } else {
-      e.data_at = early_data_.front();
-      early_data_.pop_front();
-    }
-    return;
-  }
-  stats_.expect(false, "completion write request of queue " + std::to_string(queue) +
-                           " with no completion accepted");
+  if (!stat_write_) return;
+  int64_t& taken = request ? stat_write_->req_at : stat_write_->data_at;
+  if (taken < 0) taken = static_cast<int64_t>(cycle_);
 }
 
-// an entry leaves the first stage in the cycle after acceptance unless the entry ahead is
-// still in it, or has been offered to the write engine and not yet had both request and
-// data taken; its count is read from the next cycle
+// the write stage takes an entry once it is empty or both parts of its entry are taken,
+// the address stage follows it and the first stage follows the address stage; a count is
+// read from the cycle after its entry leaves the first stage
 void Bench::advance_stats() {
-  for (size_t i = 0; i < stat_pipe_.size(); i++) {
-    StatEntry& e = stat_pipe_[i];
-    if (e.left >= 0) continue;
-    if (cycle_ < e.accepted + 1) break;
-    if (i > 0) {
-      const StatEntry& ahead = stat_pipe_[i - 1];
-      if (ahead.left < 0 || static_cast<uint64_t>(ahead.left) >= cycle_) break;
-      bool taken = ahead.req_at >= 0 && ahead.data_at >= 0;
-      if (!kInline && ahead.offered >= 0 && !taken) break;
-    }
-    e.left = static_cast<int64_t>(cycle_);
+  bool write_free = !stat_write_ || (stat_write_->req_at >= 0 && stat_write_->data_at >= 0);
+  bool freed_by_data = stat_write_ && write_free &&
+                       stat_write_->data_at == static_cast<int64_t>(cycle_) &&
+                       stat_write_->req_at < stat_write_->data_at;
+  bool address_full = stat_address_.has_value();
+  bool address_passes = !kInline && address_full && write_free;
+  bool first_passes = stat_first_ && (kInline || !address_full || address_passes);
+
+  if (!kInline && write_free && stat_write_) {
+    if (stat_write_->req_at != stat_write_->data_at) split_writes_++;
+    stat_write_.reset();
+  }
+  if (address_passes) {
+    if (cycle_ > stat_address_->entered) address_held_++;
+    stat_write_ = stat_address_;
+    stat_write_->entered = cycle_ + 1;
+    stat_address_.reset();
+  }
+  if (first_passes) {
+    StatEntry& e = *stat_first_;
     Queue& s = q_[e.queue];
     for (int f = 0; f < kStatFields; f++) s.shown[f] += e.delta[f];
     s.last_accepted = e.accepted;
@@ -662,17 +644,29 @@ void Bench::advance_stats() {
     if (cycle_ > e.accepted + 1) {
       held_++;
       held_longest_ = std::max<uint64_t>(held_longest_, cycle_ - e.accepted - 1);
-      if (i > 0 && stat_pipe_[i - 1].data_at > stat_pipe_[i - 1].req_at &&
-          static_cast<uint64_t>(stat_pipe_[i - 1].data_at) == cycle_)
-        held_by_data_++;
+      if (address_full && freed_by_data) held_by_data_++;
     }
+    if (!kInline) {
+      stat_address_ = stat_first_;
+      stat_address_->entered = cycle_ + 1;
+    }
+    stat_first_.reset();
   }
-  while (!stat_pipe_.empty()) {
-    const StatEntry& e = stat_pipe_.front();
-    if (e.left < 0 || (!kInline && (e.req_at < 0 || e.data_at < 0))) break;
-    if (e.req_at != e.data_at) split_writes_++;
-    stat_pipe_.pop_front();
-    stat_base_++;
+
+  // a completion accepted in this cycle enters the first stage in the next
+  while (!stat_accepted_.empty()) {
+    StatEntry& e = stat_accepted_.front();
+    if (stat_first_) {
+      if (!e.late_entry)
+        stats_.expect(false, "completion of queue " + std::to_string(e.queue) +
+                                 " accepted in cycle " + std::to_string(e.accepted) +
+                                 " while the first stage stays full");
+      e.late_entry = true;
+      break;
+    }
+    stat_first_ = e;
+    stat_first_->entered = cycle_ + 1;
+    stat_accepted_.pop_front();
   }
 }
 
@@ -1122,6 +1116,7 @@ int Bench::run() {
     stats_.expect(cpl_errors_seen_ > 0, "no completion write error event");
     stats_.expect(held_ > 0, "no completion held in the first stage");
     stats_.expect(held_by_data_ > 0, "no completion held by write data after the request");
+    stats_.expect(address_held_ > 0, "no completion held in the address stage");
   } else {
     stats_.expect(top_->err_cpl_wr_o == 0 && top_->err_desc_rd_o == 0, "no bus error events inline");
   }
@@ -1129,10 +1124,11 @@ int Bench::run() {
               static_cast<unsigned>(timer_restarts_), (unsigned long long)desc_errors_seen_,
               (unsigned long long)cpl_errors_seen_);
   std::printf("unit-queue_mgr: %llu completions held in the first stage, longest %llu cycles, "
-              "%llu released by write data taken after the request, %llu writes with request "
-              "and data in different cycles\n",
+              "%llu released by write data taken after the request, %llu held in the address "
+              "stage, %llu writes with request and data in different cycles\n",
               (unsigned long long)held_, (unsigned long long)held_longest_,
-              (unsigned long long)held_by_data_, (unsigned long long)split_writes_);
+              (unsigned long long)held_by_data_, (unsigned long long)address_held_,
+              (unsigned long long)split_writes_);
   std::printf("unit-queue_mgr: S_COMPLETED read above the rule in %llu queue cycles and below it "
               "in %llu\n",
               (unsigned long long)stat_early_, (unsigned long long)stat_late_);
@@ -1152,8 +1148,8 @@ class CarryBench {
   int run();
 
  private:
-  // write errors are kept apart from the error completions because the specification
-  // gives the update latency of completions only
+  // write errors are kept apart from the error completions because they are counted a
+  // cycle earlier
   enum Counter { kCompleted, kErrors, kNotStored, kCycles, kWriteErrors, kCounters };
   static constexpr int kVisible = kWriteErrors;
   enum Kind { kKindError, kKindNotStored, kKindStored };
@@ -1457,8 +1453,8 @@ void CarryBench::sample() {
   }
 }
 
-// every counter of every queue is read in every cycle and must equal the count of the
-// events accepted one or two edges earlier, never a mix of the two
+// every counter of every queue is read in every cycle; the write engine never stalls, so a
+// completion is counted from two edges after acceptance and a write error from the next edge
 void CarryBench::check_counters() {
   static const char* const names[kVisible] = {"S_COMPLETED", "S_ERRORS", "S_HARQ_NOT_STORED",
                                               "S_CYCLES"};
@@ -1468,13 +1464,11 @@ void CarryBench::check_counters() {
       uint32_t seen = status_word(q, field_lsb_[c]);
       uint32_t after = static_cast<uint32_t>(s.count[c]);
       uint32_t before = static_cast<uint32_t>(s.prev[c]);
-      bool ok = seen == after || seen == before;
+      uint32_t want = before;
       if (c == kErrors) {
-        // either latency for the write errors, taken independently
         uint32_t late = static_cast<uint32_t>(s.prev[kWriteErrors]);
         uint32_t early = static_cast<uint32_t>(s.count[kWriteErrors]);
-        ok = seen == after + early || seen == after + late || seen == before + early ||
-             seen == before + late;
+        want = before + early;
         if (after == before && early != late) {
           if (seen == after + early) s.lag_one[kWriteErrors]++;
           if (seen == after + late) s.lag_two[kWriteErrors]++;
@@ -1483,8 +1477,6 @@ void CarryBench::check_counters() {
           if (seen == after + early) s.lag_one[c]++;
           if (seen == before + early) s.lag_two[c]++;
         }
-        after += early;
-        before += late;
         if (seen - s.errors_seen == 2 && (seen >> 16) != (s.errors_seen >> 16)) s.double_steps++;
         s.errors_seen = seen;
       } else if (after != before) {
@@ -1492,10 +1484,10 @@ void CarryBench::check_counters() {
         if (seen == before) s.lag_two[c]++;
       }
       ++stats_.checks;
-      if (ok) continue;
+      if (seen == want) continue;
       if (stats_.mismatches < 25) {
-        std::printf("mismatch: cycle %llu queue %d %s read 0x%08x, expected 0x%08x or 0x%08x\n",
-                    (unsigned long long)cycle_, q, names[c], seen, before, after);
+        std::printf("mismatch: cycle %llu queue %d %s read 0x%08x, expected 0x%08x\n",
+                    (unsigned long long)cycle_, q, names[c], seen, want);
       }
       ++stats_.mismatches;
     }
@@ -1634,7 +1626,6 @@ int CarryBench::run() {
     CarryQueue& s = q_[q];
     std::string queue = "queue " + std::to_string(q) + " ";
     for (int c = 0; c < kCounters; c++) {
-      require(s.lag_one[c] == 0 || s.lag_two[c] == 0, queue + names[c] + " has one latency");
       lag_one[c] += s.lag_one[c];
       lag_two[c] += s.lag_two[c];
     }
