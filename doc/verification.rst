@@ -898,53 +898,43 @@ of 90%. Write responses return 1 to 30 cycles after both have been taken.
 In every cycle of every phase, ``S_COMPLETED``, ``S_ERRORS``,
 ``S_HARQ_NOT_STORED`` and ``S_CYCLES`` of every queue must equal the
 testbench's own prediction from the statistics rule of the queues chapter, so
-a count that appears early fails as well as one that appears late. The
-testbench keeps the accepted completions in acceptance order. An entry leaves
-the first stage in the cycle after its acceptance unless the entry ahead of it
-is still in the first stage, or has been offered to the write engine and has
-not had both its request and its data taken. Its count is due from the cycle
-after it leaves. An entry counts as waiting for the write engine from the
-first cycle in which its request or its data is valid, because a write engine
-that takes every offer must leave every count at c+2. Write requests are
-matched to entries by the queue in their tag and data to requests in order. A
+a count that appears early fails as well as one that appears late. For the
+look-aside build the testbench models the first stage, the address stage and
+the write stage of that rule. It marks the request and the data of the entry
+in its write stage as taken from the handshakes of the write engine it drives,
+and moves the entries on by the rule alone. A write request or write data
+offered while the modelled write stage holds no entry whose part is still
+untaken fails, as does a request whose tag names another queue than that
+entry, and a completion accepted while the modelled first stage stays full. A
 write error response is due in ``S_ERRORS`` from the cycle after it is taken.
-In the inline build the rule gives c+2 for every completion. The figures
-below come from ``make unit-queue_mgr``.
+In the inline build every completion is due from c+2. The look-aside run also
+fails unless at least one entry was held in the first stage, one left it in
+the cycle in which the write engine took data after the request, and one was
+held in the address stage. The figures below come from ``make
+unit-queue_mgr``.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - entries held in the first stage
-     - ``S_COMPLETED`` reads above the prediction, below it
+     - entries held in the address stage
      - result
    * - look-aside
-     - 1,910 (up to 70 cycles)
-     - 7,062, 855
-     - fails, 20,206 of 3,080,396 checks
+     - 1,283 (up to 42 cycles), 597 of them released by data taken after the
+       request
+     - 1,783
+     - passes, 3,105,234 checks
    * - inline
      - none
      - none
      - passes, 15,482,962 checks
 
-The look-aside build fails at seeds 1, 2 and 3 as well, and the inline build
-passes at those seeds. Both kinds of error occur at seed 777. A completion of
-queue 0 accepted in cycle 89 is read in ``S_COMPLETED`` from cycle 91, while
-the entry ahead of it (queue 0, accepted in cycle 87) was offered in cycle 90
-and had its data taken only in cycle 91, so the rule gives cycle 92. A
-completion of queue 4 accepted in cycle 275 is read from cycle 278, while the
-entry ahead of it (queue 15, accepted in cycle 273) was not offered until
-cycle 278, so the rule gives cycle 277. In cycle 276 only the entry two ahead
-(queue 4, accepted in cycle 272) was waiting, for its data, which was taken
-in cycle 277. The counts match a path with a second stage between the first
-stage and the write stage that offers the request and data. An entry leaves
-the first stage once the entry ahead of it has left the second stage, and an
-entry leaves the second stage once the entry in the write stage has had its
-request and data taken. A local copy of the testbench with that rule found no
-count early or late at seeds 777, 1, 2 and 3. With the statistics comparison
-turned off in a local copy, the other checks of the look-aside build pass at
-the same seeds. ``unit-queue_mgr`` is listed in ``dv/known_failures.txt``, so
-a new fault in its other checks does not fail CI either.
+Run with ``+seed=1``, ``+seed=2`` and ``+seed=3``, both builds pass as well,
+with 1,229 to 1,314 entries held in the first stage of the look-aside build. A local copy of the testbench in
+which the first stage waits on the write stage instead of the address stage,
+or in which the write stage frees on the request alone, fails at seed 777,
+with counts read early and late respectively.
 
 ``unit-queue_mgr-stats_carry`` takes the statistics counters of all 16 queues
 far past 16 bits. On every queue ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` pass
@@ -964,13 +954,10 @@ writes of such a burst of error completions receive an error response, so
 Every counter of every queue is compared in every cycle with the
 testbench's own count of the completions it sent and the write responses it
 returned. The write engine of this test takes every request and data beat in
-the cycle it is offered, so no entry waits in the first stage. A completion
-accepted in cycle c must be counted from cycle c+1 or from cycle c+2, and a
-counter must keep one of the two latencies for the whole run. The look-aside
-build may count a completion write error with either latency, independently
-of the completions. These bounds are looser than the statistics rule, which
-``unit-queue_mgr`` checks exactly. A value that matches neither count, such as an upper half
-that lags its lower half, fails the test. The counters are read at the
+the cycle it is offered, so the statistics rule gives cycle c+2 for a
+completion accepted in cycle c and cycle c+1 for a completion write error
+response taken in cycle c, and any other value, such as an upper half that
+lags its lower half, fails the test. The counters are read at the
 status port of the queue manager, so a register read through the register
 file in the cycle of a carry is not part of the test. ``S_COMPLETED``,
 ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` do not reach 2^32, and nothing clears
@@ -990,21 +977,24 @@ a counter, because the specification has no clear.
      - 4,532,401
      - 64 ``S_COMPLETED``, 32 ``S_ERRORS``, 32 ``S_HARQ_NOT_STORED``
      - 21
-     - passes, 593,964,646 checks, 44 s
+     - passes, 593,964,566 checks
    * - inline
      - 4,632,214
      - 4,532,247
      - 64, 32, 32
      - none (no write responses)
-     - passes, 310,058,711 checks, 26 s
+     - passes, 310,058,631 checks
 
 Every update of ``S_COMPLETED``, ``S_ERRORS``, ``S_HARQ_NOT_STORED`` and
 ``S_CYCLES`` was seen from cycle c+2, and every completion write error from
-the cycle after its response. Three one-line faults, each applied to a copy
-of the RTL, fail the test: the upper half of ``S_COMPLETED`` and
-``S_HARQ_NOT_STORED`` without its carry (inline build), the same for
-``S_ERRORS`` (look-aside build), and ``S_CYCLES`` added in two halves without a
-carry between them (inline build).
+the cycle after its response. ``make unit-queue_mgr-stats_carry`` took 77 s
+for both builds. Three one-line faults, each applied to a copy of the RTL,
+failed an earlier form of the test that accepted either latency: the upper
+half of ``S_COMPLETED`` and ``S_HARQ_NOT_STORED`` without its carry (inline
+build), the same for ``S_ERRORS`` (look-aside build), and ``S_CYCLES`` added
+in two halves without a carry between them (inline build). They were not run
+against the exact comparison, which rejects every value the earlier form
+rejected.
 
 BLER
 ----

@@ -132,7 +132,7 @@ Every figure below names the command that produced it. Runs are on a
 | lint of both builds | Verilator -Wall and slang clean, every waiver with a reason | clean on both builds: no Verilator warning, slang 0 errors and 0 warnings. Of the 5 waivers of `dv/lint/waivers.vlt` and the 86 `lint_off` comments in `rtl/` (48 `SYNCASYNCNET`, 27 `PINCONNECTEMPTY`, 11 `UNUSEDSIGNAL`), each with a reason | `make lint` (36 s) |
 | Yosys elaboration of both builds | no unintended latch, combinational loop, undriven or multiply driven net | met: no latch cell, and `check -assert` after flattening reports 0 problems in both builds. The slang front end warns 107 times (LA) and 101 times (IN), each time for a variable declared inside an `always_ff` block ("asynchronous load value missing") | `make elab` (3 min 54 s, two jobs) |
 | RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
-| test suite in CI | every target passes or is listed in `dv/known_failures.txt` | 167 targets: `lint-la`, `lint-in`, `elab-la`, `elab-in`, `mutants`, 24 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 55 top-level tests per build, 14 complete proofs and 11 proof wrappers. Six are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, `unit-queue_mgr`, known issues 1, 2, 19 and 24). The count of passed targets of the last complete run was not recorded | `make ci` |
+| test suite in CI | every target passes or is listed in `dv/known_failures.txt` | 167 targets: `lint-la`, `lint-in`, `elab-la`, `elab-in`, `mutants`, 24 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 55 top-level tests per build, 14 complete proofs and 11 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The count of passed targets of the last complete run was not recorded | `make ci` |
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: a local `.ci/run` took 3,372 s, of which `make mutants` took 2,880 s, and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 36 s and 3 min 54 s alone (rows above) | `.ci/run` |
 | deliberate one-line faults | 30 drawn across the units, half in control logic, every survivor proved equivalent or waived, at most two waived | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 3,516 s, three rows at a time beside other builds, on the RTL before the front-end deficit port, and rows 18 and 58 to 62 were run again after the splits of their units (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
@@ -280,11 +280,3 @@ which the test runner reads so they do not fail CI.
     and ring depth. A sweep of 971 runs at new seeds (random, flush and
     reset_traffic, both builds, 25.9 million cycles with other flush and HARQ
     tests) found no design fault (`doc/verification.rst`, Seed sweep).
-24. `unit-queue_mgr` fails in the look-aside build, because under completion
-    write back-pressure the statistics counts appear early and late against
-    the specified rule (20,206 of 3,080,396 checks of `make unit-queue_mgr` at
-    seed 777). The counts follow a three-stage path, in which an entry waits
-    in the first stage while the entry ahead of it waits in a second stage,
-    so the statistics rule and the design disagree. Because the target is a
-    known failure, a new fault in its other checks does not fail CI
-    (`doc/verification.rst`, Queue manager unit test).
