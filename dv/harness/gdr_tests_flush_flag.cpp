@@ -1,6 +1,9 @@
+#include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "gdr_probes.h"
@@ -11,7 +14,9 @@ namespace gdr_tb {
 namespace {
 
 constexpr uint32_t kTraceWbBeat = 1u << 11;
+constexpr uint32_t kTraceWbLast = 1u << 12;
 constexpr uint32_t kTraceHarqWrite = 1u << 15;
+constexpr int kActNone = 0;
 constexpr int kActAppend = 2;
 constexpr int kStageJobs = 6;
 
@@ -30,6 +35,8 @@ Transmission tx_at(const TransportBlock& tb, double rate, int rv, double snr_db)
   return tx;
 }
 
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
 uint32_t jid_of(const Job& job) {
   return static_cast<uint32_t>(job.queue * 32 + job.ring_index % 32);
 }
@@ -43,14 +50,16 @@ struct JobTrace {
   uint64_t first_beat = 0;
   uint64_t last_beat = 0;
   int beats = 0;
+  bool kept = false;
   int writes = 0;
+  uint64_t last_write = 0;
 };
 
-// Write-back beats and HARQ write words of every job, and the cycle in which
-// the flush of queue 0 took effect. The write port holds one word and takes
-// write-back beats in order, so each word written belongs to the job of the
-// latest beat taken in an earlier cycle. A stalled word overtaken by the beat
-// of another job shows as a partial write-back of both.
+// A write-back group is kept when it is not the single empty beat, its action
+// is not NONE and flush_active of its queue is low at its first beat. Each
+// beat of a kept group owes one word, and the write port passes the words in
+// beat order, so a word pays the oldest beat owed even when a later group has
+// already begun.
 class WriteWatch : public Agent {
  public:
   explicit WriteWatch(Sim& sim) : sim_(sim) { sim.add(this); }
@@ -60,26 +69,47 @@ class WriteWatch : public Agent {
       return;
     }
     const uint64_t cycle = sim_.cycle();
-    const CoreProbes& probes = sim_.dut().probes;
-    if (probes.trace & kTraceHarqWrite) {
-      if (last_jid_ < 0) {
-        sim_.fail("HARQ write word before any write-back beat");
-      } else {
-        jobs_[static_cast<uint32_t>(last_jid_)].writes++;
-      }
-    }
-    if (probes.trace & kTraceWbBeat) {
-      JobTrace& job = jobs_[probes.trace_wb_jid];
-      if (job.beats == 0) {
-        job.first_beat = cycle;
-      }
-      job.beats++;
-      job.last_beat = cycle;
-      last_jid_ = static_cast<int>(probes.trace_wb_jid);
-    }
+    const Dut& dut = sim_.dut();
+    const CoreProbes& probes = dut.probes;
     if (probes.harq_rsp) {
       jobs_[probes.harq_jid].reserved = cycle;
       jobs_[probes.harq_jid].action = probes.harq_act;
+    }
+    if (probes.trace & kTraceWbBeat) {
+      const uint32_t jid = probes.trace_wb_jid;
+      JobTrace& job = jobs_[jid];
+      const bool last = (probes.trace & kTraceWbLast) != 0;
+      if (!in_group_) {
+        if (job.action < 0) {
+          sim_.fail("write-back beat of job " + hex(jid) + " before its reservation");
+        }
+        const bool flushing = ((probes.flush_active >> (jid >> 5)) & 1u) != 0;
+        keep_ = !last && job.action != kActNone && !flushing;
+
+        // flush_active stays high until the queue's jobs complete, so it was
+        // also low when the front end started this write-back
+        if (last && job.action > kActNone && !flushing) {
+          sim_.fail("job " + hex(jid) + " sent an empty write-back while its queue was not flushing");
+        }
+        job.first_beat = cycle;
+        job.kept = keep_;
+      }
+      in_group_ = !last;
+      job.beats++;
+      job.last_beat = cycle;
+      if (keep_) {
+        owed_.push_back(jid);
+      }
+    }
+    if (probes.trace & kTraceHarqWrite) {
+      if (owed_.empty()) {
+        sim_.fail("HARQ write word that no kept write-back beat owes");
+      } else {
+        JobTrace& job = jobs_[owed_.front()];
+        job.writes++;
+        job.last_write = cycle;
+        owed_.pop_front();
+      }
     }
     for (int e = 0; e < 2; e++) {
       if (probes.start[e]) {
@@ -89,6 +119,15 @@ class WriteWatch : public Agent {
         jobs_[probes.done_jid[e]].done = cycle;
       }
     }
+    if (dut.m0.awvalid && dut.m0.awready) {
+      writes_.push_back(std::make_pair(dut.m0.awaddr, cycle));
+    }
+    if (dut.out.tvalid && dut.out.tready) {
+      const uint32_t tag = static_cast<uint32_t>(dut.out.tuser);
+      if (beats_.find(tag) == beats_.end()) {
+        beats_[tag] = cycle;
+      }
+    }
     const bool flushing = (probes.flush_active & 1u) != 0;
     if (flushing && !flushing_) {
       flush_cycle = cycle;
@@ -96,19 +135,49 @@ class WriteWatch : public Agent {
     flushing_ = flushing;
   }
 
+  // every kept beat written, no group open
+  void settled(const std::string& when) {
+    if (in_group_ || !owed_.empty()) {
+      sim_.fail(std::to_string(owed_.size()) + " write-back words never reached the HARQ write port " + when +
+                (owed_.empty() ? "" : ", the first of job " + hex(owed_.front())) +
+                (in_group_ ? ", a write-back group left open" : ""));
+    }
+  }
+
   void clear() {
     jobs_.clear();
+    writes_.clear();
+    beats_.clear();
     flush_cycle = 0;
   }
 
   const JobTrace& job(uint32_t jid) { return jobs_[jid]; }
+
+  // first output transfer of a job, zero when none was seen
+  uint64_t first_output(const Job& job) const {
+    const auto beat = beats_.find(job.desc.tag);
+    if (beat != beats_.end()) {
+      return beat->second;
+    }
+    const uint64_t size = (static_cast<uint64_t>(std::max(job.desc.tbs, 8)) / 8 + 31) / 32 * 32;
+    for (const std::pair<uint64_t, uint64_t>& write : writes_) {
+      if (job.desc.out_addr != 0 && write.first >= job.desc.out_addr && write.first < job.desc.out_addr + size) {
+        return write.second;
+      }
+    }
+    return 0;
+  }
 
   uint64_t flush_cycle = 0;
 
  private:
   Sim& sim_;
   std::map<uint32_t, JobTrace> jobs_;
-  int last_jid_ = -1;
+  std::deque<uint32_t> owed_;
+  bool in_group_ = false;
+  bool keep_ = false;
+  std::vector<std::pair<uint64_t, uint64_t>> writes_;
+  std::map<uint32_t, uint64_t> beats_;
   bool flushing_ = false;
 };
 
@@ -118,8 +187,9 @@ const char* const kStageNames[kStages] = {
     "not dispatched",     "write-back after the flush", "write-back in progress",
     "write-back done, waiting for its engine", "decoding", "decoded"};
 
+// a dispatch reserves first, and one answered after the flush still runs
 Stage stage_at(const JobTrace& job, uint64_t flush) {
-  if (job.beats == 0 && job.start == 0) {
+  if (job.reserved == 0) {
     return kNotDispatched;
   }
   if (job.beats == 0 || job.first_beat >= flush) {
@@ -139,7 +209,10 @@ enum class FlushPoint { kDuringWriteBack, kBeforeWriteBack };
 // Six retransmissions that combine with processes 1 to 6 of queue 0: two long
 // decodes, one per engine, two short ones in the spare banks and two that
 // wait. The flush lands while the fourth writes back, or after its
-// reservation and before its write-back.
+// reservation and before its write-back. The short ones run four iterations
+// because the fourth takes the spare bank of the second engine only while it
+// would start there no later than behind the third, and a slow LLR load can
+// leave the long decodes more than two iterations apart.
 void flush_round(TestBench& bench, WriteWatch& watch, const std::vector<const TransportBlock*>& tbs,
                  FlushPoint point) {
   Env& env = bench.env;
@@ -149,7 +222,7 @@ void flush_round(TestBench& bench, WriteWatch& watch, const std::vector<const Tr
   std::vector<int> ids;
   for (int k = 0; k < kStageJobs; k++) {
     fields.harq_proc = k + 1;
-    fields.iter_limit = k < 2 ? 31 : 2;
+    fields.iter_limit = k < 2 ? 31 : 4;
     const TransportBlock& tb = *tbs[static_cast<size_t>(k)];
     ids.push_back(bench.post_tb(0, tb, tx_at(tb, 0.5, 2, -4.0), fields).front());
   }
@@ -165,34 +238,64 @@ void flush_round(TestBench& bench, WriteWatch& watch, const std::vector<const Tr
   const uint64_t flushed_at = watch.flush_cycle;
   require(bench, flushed_at != 0, "flush_active of queue 0 never rose");
 
-  // the flag is set exactly when the job's words reached the HARQ write port,
-  // all of them, from a write-back that began before the flush
+  watch.settled("after the flush");
+
+  // The status is decided at release, and a queue's jobs are released in
+  // order, so the jobs released before the flush took effect lead and the
+  // rest report FLUSHED. A job can be released only after its decode and its
+  // HARQ write-back have ended, and a FLUSHED job writes no output.
   int seen[kStages] = {};
+  int first_flushed = -1;
   for (int id : ids) {
     const Job& job = env.job(id);
     const std::string name = "job " + std::to_string(id);
-    require(bench, job.done && job.cpl.tag == job.desc.tag && job.cpl.status == gdr::kStFlushed,
-            name + " of the flushed queue did not complete FLUSHED");
     const JobTrace& trace = watch.job(jid_of(job));
     const Stage stage = stage_at(trace, flushed_at);
-    seen[stage]++;
-    std::printf("%s at the flush: %s, %d write-back beats, %d words written, HARQ-stored %d\n",
-                name.c_str(), kStageNames[stage], trace.beats, trace.writes, job.cpl.harq_stored ? 1 : 0);
-    require(bench, trace.writes == 0 || trace.writes == trace.beats,
-            name + " wrote " + std::to_string(trace.writes) + " of its " + std::to_string(trace.beats) +
-                " write-back words");
-    require(bench, trace.writes == 0 || trace.first_beat < flushed_at,
-            name + " wrote HARQ words from a write-back that began after the flush");
-    require(bench, job.cpl.harq_stored == (trace.writes > 0),
-            name + " reports HARQ-stored " + std::to_string(job.cpl.harq_stored ? 1 : 0) + " after writing " +
-                std::to_string(trace.writes) + " words");
+    const uint64_t output = watch.first_output(job);
+    const bool flushed = job.cpl.status == gdr::kStFlushed;
+    std::printf("%s: %s at the flush (cycle %llu), reserved %llu, decoded %llu to %llu, %d write-back beats "
+                "%llu to %llu, %d words written, output %llu, completed %llu %s, HARQ-stored %d\n",
+                name.c_str(), kStageNames[stage], ull(flushed_at), ull(trace.reserved), ull(trace.start),
+                ull(trace.done), trace.beats, ull(trace.first_beat), ull(trace.last_beat), trace.writes, ull(output),
+                ull(job.completed), flushed ? "FLUSHED" : ("status " + std::to_string(job.cpl.status)).c_str(),
+                job.cpl.harq_stored ? 1 : 0);
+    require(bench, job.done && job.cpl.tag == job.desc.tag, name + " of the flushed queue did not complete");
+    if (trace.reserved == 0) {
+      require(bench, trace.start == 0 && trace.beats == 0 && job.cpl.iterations == 0 && !job.cpl.harq_stored,
+              name + " had no HARQ reservation, but it decoded, wrote back or reports iterations or HARQ-stored");
+    }
+    if (flushed) {
+      seen[stage]++;
+      if (first_flushed < 0) {
+        first_flushed = id;
+      }
+      require(bench, output == 0, name + " completed FLUSHED after writing output at cycle " + std::to_string(output));
+      require(bench, job.completed > flushed_at, name + " completed FLUSHED before the flush took effect");
+    } else {
+      require(bench, job.cpl.status == gdr::kStOk, name + " of the flushed queue completed with status " +
+                                                         std::to_string(job.cpl.status));
+      require(bench, first_flushed < 0,
+              name + " completed OK after job " + std::to_string(first_flushed) + " of its queue completed FLUSHED");
+      require(bench, trace.done != 0 && trace.done < flushed_at,
+              name + " completed with its own status, but its decode had not ended when the flush took effect");
+      require(bench, trace.beats > 0 && trace.last_beat < flushed_at && (!trace.kept || trace.last_write < flushed_at),
+              name + " completed with its own status, but its HARQ write-back had not ended when the flush took "
+                     "effect");
+      require(bench, output != 0, name + " completed with its own status and wrote no output");
+    }
+
+    // kept groups were written in full, so the flag follows the rule alone
+    require(bench, job.cpl.harq_stored == trace.kept,
+            name + " reports HARQ-stored " + std::to_string(job.cpl.harq_stored ? 1 : 0) + " after a write-back of " +
+                std::to_string(trace.beats) + " beats that was " + (trace.kept ? "kept" : "discarded") + ", " +
+                std::to_string(trace.writes) + " words written");
   }
 
-  // the stages the round was built to catch
+  // the stages of flushed jobs that the round was built to catch
   const Stage wanted = point == FlushPoint::kDuringWriteBack ? kWbInProgress : kWbAfterFlush;
   for (Stage stage : {kNotDispatched, kDecoding, wanted}) {
     require(bench, seen[stage] > 0,
-            std::string("no job was at the stage '") + kStageNames[stage] + "' at the flush");
+            std::string("no FLUSHED job was at the stage '") + kStageNames[stage] + "' at the flush");
   }
 }
 
@@ -212,6 +315,7 @@ void after_flush(TestBench& bench, WriteWatch& watch, const std::vector<const Tr
     ids.push_back(bench.post_tb(0, tb, tx, again).front());
   }
   env.wait_idle(2000000, "the retransmissions after the flush");
+  watch.settled("after the retransmissions");
   for (int id : ids) {
     const Job& job = env.job(id);
     const int action = watch.job(jid_of(job)).action;

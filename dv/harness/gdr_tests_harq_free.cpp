@@ -66,6 +66,14 @@ class ReservationWatch : public Agent {
       flush_fall = sim_.cycle();
     }
     flushing_ = flushing;
+    for (int e = 0; e < 2; e++) {
+      if (probes.done[e]) {
+        engine_queue_[e] = -1;
+      }
+      if (probes.start[e]) {
+        engine_queue_[e] = static_cast<int>(probes.start_jid[e] >> 5);
+      }
+    }
     if ((probes.trace & kTraceHarqReq) && !open_) {
       open_ = true;
       current_.jid = probes.harq_jid;
@@ -81,6 +89,9 @@ class ReservationWatch : public Agent {
     }
   }
 
+  // both engines decoding jobs of the flushed queue
+  bool both_decoding() const { return engine_queue_[0] == flush_queue_ && engine_queue_[1] == flush_queue_; }
+
   std::vector<Reservation> done;
   uint64_t flush_rise = 0;
   uint64_t flush_fall = 0;
@@ -90,6 +101,7 @@ class ReservationWatch : public Agent {
   int flush_queue_;
   bool flushing_ = false;
   bool open_ = false;
+  int engine_queue_[2] = {-1, -1};
   Reservation current_;
 };
 
@@ -146,11 +158,20 @@ void test_harq_free_flush(TestBench& bench) {
   slow.harq_en = false;
   slow.et_en = false;
   slow.iter_limit = 20;
+  std::vector<int> slow_ids;
+  const uint64_t posted = env.sim().cycle();
   for (int i = 0; i < 2; i++) {
     const TransportBlock& tb = bench.tb_for_zc(1, 384, 1);
-    bench.post_tb(0, tb, tx_rate(tb, 1.0 / 3.0, 2, -4.0), slow);
+    slow_ids.push_back(bench.post_tb(0, tb, tx_rate(tb, 1.0 / 3.0, 2, -4.0), slow).front());
   }
-  env.step(1500);
+
+  // A flushing queue dispatches nothing, so both long decodes must be on the
+  // engines before the request. Queue 1 then waits for an engine, and most of
+  // its reservations fall after the first long decode, around the free.
+  env.sim().wait_until([&] { return watch.both_decoding(); }, 400000,
+                       "the two long decodes of queue 0 on both engines");
+  std::printf("harq_free_flush: both long decodes on the engines %llu cycles after posting began\n",
+              static_cast<unsigned long long>(env.sim().cycle() - posted));
   JobFields fresh;
   fresh.ndi = true;
   fresh.iter_limit = 2;
@@ -182,6 +203,7 @@ void test_harq_free_flush(TestBench& bench) {
   uint64_t longest_before = 0;
   int after_request = 0;
   int after_free = 0;
+  uint64_t nearest = 0;
   for (const ReservationWatch::Reservation& r : watch.done) {
     if ((r.jid >> 5) != 1) {
       continue;
@@ -192,7 +214,12 @@ void test_harq_free_flush(TestBench& bench) {
       continue;
     }
     after_request++;
-    after_free += r.presented >= watch.flush_fall;
+    if (r.presented >= watch.flush_fall) {
+      if (after_free == 0) {
+        nearest = r.presented - watch.flush_fall;
+      }
+      after_free++;
+    }
     longest = std::max(longest, latency);
     if (latency > bound) {
       env.sim().fail("queue 1 reservation presented at cycle " + std::to_string(r.presented) + " answered after " +
@@ -200,13 +227,19 @@ void test_harq_free_flush(TestBench& bench) {
     }
   }
   std::printf("harq_free_flush: %d pages flushed, flush_active %llu to %llu, %d queue-1 reservations after the "
-              "request (%d after the free), longest %llu cycles (%llu before the flush), bound %llu\n",
+              "request (%d after the free, the first %llu cycles after it), longest %llu cycles (%llu before the "
+              "flush), bound %llu\n",
               flushed_pages, static_cast<unsigned long long>(watch.flush_rise),
               static_cast<unsigned long long>(watch.flush_fall), after_request, after_free,
+              static_cast<unsigned long long>(nearest),
               static_cast<unsigned long long>(longest), static_cast<unsigned long long>(longest_before),
               static_cast<unsigned long long>(bound));
   require(bench, watch.flush_rise >= requested && watch.flush_fall > watch.flush_rise && watch.flush_fall <= flushed,
           "flush_active of queue 0 was not seen around the flush");
+  for (int id : slow_ids) {
+    require(bench, env.job(id).cpl.status == gdr::kStFlushed && env.job(id).cpl.iterations == slow.iter_limit,
+            "job " + std::to_string(id) + " of queue 0 did not decode through the flush");
+  }
   require(bench, after_free >= 4, "queue 1 dispatched too little after the chains were freed");
 }
 
