@@ -293,6 +293,39 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        ahead of dispatch is no longer pending and the buffer is empty, queue
        1 completes ``OK``, ``FREE_PAGES`` and the statistics match the model,
        and the six new chains are appended and stored
+   * - ``flush_flag``
+     - queue 0 stores soft bits on processes 1 to 6 and posts six
+       retransmissions that combine with them: two 31-iteration decodes, one
+       per engine, two 4-iteration decodes in the spare banks and two jobs
+       that wait. Queue 0 is flushed while the fourth job writes back, and in
+       a second round after its reservation and before its write-back. Six
+       retransmissions follow each flush
+     - every job completes once. The jobs that complete ``OK`` lead in
+       submission order, had ended their decode and their write-back before
+       the flush took effect, and wrote output. The others complete
+       ``FLUSHED``, are seen after the flush and write no output. A
+       write-back group is kept when it is not the single empty beat, its
+       action is not NONE and ``flush_active`` is low at its first beat. Each
+       HARQ write word is matched to the oldest unwritten beat of a kept
+       group, every kept beat is written and no other group writes.
+       HARQ-stored is set exactly for a kept group, an empty write-back while
+       the queue is not flushing fails, and a job without a reservation
+       reports no decode, no write-back, zero iterations and HARQ-stored
+       clear. Among the ``FLUSHED`` jobs one was not dispatched, one was
+       decoding and one was writing back (first round) or waiting for its
+       write-back (second round), and the test fails if a stage is not
+       reached. The retransmissions after a flush get APPEND and store
+   * - ``harq_free_flush``
+     - queue 0 stores two 10-page blocks on each of its 16 processes and
+       queue 1 stores on all of its own. Once two 20-iteration decodes of
+       queue 0 without HARQ run on both engines, queue 1 posts new data on
+       all 16 processes and queue 0 is flushed. A two-block transport block
+       of queue 0 follows, within a quota of exactly the flushed pages
+     - every queue-1 reservation presented from the flush request on is
+       answered within 120 cycles, both long decodes complete ``FLUSHED``
+       after 20 iterations, at least four queue-1 reservations are presented
+       after ``flush_active`` falls (the test fails otherwise), and the new
+       block of queue 0 is stored
    * - ``reset_traffic``
      - reset after a random number of cycles of traffic on two queues
      - a register write issued in the first cycle after release is accepted
@@ -498,9 +531,11 @@ The make targets are ``top-<variant>-<test>`` with seed 1, plus
 backpressure 0.3, 0.5, 0.1 and none in the look-aside build, the same
 backpressure inline), ``flush_s2`` and ``reset_traffic_s2`` with
 backpressure 0.3 (and latency 200 and 400 in the look-aside build),
-``vectors`` (``vec/bg2_single.bin`` on two queues with weights 2 and 1,
-written by ``make vectors`` when missing) and ``fair`` (the flood run with
-240 blocks).
+``flush_flag_bp`` with seed 2 and backpressure 0.3 (and latency 200 in the
+look-aside build), ``harq_free_flush_lat`` and ``harq_free_flush_bp`` in the
+look-aside build (latency 200, or backpressure 0.3), ``vectors`` (the six
+files of ``make vectors``, written when missing, each on four queues with
+weights 3, 1, 2 and 1) and ``fair`` (the flood run with 240 blocks).
 
 Interface rules
 ~~~~~~~~~~~~~~~
@@ -613,10 +648,21 @@ options of the seeded targets: ``random`` at seeds 5 to 283 (look-aside) and
 option sets per build, 971 runs and 22.9 million cycles in all. Every run
 passed, no watchdog fired and no assertion failed. Fourteen other flush and
 HARQ tests at seeds 2 to 5 under latency 200 or backpressure 0.3 (112 runs)
-found faults of two testbenches, not of the design (see the known failures
-list). The random test keeps at most one transport block per queue in flight
-and makes 24 transmissions per run, so the sweep says little about deep
-backlogs.
+found faults of two testbenches, not of the design, and both testbenches
+were corrected. ``flush_flag`` expected ``FLUSHED`` from every job posted
+before the flush, although a job released before the flush took effect
+keeps its own status. It also gave each HARQ write word to the job of the
+latest write-back beat, so a word held at the write port was counted for
+the next job. Its short decodes now run four iterations instead of two,
+because with two the fourth job waited for the engine of the third under
+backpressure and the rounds no longer reached their stages.
+``harq_free_flush`` requested the flush a fixed 1,500 cycles after posting
+its long decodes, before both had started, and with 200 cycles of latency
+no queue-1 reservation followed the free. It now waits until both engines
+decode them. The failing option sets are now the targets ``flush_flag_bp``
+and ``harq_free_flush_lat``. The random test keeps at most one transport
+block per queue in flight and makes 24 transmissions per run, so the sweep
+says little about deep backlogs.
 
 Throughput
 ~~~~~~~~~~
