@@ -29,6 +29,8 @@ namespace {
 constexpr int kPages = TB_PAGES;
 constexpr int kPageWords = 64;
 constexpr uint64_t kBase = 0x40000000ull + 0x5a0;  // 32-byte aligned, not on a 4 KiB boundary
+constexpr uint64_t kBaseAligned = 0x40000000ull + 0x400;  // every page is two 32-beat bursts
+constexpr int kOutstanding = 16;
 
 using Word = std::array<uint32_t, 8>;
 
@@ -87,6 +89,7 @@ struct Stats {
 
 struct Knobs {
   double p_rd = 0.3, p_wr = 0.3, p_rd_ready = 0.8;
+  bool whole_pages = false;
   int latency = 40;
   double p_slave_ready = 0.7, p_slave_data = 0.8, p_error = 0.0;
   bool out_of_range = false;
@@ -174,7 +177,7 @@ class Bench {
   }
 
   // reads only, consumer always ready: words per cycle
-  double read_rate(int cycles, int latency) {
+  double read_rate(int cycles, int latency, bool whole_pages = false) {
     Knobs k;
     k.p_rd = 1.0;
     k.p_wr = 0.0;
@@ -182,14 +185,37 @@ class Bench {
     k.latency = latency;
     k.p_slave_ready = 1.0;
     k.p_slave_data = 1.0;
+    k.whole_pages = whole_pages;
     knobs_ = k;
     for (int i = 0; i < 2000; ++i) step();
     uint64_t start = words_read_;
+    window_ = Window{};
+    measuring_ = true;
     for (int i = 0; i < cycles; ++i) step();
+    measuring_ = false;
     double rate = double(words_read_ - start) / cycles;
     drain();
     return rate;
   }
+
+  // read bursts issued in the last rate window and the slot cycles left unused
+  struct Window {
+    uint64_t bursts = 0, beats = 0, idle_slot_cycles = 0, cycles_full = 0, cycles = 0;
+  };
+  const Window& window() const { return window_; }
+
+#if TB_AXI
+  // the design copies the base a cycle late, so nothing is in flight while it changes
+  void set_base(uint64_t base) {
+    drain();
+    base_ = base;
+    Knobs k = knobs_;
+    k.p_rd = 0;
+    k.p_wr = 0;
+    knobs_ = k;
+    for (int i = 0; i < 4; ++i) step();
+  }
+#endif
 
   uint64_t cycle() const { return cycle_; }
   uint64_t words_read() const { return words_read_; }
@@ -200,6 +226,8 @@ class Bench {
   Top* top_;
   std::mt19937_64 rng_;
   Knobs knobs_;
+  Window window_;
+  bool measuring_ = false;
   uint64_t cycle_ = 0;
   std::map<uint32_t, Word> mem_;
   std::deque<ReadExpect> reads_;
@@ -213,6 +241,7 @@ class Bench {
 #if TB_AXI
   std::deque<Burst> ar_, aw_, wq_, b_;
   int reads_out_ = 0, writes_out_ = 0;
+  uint64_t base_ = kBase;
 #endif
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
@@ -236,7 +265,7 @@ class Bench {
     top_->rd_data_ready_i = 0;
     top_->wr_valid_i = 0;
 #if TB_AXI
-    top_->harq_base_i = kBase;
+    top_->harq_base_i = base_;
     top_->axi_awready_i = 0;
     top_->axi_wready_i = 0;
     top_->axi_bvalid_i = 0;
@@ -257,9 +286,9 @@ class Bench {
         known = true;
       }
       if (known && write_pages_.count(page) == 0 && read_pages_.count(page) == 0) {
-        int first = chance(0.7) ? 0 : pick(0, kPageWords - 1);
+        int first = (knobs_.whole_pages || chance(0.7)) ? 0 : pick(0, kPageWords - 1);
         rd_addr_ = page * kPageWords + first;
-        rd_words_ = chance(0.8) ? kPageWords - first : pick(1, kPageWords - first);
+        rd_words_ = (knobs_.whole_pages || chance(0.8)) ? kPageWords - first : pick(1, kPageWords - first);
         rd_presenting_ = true;
       }
     }
@@ -305,7 +334,7 @@ class Bench {
     top_->axi_wready_i = chance(knobs_.p_slave_ready);
     if (!ar_.empty() && ar_.front().due <= cycle_ && chance(knobs_.p_slave_data)) {
       const Burst& b = ar_.front();
-      uint32_t word = static_cast<uint32_t>((b.addr - kBase) / 32) + b.beat;
+      uint32_t word = static_cast<uint32_t>((b.addr - base_) / 32) + b.beat;
       top_->axi_rvalid_i = 1;
       top_->axi_rid_i = 0;
       top_->axi_rlast_i = b.beat == b.len;
@@ -401,6 +430,16 @@ class Bench {
   }
 
   void observe_axi() {
+    if (measuring_) {
+      ++window_.cycles;
+      window_.idle_slot_cycles += kOutstanding - reads_out_;
+      window_.cycles_full += reads_out_ == kOutstanding;
+      if (top_->axi_arvalid_o && top_->axi_arready_i) {
+        ++window_.bursts;
+        window_.beats += top_->axi_arlen_o + 1;
+      }
+    }
+
     if (top_->axi_arvalid_o && top_->axi_arready_i) {
       Burst b{top_->axi_araddr_o, top_->axi_arlen_o};
       check_burst(b.addr, b.len, top_->axi_arsize_o, top_->axi_arburst_o, "read burst type");
@@ -409,7 +448,7 @@ class Bench {
       b.error = chance(knobs_.p_error);
       if (b.error) {
         // every beat of the burst reports the error
-        uint32_t first = static_cast<uint32_t>((b.addr - kBase) / 32);
+        uint32_t first = static_cast<uint32_t>((b.addr - base_) / 32);
         for (auto& r : reads_) {
           for (int i = 0; i < r.words; ++i) {
             uint32_t w = r.addr + i;
@@ -419,7 +458,7 @@ class Bench {
       }
       ar_.push_back(b);
       ++reads_out_;
-      stats.expect(reads_out_ <= 16, "at most 16 reads outstanding", cycle_, reads_out_);
+      stats.expect(reads_out_ <= kOutstanding, "at most 16 reads outstanding", cycle_, reads_out_);
     }
     if (top_->axi_rvalid_i && top_->axi_rready_o) {
       Burst& b = ar_.front();
@@ -434,13 +473,13 @@ class Bench {
       aw_.push_back(b);
       wq_.push_back(b);
       ++writes_out_;
-      stats.expect(writes_out_ <= 16, "at most 16 writes outstanding", cycle_, writes_out_);
+      stats.expect(writes_out_ <= kOutstanding, "at most 16 writes outstanding", cycle_, writes_out_);
     }
     if (top_->axi_wvalid_o && top_->axi_wready_i) {
       stats.expect(!wq_.empty(), "write data after its address", cycle_);
       if (!wq_.empty()) {
         Burst& b = wq_.front();
-        uint32_t word = static_cast<uint32_t>((b.addr - kBase) / 32) + b.beat;
+        uint32_t word = static_cast<uint32_t>((b.addr - base_) / 32) + b.beat;
         Word data = get_word(top_->axi_wdata_o, 0);
         stats.expect(top_->axi_wstrb_o == 0xffffffffu, "full write strobes", cycle_);
         stats.expect(bool(top_->axi_wlast_o) == (b.beat == b.len), "write last", cycle_, b.beat, b.len);
@@ -468,7 +507,7 @@ class Bench {
       b_.pop_front();
       --writes_out_;
       page_error_ = page_error_ || b.error;
-      uint32_t end_word = static_cast<uint32_t>((b.addr - kBase) / 32) + b.len;
+      uint32_t end_word = static_cast<uint32_t>((b.addr - base_) / 32) + b.len;
       if ((end_word % kPageWords) == kPageWords - 1) {
         ack_error_.push_back(page_error_);
         page_error_ = false;
@@ -489,12 +528,32 @@ class Bench {
   }
 };
 
+#if TB_AXI
+void report_window(const char* what, double rate, const Bench::Window& w) {
+  std::printf("harq_axi %s: %.3f read words per cycle at 400 cycles of latency, %.1f beats per burst, "
+              "%d bursts outstanding in %.1f%% of cycles, %.2f idle slot cycles per burst\n",
+              what, rate, double(w.beats) / std::max<uint64_t>(w.bursts, 1), kOutstanding,
+              100.0 * double(w.cycles_full) / std::max<uint64_t>(w.cycles, 1),
+              double(w.idle_slot_cycles) / std::max<uint64_t>(w.bursts, 1));
+}
+
+// A slot stays empty for the cycle in which its count drops and the cycle in which the next
+// address is registered. The window edges can cut one such gap, hence the slack of two.
+void check_slots(Bench& bench, const char* what) {
+  const Bench::Window& w = bench.window();
+  bench.stats.expect(w.bursts > 0 && w.idle_slot_cycles <= 2 * w.bursts + 2, what, bench.cycle(),
+                     long(w.idle_slot_cycles), long(w.bursts));
+}
+#endif
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   auto top = std::make_unique<Top>();
-  Bench bench(top.get(), 0xbac0 + kPages);
+  unsigned long long seed = 0xbac0 + kPages;
+  for (int i = 1; i < argc; ++i) std::sscanf(argv[i], "+seed=%llu", &seed);
+  Bench bench(top.get(), seed);
   bench.reset(5);
 
   Knobs mixed;
@@ -518,9 +577,24 @@ int main(int argc, char** argv) {
   slow.p_error = 0.05;
   bench.run(60000, slow);
   bench.drain();
+  // mixed reads at the unaligned base, whole pages there, then whole pages at an aligned base
   double rate = bench.read_rate(8000, 400);
-  std::printf("harq_axi: %.3f read words per cycle at 400 cycles of latency\n", rate);
+  report_window("mixed reads", rate, bench.window());
   bench.stats.expect(rate > 0.9, "read rate at 400 cycles of latency", bench.cycle(), long(rate * 1000));
+  check_slots(bench, "slots reused two cycles after their last beat, mixed reads");
+  double page_rate = bench.read_rate(8000, 400, true);
+  report_window("whole pages", page_rate, bench.window());
+  bench.stats.expect(page_rate > 0.93, "whole-page read rate", bench.cycle(), long(page_rate * 1000));
+  check_slots(bench, "slots reused two cycles after their last beat, whole pages");
+  bench.set_base(kBaseAligned);
+  double aligned_rate = bench.read_rate(8000, 400, true);
+  report_window("whole pages, 1 KiB base", aligned_rate, bench.window());
+  bench.stats.expect(aligned_rate > 0.99, "whole-page read rate at a 1 KiB base", bench.cycle(),
+                     long(aligned_rate * 1000));
+  bench.stats.expect(bench.window().beats == 32 * bench.window().bursts, "32-beat bursts at a 1 KiB base",
+                     bench.cycle(), long(bench.window().beats), long(bench.window().bursts));
+  check_slots(bench, "slots reused two cycles after their last beat, 1 KiB base");
+  bench.set_base(kBase);
 #else
   Knobs range = mixed;
   range.out_of_range = true;

@@ -1,6 +1,7 @@
 VERILATOR ?= verilator
 HARQ_BACKEND_BUILD ?= build/unit/harq_backend
 HARQ_BACKEND_OPT ?= -O2
+HARQ_BACKEND_SEED ?=
 HARQ_BACKEND_TB := dv/unit/harq_backend/tb.cpp
 HARQ_BACKEND_VLT := dv/unit/harq_backend/waivers.vlt
 HARQ_SRAM_RTL := rtl/gdr_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1p.sv rtl/gdr_harq_sram.sv
@@ -16,7 +17,8 @@ UNIT_TESTS += unit-harq_backend
 
 .PHONY: unit-harq_backend
 unit-harq_backend: $(HARQ_BACKEND_BINS)
-	@for bin in $(HARQ_BACKEND_BINS); do $$bin +verilator+rand+reset+2 || exit 1; done
+	@for bin in $(HARQ_BACKEND_BINS); do \
+	  $$bin +verilator+rand+reset+2 $(if $(HARQ_BACKEND_SEED),+seed=$(HARQ_BACKEND_SEED)) || exit 1; done
 
 $(HARQ_BACKEND_BUILD)/sram_%/Vgdr_harq_sram: $(HARQ_SRAM_RTL) $(HARQ_BACKEND_TB) $(HARQ_BACKEND_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
