@@ -407,11 +407,12 @@ Sizing
 
 A job's data must be complete in the buffer when it is dispatched, so its
 reads start L + 64 P cycles ahead, where L is the read latency and P the
-written pages of its block. The back end keeps 16 bursts of 32 beats (512
-words) in flight, which is above L = 400, so it returns one word per cycle and
-the buffer must hold everything read in that time. The front end takes a job
-every E/32 cycles. The buffer holds the jobs that the lookahead keeps ahead of
-dispatch plus the job whose pages are being sent.
+written pages of its block. With the HARQ base on a 1 KiB boundary the back
+end keeps 16 bursts of 32 beats (512 words) in flight, which is above
+L = 400, so it returns one word per cycle (other bases are described under
+AXI back end). The buffer must hold everything read in that time. The front
+end takes a job every E/32 cycles. The buffer holds the jobs that the
+lookahead keeps ahead of dispatch plus the job whose pages are being sent.
 
 .. list-table:: Prefetch buffer at L = 400
    :header-rows: 1
@@ -756,6 +757,22 @@ register, so no path of the back end reaches into the manager. A write beat
 that arrives while the burst split holds the one before waits in a skid
 register.
 
+A read request is split at every 4 KiB boundary and after every 32 beats, so
+it takes the fewest bursts its placement allows. A read slot is counted from
+the cycle in which the burst address is registered until the cycle after the
+last beat of the burst. The next address is registered in that cycle, so a
+slot stays empty for two cycles between bursts and is otherwise full while
+requests wait. The read rate is therefore 16 B / T words per cycle, at most
+one, where B is the mean burst length and T the time from the address to the
+last beat plus those two cycles.
+
+The manager reads whole pages. A page is 2 KiB, so when ``harq_base_i`` is a
+multiple of 1 KiB every page takes two bursts of 32 beats and 512 words are in
+flight. At any other base every second page crosses a 4 KiB boundary and takes
+three bursts. B then falls to 25.6 beats and 410 words are in flight, which is
+not enough for one word per cycle at 400 cycles of latency. Software should
+therefore place the HARQ region on a 1 KiB boundary.
+
 Unit tests
 ----------
 
@@ -855,12 +872,44 @@ channel under backpressure.
 the AXI back end against a C++ AXI slave with latency up to 400 cycles,
 backpressure and SLVERR and DECERR responses, checking every burst for its
 length, the 4 KiB boundary and the outstanding limits. It measures the read
-rate with an always-ready consumer, which must exceed 0.97 words per cycle
-for the SRAM and 0.9 at 400 cycles of latency for the AXI back end. The AXI
-rate is set by the 16 outstanding bursts and is 0.911 words per cycle at the
-test's fixed seed. It moves by about 0.02 with the seed. Twelve other seeds,
-run on the back end before its write skid register, missed the floor on four
-(:doc:`timing`, Fixes).
+rate with an always-ready consumer over 8,000 cycles, which must exceed 0.97
+words per cycle for the SRAM. The AXI back end is measured three times with
+latencies of 200 to 400 cycles, drawn per burst and returned in order. The
+base of the first two windows is 0x5A0 bytes past a 4 KiB boundary, and the
+third window moves it to a 1 KiB boundary once every access has completed.
+The first window reads the test's usual mix, in which 30% of the reads start
+at a random word of the page and 20% end at a random word. The other two read
+whole pages, as the manager does.
+
+.. list-table:: AXI read rate at the fixed seed (``make unit-harq_backend``)
+   :header-rows: 1
+
+   * - window
+     - beats per burst
+     - words per cycle
+     - floor
+   * - mixed reads, base 0x5A0
+     - 22.5
+     - 0.904
+     - 0.9
+   * - whole pages, base 0x5A0
+     - 25.9
+     - 0.970
+     - 0.93
+   * - whole pages, base 0x400
+     - 32.0
+     - 1.000
+     - 0.99
+
+In every window the test also requires at most two empty slot cycles per
+burst, plus two for the window edges, and in the third every burst must have
+32 beats. The mixed reads fall
+short of one word per cycle because their short bursts leave about 360 words
+in flight, and no split within the AXI rules gives fewer bursts. Their rate
+moves with the seed. ``HARQ_BACKEND_SEED`` sets the testbench seed, and over
+seeds 0 to 40 the mixed rate ranged from 0.882 to 0.942 and missed its floor
+on 15 seeds. On the same seeds the whole-page rate at base 0x5A0 ranged from
+0.939 to 0.978, and the rate at the 1 KiB base was 1.000 on every seed.
 
 ``make unit-harq_sram`` drives the SRAM back end alone at 128 and 1,024 pages
 and checks every read word against the rule above, kept as a list of the
