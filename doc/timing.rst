@@ -1071,7 +1071,9 @@ After the write skid register and the read page successor described under
 HARQ manager and back end, ``unit-harq_backend`` passed with 834,829 checks
 on the card-memory build and a read rate of 0.911 words per cycle, and
 ``unit-harq_mgr`` passed at 64, 1,024 and 8,192 pages. The LA top tests were
-not run again after these changes.
+not run again after these changes. On the current RTL the test's mixed reads
+give 0.904 words per cycle at its fixed seed, and its whole-page reads 1.000
+at a base on a 1 KiB boundary (:doc:`harq`, Unit tests).
 
 The descriptor fetch path belongs to the host-memory build (``INLINE=0``),
 which ``make synth-unit-gdr_queue_mgr_la`` synthesizes. Before the change it
