@@ -132,21 +132,32 @@ Every figure below names the command that produced it. Runs are on a
 | lint of both builds | Verilator -Wall and slang clean, every waiver with a reason | clean on both builds: no Verilator warning, slang 0 errors and 0 warnings. Of the 5 waivers of `dv/lint/waivers.vlt` and the 86 `lint_off` comments in `rtl/` (48 `SYNCASYNCNET`, 27 `PINCONNECTEMPTY`, 11 `UNUSEDSIGNAL`), each with a reason | `make lint` (36 s) |
 | Yosys elaboration of both builds | no unintended latch, combinational loop, undriven or multiply driven net | met: no latch cell, and `check -assert` after flattening reports 0 problems in both builds. The slang front end warns 107 times (LA) and 101 times (IN), each time for a variable declared inside an `always_ff` block ("asynchronous load value missing") | `make elab` (3 min 54 s, two jobs) |
 | RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
-| test suite in CI | every target passes or is listed in `dv/known_failures.txt` | 167 targets: `lint-la`, `lint-in`, `elab-la`, `elab-in`, `mutants`, 24 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 55 top-level tests per build, 14 complete proofs and 11 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The count of passed targets of the last complete run was not recorded | `make ci` |
+| RTL rules and house style | one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs, clock gates and synchronizers behind wrappers, concurrent assertions on handshakes, FIFOs and invariants, no loop that searches a RAM and no divide operator on signals. Prefix `gdr_`, `_i`/`_o` ports, `_d`/`_q` registers, packed structs and enums from packages, active-low asynchronous reset, assertion macros in each module | not measured. Only the Verible format, lint and elaboration rows above are checked by a target, because no standard tool checks the other rules and home-made lint tools are out of scope | none |
+| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` | 167 targets: `lint-la`, `lint-in`, `elab-la`, `elab-in`, `mutants`, 24 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 55 top-level tests per build, 14 complete proofs and 11 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The count of passed targets of the last complete run was not recorded. The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: a local `.ci/run` took 3,372 s, of which `make mutants` took 2,880 s, and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 36 s and 3 min 54 s alone (rows above) | `.ci/run` |
-| deliberate one-line faults | 30 drawn across the units, half in control logic, every survivor proved equivalent or waived, at most two waived | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 3,516 s, three rows at a time beside other builds, on the RTL before the front-end deficit port, and rows 18 and 58 to 62 were run again after the splits of their units (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
-| complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
-| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
-| proof wrappers in Verilator, 200,000 random cycles each with resets | no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
-| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of lines and branches in every unit | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
-| cover points of the job space and corner cases | every point | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit | same |
-| engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | at most 1.15 x circulants | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers) | `make cycles` |
+| deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 3,516 s, three rows at a time beside other builds, on the RTL before the front-end deficit port, and rows 18 and 58 to 62 were run again after the splits of their units (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
+| complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
+| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
+| proof wrappers in Verilator, 200,000 random cycles each with resets | every property also written as concurrent SVA and run in Verilator, no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
+| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of the RTL's lines and branches, every exclusion with a reason | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
+| cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit | same |
+| decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch. Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
+| every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
+| no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,558,963 to 4,719,026 checks per size and no mismatch, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
+| rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,315 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
+| corner case: rv3 with E above Ncb and filler positions inside the window | passes against the model | passes on both builds (seed 1): Ncb of 27 Zc (BG1) and 12.5 Zc (BG2), rv3 with E of 1.5 and 2.5 times the transmitted span and fillers inside the window (`doc/verification.rst`, Top-level tests) | `make top-la-limited_buffer top-in-limited_buffer` |
+| corner case: a retransmission with a different Qm or E than the first | passes against the model | passes on both builds (seed 1): rv0, rv2 and rv3 of one process with Qm 6, 2 and 8 and three values of E | `make top-la-retx_qm_e top-in-retx_qm_e` |
+| corner case: a queue flushed while its blocks are in both engines and one HARQ prefetch is pending | passes against the model | passes on both builds (seed 1). The flush took effect with both engines on queue 0 and a prefetch pending (ahead of dispatch in LA), and 8 (LA) and 6 (IN) of queue 0's 18 completions were `FLUSHED`, and every descriptor that reached the parser completed once | `make top-la-flush_busy top-in-flush_busy` |
+| corner case: a transport block finishing in reverse order whose last block fails its CRC | passes against the model | passes on both builds (seed 1). The last code block of each transport block finished first, on the other engine (BG1 blocks in the order 1, 2, 0, BG2 in the order 1, 0), and its CRC24B and the transport block's CRC24A failed as the model gives | `make top-la-tb_reverse top-in-tb_reverse` |
+| corner case: a retransmission that needs more pages than remain in its quota | passes against the model | passes on both builds (seed 1): a two-block transport block whose quota holds one block, and its retransmission, with the second block refused as the model gives | `make top-la-harq_quota top-in-harq_quota` |
+| reset (one clock, one reset `rst_ni`) | the reset tested alone, in mid-traffic, and with an access in the first cycle after it ends. No port accepts a transfer while the logic behind it is in reset | met on both builds: `reset_traffic` passes at seed 1 and with backpressure (`_s2`). A register write started in the first cycle after release was accepted and read back, and in IN a beat sent in that cycle was taken and counted as dropped. The bus models of every test fail any valid or ready during reset and in the two cycles after it (`doc/verification.rst`, Bus models). In the seed sweep `reset_traffic` passed at seeds 3 to 12 with two option sets per build (`doc/verification.rst`, Seed sweep) | `make top-la-reset_traffic top-in-reset_traffic`, `make top-la-reset_traffic_s2 top-in-reset_traffic_s2` |
+| engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | with early termination off, at most 1.15 times the nonzero circulants of the active layers, counted from the base-graph table | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers). The top-level test `iteration_cycles` gives 1.013 to 1.074 at its four points (both builds). `make cycles` on this RTL gave the same 82 points and worst ratios in 90 s | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
-| fairness, queue 0 at four times its share, seven weight-1 queues | each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
-| same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of the latency alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2) | same commands |
-| same run, soft bits of other queues lost | none | none; all 2,021 completions of each build matched the model | same command |
+| fairness, queue 0 at four times its share, seven weight-1 queues | over 2,000 code blocks, each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated. A run of `make top-la-fair top-in-fair` on this RTL again served every weight-1 queue all of its demand | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
+| same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,921 to 10,670 in LA against 7,151 | same commands |
+| same run, soft bits of other queues lost | none ever lost | none; all 2,021 completions of each build matched the model. Every completion of the 240-block runs on this RTL was `OK` and matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
-| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' (Offset 0.5, the model's one LSB, which py3gpp 0.6.0 does not apply): BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | fixed point within 0.25 dB of py3gpp's floating-point decoder | met for BG2 rate 3/4 (-0.131 dB); missed in six, the model being better: BG1 rate 1/3 -1.276 dB, BG1 rate 3/4 -0.463, BG2 rate 1/3 -0.935, BG1 rate 3/4 rv0+rv2 -0.898, BG2 rate 3/4 rv0+rv2 -0.330, BG1 rate 1/2 -0.926; gaps to the normalized min-sum -0.058 to -0.319 dB (information) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` |
+| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' (Offset 0.5, the model's one LSB, which py3gpp 0.6.0 does not apply): BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met for BG2 rate 3/4 (-0.131 dB); missed in six, the model being better: BG1 rate 1/3 -1.276 dB, BG1 rate 3/4 -0.463, BG2 rate 1/3 -0.935, BG1 rate 3/4 rv0+rv2 -0.898, BG2 rate 3/4 rv0+rv2 -0.330, BG1 rate 1/2 -0.926; gaps to the normalized min-sum -0.058 to -0.319 dB (information) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` |
 | the same at 20,000 blocks per point | the same | BG2 rate 3/4 -0.148 dB (met), BG2 rate 3/4 rv0+rv2 -0.324 dB (missed); the other five not run at this size (about 13 hours) | `./build/la/gdr_harness --bler --model-only --bg 2 --rate 0.75 [--harq] --search --snr 0.5:0.25:3.0 --blocks 20000` |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum', 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 7 with errors under 'Offset min-sum' | `make bler-reference` |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: `retx89` 3.181 / 3.179 / 0.05%, `rate13` -0.2%, `mixed` 1.0%, `retx13-w4` 1.344 / 1.317 / 2.0%. Missed in `retx13-w255` (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command (27,307 / 29,276 cycles, 7.2% longer on LA). Every retransmission of the weighted mixes combined (160 of 160) (known issue 6, `doc/verification.rst`, Throughput) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
@@ -154,20 +165,27 @@ Every figure below names the command that produced it. Runs are on a
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
 | HARQ write-back | one word per cycle | not measured on its own. The front end sends at most one word per cycle (`doc/frontend.rst`, Write-back) | none |
 | host master reads and writes at 400 cycles of latency | one beat per cycle | 1.000 LLR and output beats per cycle at seed 1 | `make unit-axi_dma` |
-| HARQ card-memory reads at 400 cycles of latency | one word per cycle (the test's floor is 0.9) | 0.911 words per cycle at the fixed seed, floor met; the rate moves by about 0.02 with the seed (known issue 15) | `make unit-harq_backend` |
+| LA HARQ master to card memory at 400 cycles of latency | 16 reads and 16 writes outstanding, enough to hide 400 cycles at the needed HARQ rate (one word per cycle, the test's floor 0.9) | met: at most 16 read and 16 write bursts are outstanding, the test checks the limits on every burst, and the read rate is set by the 16 reads (`doc/harq.rst`, AXI back end and Unit tests). 0.911 words per cycle at the fixed seed, floor met. The rate moves by about 0.02 with the seed (known issue 15) | `make unit-harq_backend` |
 | output | 256 bits per cycle | not measured. The release stream reads one slot column per cycle, so it reaches 256 bits per cycle only for Zc of 256 and above (known issue 13) | none |
 | storage of the plan | posterior banks 3 x 68 x 384 x 8 bits per engine, staging buffer 2 x 25,344 x 6 bits, LLR pool 8,192 x 192 bits, output slots 32 x 8,448 bits | built as planned for the posterior banks (three of 68 words of LANES x 8 bits) and the output slots (32 of 22 columns of LANES bits). The LLR pool has 512 pages of 64 beats (32,768 x 192 bits), and the staging buffer keeps exact 11-bit sums (`doc/llr_pool.rst`, Storage, `doc/frontend.rst`, Phase A) | none (sizes of the specification) |
-| full-size design (384 lanes, 2 MiB of HARQ storage) synthesized and timed | 1,876 ps, 150 ps margin | not run: `make synth` runs the units at reduced sizes (`doc/timing.rst`, Results) and was not run again as a whole. The tops were synthesized at the layout configuration (96 lanes, 256 KiB) and the engine alone at 384 lanes (rows below, known issue 21) | `make synth` |
-| 96-lane engine synthesis, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
-| 384-lane engine synthesis, the same conditions | 1,876 ps, 150 ps margin | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
-| unit synthesis of the other units, the same conditions | 1,876 ps, 150 ps margin | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
-| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 1,876 ps, 150 ps margin | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
-| whole IN top at the layout configuration (256 KiB HARQ storage) | 1,876 ps, 150 ps margin | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
-| module layout at WC and BC: every net routed, no DRC or antenna violation, no negative setup or hold slack | 1,876 ps | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (nine of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| fixed point | channel and HARQ LLRs of 6 bits, posterior LLRs of 8 bits, check messages stored compressed as min1, min2, index and signs | built so: 6-bit channel and HARQ LLRs and 8-bit posteriors (`doc/datapath.rst`, Fixed point), and a check-memory word per lane of two 5-bit magnitudes, the position of min1 and 19 signs (`doc/engine.rst`, Check memory and Q buffer). The model uses the same formats, and every top-level test compares with it | none (formats of the specification) |
+| IN input stream of 32 8-bit LLRs per 256-bit beat | well above what two engines consume at rate 8/9 | not measured. The ingress is ready in every cycle outside reset, since the stream source of the inline tests fails the test otherwise (`doc/verification.rst`, Bus models), so it takes 32 LLRs per cycle. No run reports the LLR rate that two engines consume at rate 8/9 | none |
+| IN HARQ storage | 2 MiB of on-chip SRAM in 16 banks | built so: `HARQ_BYTES` is 2,097,152 by default (`doc/interface.rst`, Parameters), held in 16 banks of one-port RAM (`doc/harq.rst`, SRAM back end). `unit-harq_sram` passes at 128 and 1,024 pages (2 MiB) on this RTL, with 246,145 and 245,770 checks and no mismatch. The whole-top synthesis and the layout use 256 KiB, and 2 MiB was not synthesized (known issue 21) | `make unit-harq_sram` |
+| full-size design (384 lanes, 2 MiB of HARQ storage) synthesized and timed | synthesized and timed at 533 MHz (1,876 ps) by `make synth` | not run: `make synth` runs the units at reduced sizes (`doc/timing.rst`, Results) and was not run again as a whole. The tops were synthesized at the layout configuration (96 lanes, 256 KiB) and the engine alone at 384 lanes (rows below, known issue 21) | `make synth` |
+| 96-lane engine synthesis, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
+| 384-lane engine synthesis, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
+| unit synthesis of the other units, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
+| whole LA top at the layout configuration, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
+| whole IN top at the layout configuration (256 KiB HARQ storage) | 533 MHz (1,876 ps), with 150 ps left for layout | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
+| module layout at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 533 MHz (1,876 ps) | met for nine modules: `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna); not met for `gdr_pool_share` (2 DRC violations left, timing met), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing; five more modules without negative slack after global routing, not routed for lack of memory or time; fifteen modules stopped in clock-tree synthesis or placement, or not run (nine of them the new parts of the split staging buffer, release stream and deficit round robin) (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| layout configuration | `make pnr` unit by unit from one config and one SDC, the engine at a 96-lane build, HARQ SRAM at 256 KiB, the README saying which | one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ storage is laid out whole at 256 KiB. The engine is laid out as its four submodules, two of them at LANES=16, and not at 96 lanes (known issue 20). The modules and sizes are listed in `doc/timing.rst`, Sizes, and under Build and test above | `make pnr` |
+| layout constraints | the stated clock, separate minimum and maximum delays on all ports, every timing exception with a reason | met: a 1,876 ps clock, and a maximum external delay of 375 ps and a minimum of 94 ps on every input and output, reset included. The port delays refer to a virtual clock that carries the unit's own insertion delay, for the reason given in `doc/timing.rst`, Flow settings. The SDC has no false or multicycle path. The synthesis runs leave paths from `rst_ni` untimed, because the reset is not buffered before placement (`doc/timing.rst`, Conditions) | `make pnr-<module>` (the flow reads `syn/pnr/constraint.sdc`) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | whole LA netlist at two lanes (491,106 cells, 139 behavioural RAM arrays) leaving reset from X in Icarus | every control output known | met: 4,980 checks over 8 reset and 269 later cycles, `ID` and `CAPS` read back as then specified, on the RTL before the scheduler's ratio order and estimate scale and the prefetch's dispatch-order pick (not rerun since) | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the version 1.0 RTL before the front end's timing change: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (515,101 cells) under one top-level test (`retx_qm_e`) | passes | met on earlier RTL, before the removal of the scheduler's placement margin: three transport blocks compared with the model, no error, 6,892 cycles (1,214 s of synthesis at 4.8 GB, then about 15 minutes of Verilator and C++); the earlier RTL's netlist (491,106 cells) passed too | `make gatesim-top-la-test` (outside CI) |
+| deliverable | one IP repository with `rtl/` and its `.f` file lists, `dv/`, `doc/` in reStructuredText with `doc/interface.rst`, `syn/`, a register header, a Makefile and a README with block diagram, features and measured results | present: `rtl/gdr_la.f` and `rtl/gdr_in.f`, `dv/` with the project's own test inputs in `dv/tests/cases/`, `doc/interface.rst`, `syn/`, `sw/gdr_regs.h`, `Makefile` and this README. There is no `dv/tests/fixtures/`, because no test input is taken from elsewhere | none (repository contents) |
+| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Three are open (R3-10, R4-3 and R6-1), three are fixed in part or not verified in full (R3-1, R3-2 and R3-7), four have no case in their covering test (R3-6, R3-8, R5-2 and R5-3), and the covering run of R6-8 has not been made since its change | none (document) |
 
 ## Known issues
 
