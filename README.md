@@ -165,7 +165,7 @@ Every figure below names the command that produced it. Runs are on a
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
 | HARQ write-back | one word per cycle | not measured on its own. The front end sends at most one word per cycle (`doc/frontend.rst`, Write-back) | none |
 | host master reads and writes at 400 cycles of latency | one beat per cycle | 1.000 LLR and output beats per cycle at seed 1 | `make unit-axi_dma` |
-| LA HARQ master to card memory at 400 cycles of latency | 16 reads and 16 writes outstanding, enough to hide 400 cycles at the needed HARQ rate (one word per cycle, the test's floor 0.9) | met: at most 16 read and 16 write bursts are outstanding, the test checks the limits on every burst, and the read rate is set by the 16 reads (`doc/harq.rst`, AXI back end and Unit tests). 0.911 words per cycle at the fixed seed, floor met. The rate moves by about 0.02 with the seed (known issue 15) | `make unit-harq_backend` |
+| LA HARQ master to card memory at 400 cycles of latency | 16 reads and 16 writes outstanding, enough to hide 400 cycles at the needed HARQ rate (one word per cycle, the test's floor 0.9) | met: at most 16 read and 16 write bursts are outstanding, the test checks the limits on every burst, and the read rate is set by the 16 reads (`doc/harq.rst`, AXI back end and Unit tests). Whole-page reads, the only reads the manager makes, give 1.000 words per cycle with the HARQ base on a 1 KiB boundary (every burst 32 beats, 41 seeds) and 0.970 at the fixed seed with a base 0x5A0 past one. The test's mix of partial-page reads gives 0.904 at the fixed seed, floor met, and 0.882 to 0.942 over seeds 0 to 40 (known issue 15) | `make unit-harq_backend`, `HARQ_BACKEND_SEED=<n>` for the other seeds |
 | output | 256 bits per cycle | not measured. The release stream reads one slot column per cycle, so it reaches 256 bits per cycle only for Zc of 256 and above (known issue 13) | none |
 | storage of the plan | posterior banks 3 x 68 x 384 x 8 bits per engine, staging buffer 2 x 25,344 x 6 bits, LLR pool 8,192 x 192 bits, output slots 32 x 8,448 bits | built as planned for the posterior banks (three of 68 words of LANES x 8 bits) and the output slots (32 of 22 columns of LANES bits). The LLR pool has 512 pages of 64 beats (32,768 x 192 bits), and the staging buffer keeps exact 11-bit sums (`doc/llr_pool.rst`, Storage, `doc/frontend.rst`, Phase A) | none (sizes of the specification) |
 | fixed point | channel and HARQ LLRs of 6 bits, posterior LLRs of 8 bits, check messages stored compressed as min1, min2, index and signs | built so: 6-bit channel and HARQ LLRs and 8-bit posteriors (`doc/datapath.rst`, Fixed point), and a check-memory word per lane of two 5-bit magnitudes, the position of min1 and 19 signs (`doc/engine.rst`, Check memory and Q buffer). The model uses the same formats, and every top-level test compares with it | none (formats of the specification) |
@@ -259,9 +259,12 @@ which the test runner reads so they do not fail CI.
 14. Beats that the stream ingress drops are counted in `DROP_COUNT` only,
     because the ingress does not report the queue of a dropped beat
     (`doc/llr_pool.rst`, Drops).
-15. `unit-harq_backend` meets its read-rate floor of 0.9 words per cycle at
-    its fixed seed (0.911) but not on some other seeds, because the rate
-    moves by about 0.02 with the seed (`doc/harq.rst`, Unit tests).
+15. The look-aside HARQ master reads one word per cycle at 400 cycles of
+    latency only when the HARQ base sits on a 1 KiB boundary, because a page
+    that crosses a 4 KiB boundary takes three bursts (0.970 at the fixed seed
+    otherwise). The test's partial-page reads, which the manager never makes,
+    miss their 0.9 floor on 15 of 41 seeds (`doc/harq.rst`, AXI back end and
+    Unit tests).
 16. The handshake-hold checks inside generate loops of `gdr_axi_rd` and
     `gdr_out_slots` are registered checks instead of the assertion macro,
     because Verilator 5.052 shares `$past` state across generate iterations
