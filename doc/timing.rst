@@ -1692,10 +1692,17 @@ small ones going.
    * - ``gdr_rr_writeback``
      - stopped in placement to leave the machine to the test run
      - none
+   * - ``gdr_out_deseg_crc``
+     - routed, met (current RTL, four threads, 36 minutes, 3.5 GB)
+     - setup +362.4 / +917.5 ps, hold +18.1 / +44.9 ps, 0 DRC, 0 antenna,
+       41.5%, 5.82 mW
+   * - ``gdr_out_deseg_ctrl``
+     - routed, met (current RTL, four threads, 21 minutes, 3.6 GB)
+     - setup +747.6 / +949.4 ps, hold +19.1 / +32.8 ps, 0 DRC, 0 antenna,
+       45.1%, 4.47 mW
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage_bank``,
-       ``gdr_rr_stage_read``, ``gdr_out_deseg_ctrl``, ``gdr_out_deseg_carry``,
-       ``gdr_out_gather``, ``gdr_out_deseg_crc``, ``gdr_out_deseg_beat``,
-       ``gdr_sched_dwrr_pick``
+       ``gdr_rr_stage_read``, ``gdr_out_deseg_carry``, ``gdr_out_gather``,
+       ``gdr_out_deseg_beat``, ``gdr_sched_dwrr_pick``
      - not run
      - none
 
