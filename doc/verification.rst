@@ -1520,30 +1520,28 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
    * - target
      - result
    * - ``make gatesim-top-la-xcheck``
-     - passes on the RTL before the scheduler's ratio order and estimate
-       scale and the prefetch's dispatch-order pick: 4,980 checks over 8
-       reset cycles and 269 later cycles, every control output known from
-       the first sample in reset, the quiet rule met, ``ID`` and ``CAPS``
-       read back as specified. 764 of 982 payload bits are still X at the
-       end. Icarus took 5 min 43 s (compile and run) and 6.2 GB.
+     - passes on the version 1.0 RTL: 4,980 checks over 8 reset cycles and
+       269 later cycles, every control output known from the first sample in
+       reset, the quiet rule met, ``ID`` (``0x47445210``) and ``CAPS`` read
+       back as specified. The run before the front end's timing change gave
+       the same checks on a netlist of 575,825 cells after 1,539 s of
+       synthesis, 7.3 GB at the peak. An earlier netlist of 491,106 cells
+       left 764 of 982 payload bits X at the end, and Icarus took 5 min 43 s
+       and 6.2 GB.
    * - ``make gatesim-top-in-xcheck``
-     - passes on the RTL before the submodule splits for layout, the
-       statistics counter change and the version 1.0 ``ID``: 1,402 checks
-       over 8 reset cycles and 271 later cycles, ``ID`` and ``CAPS`` read
-       back as the testbench then expected. 337 of 369 payload bits are
-       still X at the end. The netlist has 574,416 cells
-       and 132 behavioural RAM arrays. Synthesis took 2,070 s and the whole
-       target 44 minutes and 7.3 GB, beside the CI suite.
+     - passes on the version 1.0 RTL before the front end's timing change:
+       1,402 checks over 8 reset cycles and 271 later cycles, ``ID`` and
+       ``CAPS`` read back as specified, on a netlist of 573,102 cells after
+       1,365 s of synthesis, 31 minutes in all and 7.3 GB at the peak. An
+       earlier run left 337 of 369 payload bits X at the end.
    * - ``make gatesim-top-la-test``
-     - passes: ``retx_qm_e`` at seed 1 on the 491,106-cell netlist, three
+     - passes on the version 1.0 RTL: ``retx_qm_e`` at seed 1 on a netlist
+       of 575,551 cells (575,426 after inlining, 73,316 flip-flops), three
        completions, three transport blocks compared with the model, no
-       error, in 6,876 cycles as on the RTL. The script took 15 s, Verilator
-       575 s and 3.7 GB, the C++ build 626 s, and the test 46.9 s
-       (147 cycles per second), 21 minutes in all, on a shared machine.
-       A later netlist of 515,101 cells, on the RTL before the removal of
-       the scheduler's placement margin, passes in 6,892 cycles after
-       1,214 s of synthesis at 4.8 GB and about 15 minutes of Verilator and
-       C++.
+       error, in 6,892 cycles. Synthesis took 1,217 s and 5.0 GB, Verilator
+       486 s, and the whole target 36 minutes beside a layout run. The
+       first run, on a netlist of 491,106 cells, took 6,876 cycles, as on
+       the RTL of its time.
 
 An earlier look-aside netlist failed the reset check with
 ``m1_axi_rready_o`` unknown from the third cycle after release, because
