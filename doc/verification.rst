@@ -1389,10 +1389,10 @@ width and a smaller value does not elaborate.
      - flip-flops
      - Yosys wall-clock time and peak memory
    * - ``gdr_top_la``, ``LANES=2``
-     - 491,106
-     - 139
-     - 62,785
-     - 1,359 s, 4.7 GB, on a machine shared with other builds
+     - 575,551
+     - 125
+     - 73,316
+     - 1,217 s, 5.0 GB, beside a layout run
    * - ``gdr_top_in``, ``LANES=2``, ``HARQ_BYTES=4096``
      - 574,416
      - 132
@@ -1539,15 +1539,16 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
        of 575,551 cells (575,426 after inlining, 73,316 flip-flops), three
        completions, three transport blocks compared with the model, no
        error, in 6,892 cycles. Synthesis took 1,217 s and 5.0 GB, Verilator
-       486 s, and the whole target 36 minutes beside a layout run. The
+       486 s, the C++ build 374 s, and the whole target 36 minutes beside a
+       layout run. The
        first run, on a netlist of 491,106 cells, took 6,876 cycles, as on
        the RTL of its time.
 
 An earlier look-aside netlist failed the reset check with
 ``m1_axi_rready_o`` unknown from the third cycle after release, because
 ``gdr_harq_prefetch`` drove it from the head entry of an empty, unreset FIFO.
-The look-aside results above are for the netlist of the synthesis table,
-which was synthesized after the RTL fix.
+The look-aside results above are for netlists synthesized after the RTL
+fix.
 
 The same harness was built by hand from a copy of the written netlist in
 which one flip-flop of the transport-block CRC16 register
