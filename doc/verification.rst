@@ -1394,11 +1394,10 @@ width and a smaller value does not elaborate.
      - 73,316
      - 1,217 s, 5.0 GB, beside a layout run
    * - ``gdr_top_in``, ``LANES=2``, ``HARQ_BYTES=4096``
-     - 574,416
+     - 573,102
      - 132
      - not recorded
-     - 2,070 s, peak not recorded, beside the CI suite (the whole target
-       took 7.3 GB)
+     - 1,365 s (the whole target took 7.3 GB)
 
 Reset from X
 ^^^^^^^^^^^^
