@@ -175,6 +175,27 @@ def draw(count, prefixes=()):
     print(f'{len(picked)} rows added, {len(table)} in the table')
 
 
+def compiler_cache(root):
+    # every copy compiles through one ccache under build/, with paths taken relative
+    # to the copy, so C++ that a row leaves unchanged is not compiled again
+    env = dict(os.environ)
+    if shutil.which('ccache') is None:
+        print('ccache not found, every row compiles its test in full', flush=True)
+        return env, False
+    env.update(OBJCACHE='ccache', CCACHE_DIR=os.path.join(root, 'build', 'ccache'),
+               CCACHE_BASEDIR=root)
+    subprocess.run(['ccache', '--zero-stats'], env=env, stdout=subprocess.DEVNULL, check=True)
+    return env, True
+
+
+def cache_summary(env):
+    result = subprocess.run(['ccache', '--print-stats'], env=env, capture_output=True, text=True,
+                            check=True)
+    stats = dict(line.split('\t') for line in result.stdout.splitlines() if '\t' in line)
+    hits = int(stats['direct_cache_hit']) + int(stats['preprocessed_cache_hit'])
+    return f"ccache: {hits} of {hits + int(stats['cache_miss'])} compiles taken from the cache"
+
+
 def run(ids, units, timeout, jobs):
     table = read_table()
     selected = [row for row in table
@@ -185,6 +206,7 @@ def run(ids, units, timeout, jobs):
         return 1
     killed, survived, not_run = [], [], []
     root = os.getcwd()
+    env, cached = compiler_cache(root)
 
     def run_row(row):
         work = os.path.join(root, 'build', 'mutants', row['id'])
@@ -206,8 +228,8 @@ def run(ids, units, timeout, jobs):
             handle.writelines(lines)
         try:
             result = subprocess.run(['make', '--no-print-directory', row['test']], cwd=work,
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                    timeout=timeout)
+                                    env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    text=True, timeout=timeout)
         except subprocess.TimeoutExpired:
             return 'not run', 'wall-clock time-out'
         output, code = result.stdout, result.returncode
@@ -225,19 +247,36 @@ def run(ids, units, timeout, jobs):
     # rows whose test builds a whole top or runs long start first, so the last
     # rows to finish are short ones; each verdict is printed as its row ends
     order = sorted(selected, key=lambda row: -COST.get(row['test'], 1))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = {pool.submit(run_row, row): row for row in order}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            verdict, reason = future.result()
-            print(f"{verdict:>8}  {row['id']:>3}  {row['test']}  {row['file']}:{row['line']}"
-                  + (f'  ({reason})' if reason else ''), flush=True)
-            if verdict == 'killed':
-                killed.append(row)
-            elif verdict == 'survived':
-                survived.append(row)
-            else:
-                not_run.append((row, reason))
+    jobs = max(1, jobs)
+    started, finished = set(), set()
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while order or running:
+            # a second row of a test waits until the first has filled the cache
+            for row in list(order):
+                if len(running) == jobs:
+                    break
+                if row['test'] in started and row['test'] not in finished:
+                    continue
+                order.remove(row)
+                started.add(row['test'])
+                running[pool.submit(run_row, row)] = row
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future)
+                finished.add(row['test'])
+                verdict, reason = future.result()
+                print(f"{verdict:>8}  {row['id']:>3}  {row['test']}  {row['file']}:{row['line']}"
+                      + (f'  ({reason})' if reason else ''), flush=True)
+                if verdict == 'killed':
+                    killed.append(row)
+                elif verdict == 'survived':
+                    survived.append(row)
+                else:
+                    not_run.append((row, reason))
+    if cached:
+        print(cache_summary(env))
 
     resolved = read_resolved()
     waived = [row for row in survived if resolved.get(row['id'], ('',))[0] == 'waived']
@@ -270,7 +309,7 @@ def main():
     run_parser.add_argument('--ids', default='')
     run_parser.add_argument('--units', default='')
     run_parser.add_argument('--timeout', type=int, default=1200)
-    run_parser.add_argument('--jobs', type=int, default=3)
+    run_parser.add_argument('--jobs', type=int, default=2)
     args = parser.parse_args()
     if args.command == 'draw':
         draw(args.count, tuple(p for p in args.files.split(',') if p))
