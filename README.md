@@ -301,3 +301,21 @@ which the test runner reads so they do not fail CI.
     and ring depth. A sweep of 971 runs at new seeds (random, flush and
     reset_traffic, both builds, 25.9 million cycles with other flush and HARQ
     tests) found no design fault (`doc/verification.rst`, Seed sweep).
+24. Some checks run on few cases. In every run of `flush_flag` in CI all
+    twelve jobs complete `FLUSHED`, so its checks of jobs released before
+    the flush ran only in a trial with shorter decodes. `harq_free_flush`
+    places a queue-1 reservation inside the chain free only at some seeds
+    and options. The queue manager's unit test checks that each completion
+    write comes from its modelled write stage but not that the stage offers
+    it at once (`doc/verification.rst`, Top-level tests and Unit tests).
+25. Three targets of the requirements are not measured: rate recovery
+    against py3gpp for a limited buffer, because py3gpp 0.6.0 recovers only
+    at Ncb = N; the LLR rate two engines consume at rate 8/9 against the
+    inline stream's 32 LLRs per cycle, because no run reports it; and the
+    house-style rules beyond format, lint and elaboration, because no tool
+    of the flow checks them.
+26. Three findings of the design review are open (R3-10, no lower limit on
+    `QUANTUM` and `FE_QUANTUM`; R4-3, the LLR-pool share against the sizing
+    table; R6-1, rounds held at a queue's own slot limit), three are fixed
+    in part, and four have no case in their covering test
+    (`doc/design_review.rst`).
