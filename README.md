@@ -307,7 +307,8 @@ which the test runner reads so they do not fail CI.
     places a queue-1 reservation inside the chain free only at some seeds
     and options. The queue manager's unit test checks that each completion
     write comes from its modelled write stage but not that the stage offers
-    it at once (`doc/verification.rst`, Top-level tests and Unit tests).
+    it at once (`doc/verification.rst`, Top-level tests and Queue manager
+    unit test).
 25. Three targets of the requirements are not measured: rate recovery
     against py3gpp for a limited buffer, because py3gpp 0.6.0 recovers only
     at Ncb = N; the LLR rate two engines consume at rate 8/9 against the
