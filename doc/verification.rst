@@ -378,6 +378,25 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        rv sequence, HARQ, early termination, limits, weights and caps, and
        malformed limits
      -
+   * - ``random_deep``
+     - 400 transmissions on four to six random queues with random weights
+       (1 to 8), slot limits, iteration caps, ring sizes (look-aside) and
+       interrupt coalescing. Each queue posts up to its own random depth of
+       up to 32 jobs ahead of completion, in bursts of one to four
+       transmissions per doorbell, and draws a new depth now and then. A
+       transmission is a one-block transport block, a CRC16 block of random
+       size or a transport block of two or three code blocks, with the
+       random fields of ``random``, or the next rv of a failed HARQ
+       transport block on its own process. Every HARQ process carries one
+       transmission at a time, and a new block is posted without HARQ when
+       the pages that the queue's processes may hold would exceed its
+       quota. The pool shares and quotas are split evenly over the queues,
+       and inline the LLRs of a queue's jobs in flight stay within its share
+     - every HARQ refusal fails, since the quota and the free pool always
+       have room; the run fails when no job completes for 400,000 cycles or
+       when it lasts beyond 60,000 cycles per transmission; at least three
+       queues hold four or more jobs in flight at once, one queue holds 16
+       or more, and at least one code block combines with stored soft bits
    * - ``axi_err_desc``, ``axi_err_llr``, ``axi_err_out``, ``axi_err_cpl``
        (look-aside)
      - an error response on the second burst of the region
@@ -401,6 +420,15 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - E above the share, a share overrun on a disabled queue, LLR counts
        below and above E, while another queue runs
      - ``POOL_DROP`` in ``E_STATUS`` of the two overrunning queues only
+   * - ``in_retired_beats`` (inline)
+     - behind a BG1 Zc 384 decode of 31 iterations, two malformed BG2 Zc
+       384 jobs (7,056 LLRs) whose beats start 3,000 cycles after the
+       doorbell, after the jobs are retired and before their completions
+       are written. The first pair sits in slots never used (generations 5
+       and 0), the second in slots whose last job was decoded, and a full
+       ring of short jobs follows each pair
+     - ``DROP_COUNT`` grows by every late beat, and the next job of each
+       slot completes ``OK``
    * - ``pool_full16`` (inline)
      - 16 queues each post two BG1 Zc 384 rate-1/3 blocks (13 pool pages
        each), and the doorbells follow back to back. The streams run round
@@ -496,7 +524,8 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
 The make targets are ``top-<variant>-<test>`` with seed 1, plus
 ``random_s1`` to ``random_s4`` (latency 400, 60, 200 and 4 with
 backpressure 0.3, 0.5, 0.1 and none in the look-aside build, the same
-backpressure inline), ``flush_s2`` and ``reset_traffic_s2`` with
+backpressure inline), ``random_deep`` (latency 400 and backpressure 0.3 in
+the look-aside build, backpressure 0.3 inline), ``flush_s2`` and ``reset_traffic_s2`` with
 backpressure 0.3 (and latency 200 and 400 in the look-aside build),
 ``vectors`` (``vec/bg2_single.bin`` on two queues with weights 2 and 1,
 written by ``make vectors`` when missing) and ``fair`` (the flood run with
@@ -535,8 +564,8 @@ requests cannot be made to meet in one cycle through the ports.
    * - AXI4 burst, outstanding, ID and reset rules of both masters
      - bus models (look-aside)
    * - input and output stream formats, ``tuser`` fields and drops
-     - bus models, ``in_late_beats``, ``in_interleave`` (inline); bad
-       ``tkeep`` in ``unit-llr_pool``
+     - bus models, ``in_late_beats``, ``in_retired_beats``,
+       ``in_interleave`` (inline); bad ``tkeep`` in ``unit-llr_pool``
    * - descriptor fields, reserved bits ignored
      - every test, ``spec_desc_reserved``
    * - one completion per accepted descriptor, in order on its own queue, with
@@ -617,6 +646,17 @@ found faults of two testbenches, not of the design (see the known failures
 list). The random test keeps at most one transport block per queue in flight
 and makes 24 transmissions per run, so the sweep says little about deep
 backlogs.
+
+``random_deep`` was run at seeds 1 to 6 on both builds: in the look-aside
+build with the default options and at seeds 1 to 4 with latency 400 and
+backpressure 0.3 as well, inline with backpressure 0.3 at seeds 1 to 3 and
+without it at seeds 4 to 6. Each run took 40 to 80 s and 127,000 to 207,000
+cycles. All passed except inline seed 2 with backpressure 0.3, where job 299
+(queue 15, ring 78) completed ``ERR_LLR_COUNT`` at cycle 89,353 instead of
+``OK``. The job before it in the same slot (ring 46) was malformed and
+retired before its 208 beats arrived, and the slot's job before that had
+been decoded. ``in_retired_beats`` repeats these conditions and fails in the
+same way, while the same sequence in slots never used passes.
 
 Throughput
 ~~~~~~~~~~

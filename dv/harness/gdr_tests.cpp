@@ -1306,6 +1306,66 @@ void test_in_late_beats(TestBench& bench) {
               " beats were sent for slots that were not posted");
 }
 
+// inline build: malformed jobs retired before their beats arrive, in slots
+// never used and in slots whose last job was decoded, then the next job of
+// each slot
+void test_in_retired_beats(TestBench& bench) {
+  Env& env = bench.env;
+  env.start();
+  env.setup_queue(0, QueueSetup());
+  JobFields fields;
+  fields.harq_en = false;
+  JobFields slow = fields;
+  slow.et_en = false;
+  slow.iter_limit = 31;
+  const TransportBlock& large = bench.tb_for_zc(1, 384);
+  const TransportBlock& small = bench.tb_for_zc(2, 32);
+  const TransportBlock& medium = bench.tb_for_zc(2, 384);
+  const uint32_t drops_before = env.read_reg(GDR_REG_DROP_COUNT);
+  int late_beats = 0;
+
+  // the long decode holds the completions of the malformed jobs behind it,
+  // so their slots stay posted while their late beats arrive
+  auto retire_early = [&](const std::vector<int>& generations) {
+    env.submit(bench.make_job(0, large, 0, tx_at(large, 1.0 / 3.0, 2, 0, 4.0), slow), false);
+    std::vector<int> malformed;
+    for (int generation : generations) {
+      Job job = bench.make_job(0, medium, 0, tx_at(medium, 0.5, 2), fields);
+      job.desc.iter_limit = 0;
+      job.generation = generation;
+      job.stream_delay = 3000;
+      late_beats += (job.desc.e + kBeatLlrs - 1) / kBeatLlrs;
+      malformed.push_back(env.submit(job, false));
+    }
+    env.doorbell(0);
+    wait_jobs(bench, malformed);
+    env.wait_idle(100000, "the late beats");
+  };
+  // a full ring of good jobs, so every slot is used again once
+  auto run_ring = [&] {
+    std::vector<int> ids;
+    for (int i = 0; i < kInlineRing; i++) {
+      ids.push_back(env.submit(bench.make_job(0, small, 0, tx_at(small, 0.5, 2), fields), false));
+      if (ids.size() % 8 == 0) {
+        env.doorbell(0);
+        wait_jobs(bench, ids);
+      }
+    }
+  };
+
+  // rings 1 and 2 are fresh slots, with generations 5 and 0
+  retire_early({5, 0});
+  run_ring();
+  // rings 36 and 37 follow decoded jobs in their slots
+  retire_early({-1, -1});
+  run_ring();
+  bench.finish();
+  const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT) - drops_before;
+  require(bench, drops == static_cast<uint32_t>(late_beats),
+          "DROP_COUNT grew by " + std::to_string(drops) + ", " + std::to_string(late_beats) +
+              " beats arrived for jobs released before their first beat");
+}
+
 // inline build: E above the share, a share overrun, and LLR counts that disagree with E
 void test_in_share(TestBench& bench) {
   Env& env = bench.env;
@@ -1478,6 +1538,8 @@ std::vector<TestCase> build_registry() {
        test_in_late_beats},
       {"in_share", "E above the share, a share overrun, LLR counts off E", false, true,
        test_in_share},
+      {"in_retired_beats", "late beats of malformed jobs retired before them, then the next job of each slot",
+       false, true, test_in_retired_beats},
       {"pool_full16", "16 queues each holding a full-size BG1 rate-1/3 block in the pool", false,
        true, test_pool_full16},
   };
@@ -1498,6 +1560,9 @@ std::vector<TestCase> build_registry() {
     tests.push_back(test);
   }
   for (const TestCase& test : share_tests()) {
+    tests.push_back(test);
+  }
+  for (const TestCase& test : deep_tests()) {
     tests.push_back(test);
   }
   return tests;

@@ -68,6 +68,8 @@ std::vector<TestCase> flush_flag_tests();
 std::vector<TestCase> harq_free_tests();
 // weighted engine-cycle shares and a head stuck at the iteration cap, in gdr_tests_share.cpp
 std::vector<TestCase> share_tests();
+// several transport blocks in flight per queue, in gdr_tests_deep.cpp
+std::vector<TestCase> deep_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -7,7 +7,7 @@ HARNESS_RUN_ARGS := +verilator+rand+reset+2
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
   gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_tests_cover.cpp gdr_traffic.cpp \
   gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp gdr_tests_sched.cpp gdr_tests_reverse.cpp \
-  gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp gdr_tests_share.cpp)
+  gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp gdr_tests_share.cpp gdr_tests_deep.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
@@ -79,6 +79,8 @@ HARNESS_COMMON_TESTS += llr_range irq_timer_limit zc_sets ring_log2 register_map
 HARNESS_COMMON_TESTS += spec_registers spec_error_status spec_irq_rules spec_flush_doorbell \
   spec_flush_all spec_disable spec_harq_in_flight spec_ring_wrap spec_desc_reserved
 HARNESS_IN_TESTS += spec_in_window_read
+# late beats of malformed jobs retired before them
+HARNESS_IN_TESTS += in_retired_beats
 # dispatch order and placement with backlogged queues
 HARNESS_COMMON_TESTS += sched_short_long sched_scale_swing
 # a failing last code block done before the blocks ahead of it
@@ -101,6 +103,9 @@ $(eval $(call HARNESS_TOP_TEST,in,random_s1,random,1,--backpressure 0.3))
 $(eval $(call HARNESS_TOP_TEST,in,random_s2,random,2,--backpressure 0.5))
 $(eval $(call HARNESS_TOP_TEST,in,random_s3,random,3,--backpressure 0.1))
 $(eval $(call HARNESS_TOP_TEST,in,random_s4,random,4,))
+# several transport blocks in flight on every queue
+$(eval $(call HARNESS_TOP_TEST,la,random_deep,random_deep,1,--latency 400 --backpressure 0.3))
+$(eval $(call HARNESS_TOP_TEST,in,random_deep,random_deep,1,--backpressure 0.3))
 $(eval $(call HARNESS_TOP_TEST,la,flush_s2,flush,2,--latency 200 --backpressure 0.3))
 $(eval $(call HARNESS_TOP_TEST,in,flush_s2,flush,2,--backpressure 0.3))
 $(eval $(call HARNESS_TOP_TEST,la,reset_traffic_s2,reset_traffic,2,--latency 400 --backpressure 0.3))

@@ -276,7 +276,17 @@ which the test runner reads so they do not fail CI.
     (`doc/verification.rst`, Coverage results). The ten-minute aim of lint,
     test and elab was not timed.
 23. The random top-level test keeps at most one transport block per queue in
-    flight and makes 24 transmissions per run, so it exercises little backlog
-    and ring depth. A sweep of 971 runs at new seeds (random, flush and
-    reset_traffic, both builds, 25.9 million cycles with other flush and HARQ
-    tests) found no design fault (`doc/verification.rst`, Seed sweep).
+    flight and makes 24 transmissions per run. A sweep of 971 runs at new
+    seeds (random, flush and reset_traffic, both builds, 25.9 million cycles
+    with other flush and HARQ tests) found no design fault. `random_deep`
+    keeps up to 32 jobs in flight per queue on four to six queues, but gives
+    each HARQ process one transmission at a time, never flushes or resets
+    under the backlog, and was run at seeds 1 to 6 only
+    (`doc/verification.rst`, Seed sweep).
+24. In the inline build a job completes `ERR_LLR_COUNT` instead of `OK` when
+    the job before it in its ring slot was malformed and retired before its
+    beats arrived, and the slot had held a decoded job before that.
+    `top-in-in_retired_beats` fails for jobs at rings 68 and 69 after
+    malformed jobs of 221 beats, and passes the same sequence in slots never
+    used. `random_deep` at seed 2 with backpressure 0.3 (inline) fails in the
+    same way at job 299. The unit at fault has not been found.
