@@ -647,16 +647,17 @@ list). The random test keeps at most one transport block per queue in flight
 and makes 24 transmissions per run, so the sweep says little about deep
 backlogs.
 
-``random_deep`` was run at seeds 1 to 6 on both builds: in the look-aside
-build with the default options and at seeds 1 to 4 with latency 400 and
-backpressure 0.3 as well, inline with backpressure 0.3 at seeds 1 to 3 and
-without it at seeds 4 to 6. Each run took 40 to 80 s and 127,000 to 207,000
-cycles. All passed except inline seed 2 with backpressure 0.3, where job 299
-(queue 15, ring 78) completed ``ERR_LLR_COUNT`` at cycle 89,353 instead of
-``OK``. The job before it in the same slot (ring 46) was malformed and
-retired before its 208 beats arrived, and the slot's job before that had
-been decoded. ``in_retired_beats`` repeats these conditions and fails in the
-same way, while the same sequence in slots never used passes.
+``random_deep`` was run at seeds 1 to 6 on both builds with two option sets
+each: the default options and latency 400 with backpressure 0.3 (look-aside),
+the default options and backpressure 0.3 (inline). A passing run took 39 to 78 s and
+126,000 to 228,000 cycles. All 24 runs passed except inline seeds 2 and 4
+with backpressure 0.3. At seed 2 job 299 (queue 15, ring 78) completed
+``ERR_LLR_COUNT`` at cycle 89,353, and at seed 4 job 315 (queue 6, ring 66)
+at cycle 87,465, where the run first reports the missing HARQ-stored flag
+as a refusal. In both cases the job before it in the same slot was
+malformed and retired before its beats arrived, and the slot's job before
+that had been decoded. ``in_retired_beats`` repeats these conditions and
+fails in the same way, while the same sequence in slots never used passes.
 
 Throughput
 ~~~~~~~~~~

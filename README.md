@@ -288,5 +288,5 @@ which the test runner reads so they do not fail CI.
     beats arrived, and the slot had held a decoded job before that.
     `top-in-in_retired_beats` fails for jobs at rings 68 and 69 after
     malformed jobs of 221 beats, and passes the same sequence in slots never
-    used. `random_deep` at seed 2 with backpressure 0.3 (inline) fails in the
-    same way at job 299. The unit at fault has not been found.
+    used. `random_deep` at seeds 2 and 4 with backpressure 0.3 (inline)
+    fails in the same way. The unit at fault has not been found.
