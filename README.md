@@ -297,11 +297,21 @@ which the test runner reads so they do not fail CI.
     (`doc/verification.rst`, Coverage results). The ten-minute aim of lint,
     test and elab was not timed.
 23. The random top-level test keeps at most one transport block per queue in
-    flight and makes 24 transmissions per run, so it exercises little backlog
-    and ring depth. A sweep of 971 runs at new seeds (random, flush and
-    reset_traffic, both builds, 25.9 million cycles with other flush and HARQ
-    tests) found no design fault (`doc/verification.rst`, Seed sweep).
-24. Some checks run on few cases. In every run of `flush_flag` in CI all
+    flight and makes 24 transmissions per run. A sweep of 971 runs at new
+    seeds (random, flush and reset_traffic, both builds, 25.9 million cycles
+    with other flush and HARQ tests) found no design fault. `random_deep`
+    keeps up to 32 jobs in flight per queue on four to six queues, but gives
+    each HARQ process one transmission at a time, never flushes or resets
+    under the backlog, and was run at seeds 1 to 6 only
+    (`doc/verification.rst`, Seed sweep).
+24. In the inline build a job completes `ERR_LLR_COUNT` instead of `OK` when
+    the job before it in its ring slot was malformed and retired before its
+    beats arrived, and the slot had held a decoded job before that.
+    `top-in-in_retired_beats` fails for jobs at rings 68 and 69 after
+    malformed jobs of 221 beats, and passes the same sequence in slots never
+    used. `random_deep` at seeds 2 and 4 with backpressure 0.3 (inline)
+    fails in the same way. The unit at fault has not been found.
+25. Some checks run on few cases. In every run of `flush_flag` in CI all
     twelve jobs complete `FLUSHED`, so its checks of jobs released before
     the flush ran only in a trial with shorter decodes. `harq_free_flush`
     places a queue-1 reservation inside the chain free only at some seeds
@@ -309,13 +319,13 @@ which the test runner reads so they do not fail CI.
     write comes from its modelled write stage but not that the stage offers
     it at once (`doc/verification.rst`, Top-level tests and Queue manager
     unit test).
-25. Three targets of the requirements are not measured: rate recovery
+26. Three targets of the requirements are not measured: rate recovery
     against py3gpp for a limited buffer, because py3gpp 0.6.0 recovers only
     at Ncb = N; the LLR rate two engines consume at rate 8/9 against the
     inline stream's 32 LLRs per cycle, because no run reports it; and the
     house-style rules beyond format, lint and elaboration, because no tool
     of the flow checks them.
-26. Three findings of the design review are open (R3-10, no lower limit on
+27. Three findings of the design review are open (R3-10, no lower limit on
     `QUANTUM` and `FE_QUANTUM`; R4-3, the LLR-pool share against the sizing
     table; R6-1, rounds held at a queue's own slot limit), three are fixed
     in part, and four have no case in their covering test
