@@ -177,6 +177,8 @@ module gdr_llr_pool
       CH_OPEN:   result = INLINE ? CH_STALE : CH_DISCARD;
       CH_DONE:   result = INLINE ? CH_STALE : CH_FREE;
       CH_ZOMBIE: result = (INLINE && flush) ? CH_FREE : CH_ZOMBIE;
+      // the slot's last chain was read or dropped, so this job had no beats yet
+      CH_STALE:  result = (INLINE && !flush) ? CH_ZOMBIE : CH_STALE;
       default:   result = state;
     endcase
     return result;
@@ -312,6 +314,9 @@ module gdr_llr_pool
     gdr_chain_state_e st_read;
     st_read = st_q[wr_jid_i];
     st_pre_next = st_read;
+    if (rd_finish && (rd_jid == wr_jid_i)) begin
+      st_pre_next = INLINE ? CH_STALE : CH_FREE;
+    end
     if (c0_valid && (c0_jid == wr_jid_i)) begin
       st_pre_next = release_state(c0_st, c0_flush);
     end
@@ -320,9 +325,6 @@ module gdr_llr_pool
     end
     if (rd_start && (rd_req_jid_i == wr_jid_i)) begin
       st_pre_next = CH_READ;
-    end
-    if (rd_finish && (rd_jid == wr_jid_i)) begin
-      st_pre_next = INLINE ? CH_STALE : CH_FREE;
     end
     if (st_b1_we && !c0_hit && (b1_jid_q == wr_jid_i)) begin
       st_pre_next = st_b1_new;
@@ -603,8 +605,17 @@ module gdr_llr_pool
       .splice_o      (cmd_splice)
   );
 
-  // a release of the beat's own job finds the state the beat leaves
-  assign c0_st = (c0_hit && st_b1_we) ? st_b1_new : st_q[c0_jid];
+  // A release of the beat's own job finds the state the beat leaves. A release in the cycle
+  // the read of the slot's chain finishes finds that chain already released.
+  always_comb begin
+    c0_st = st_q[c0_jid];
+    if (rd_finish && (rd_jid == c0_jid)) begin
+      c0_st = INLINE ? CH_STALE : CH_FREE;
+    end
+    if (c0_hit && st_b1_we) begin
+      c0_st = st_b1_new;
+    end
+  end
 
   // the release lookup goes ahead of the read path on the copy port
   assign cl_rd_en = lookup_take || rd_start;
@@ -634,6 +645,9 @@ module gdr_llr_pool
       end
       lookup_pend_q <= '0;
     end else begin
+      if (rd_finish) begin
+        st_q[rd_jid] <= INLINE ? CH_STALE : CH_FREE;
+      end
       if (c0_valid) begin
         st_q[c0_jid] <= release_state(c0_st, c0_flush);
       end
@@ -642,9 +656,6 @@ module gdr_llr_pool
       end
       if (rd_start) begin
         st_q[rd_req_jid_i] <= CH_READ;
-      end
-      if (rd_finish) begin
-        st_q[rd_jid] <= INLINE ? CH_STALE : CH_FREE;
       end
       if (st_b1_we && !c0_hit) begin
         st_q[b1_jid_q] <= st_b1_new;
@@ -694,7 +705,9 @@ module gdr_llr_pool
 `endif
 
   `GDR_ASSERT(read_only_finished_chain, rd_start |-> (st_q[rd_req_jid_i] == CH_DONE))
-  `GDR_ASSERT(free_not_while_read, free_valid_i |-> (st_q[free_jid_i] != CH_READ))
+  `GDR_ASSERT(
+      free_not_while_read,
+      free_valid_i |-> (st_q[free_jid_i] != CH_READ) || (rd_finish && (rd_jid == free_jid_i)))
   `GDR_ASSERT(reserve_never_negative, resv_release |-> (resv_pages >= drawn_pages))
   `GDR_ASSERT(finish_only_read_chain, rd_finish |-> (st_q[rd_jid] == CH_READ))
   `GDR_ASSERT_KNOWN(done_known, done_valid_o)
