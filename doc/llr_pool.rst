@@ -272,7 +272,7 @@ before any beat, a one-beat job, and chains at the 64-page limit with the LLR
 count saturated. The look-aside cases forward requests against the share,
 with bus errors and releases in flight, hold a request in the output
 register, drop beats of a job without a request or after its completion, and
-flush a queue with a chain in every state. Seven corner cases run as targets
+flush a queue with a chain in every state. Nine corner cases run as targets
 of their own: a release in the cycle the first beat of the slot's next
 generation is taken (``unit-llr_pool-release_reuse``), a request taken with
 the first beat of its job (``unit-llr_pool-fetch_with_beat``), a one-beat job
@@ -281,8 +281,16 @@ the cycle after a beat was taken (``unit-llr_pool-release_after_beat``), the
 first beat of a new generation arriving while the chain released one cycle
 earlier still waits for its lookup (``unit-llr_pool-release_pending``), the
 same with the new job released two cycles later
-(``unit-llr_pool-release_pending_new``), and a release in the cycle after a
-chain's last beat (``unit-llr_pool-release_after_last``).
+(``unit-llr_pool-release_pending_new``), a release in the cycle after a
+chain's last beat (``unit-llr_pool-release_after_last``), the next job of a
+slot released before any beat after the chain before it was read to its end
+or released while open or complete, followed by its late beats up to its last
+and a stream of the generation after it (``unit-llr_pool-release_after_read``),
+and the same release in the first cycle after the read ends
+(``unit-llr_pool-release_read_end``). The last of these fails. A release in
+that cycle fires the assertion ``free_not_while_read``, and the late beats
+are stored as a new chain, although the chain counts as released from that
+cycle (Reads).
 Assertions check that the state a beat reads when it is taken is the state
 of the next cycle, that pages are conserved, and the handshakes between the
 sub-units.

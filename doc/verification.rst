@@ -2349,6 +2349,10 @@ release in the cycle after a chain's last beat suppresses is an expression,
 not a branch, so the figures do not show it. It is reached by
 ``unit-llr_pool-release_after_last``, and a copy of the pool that does not
 suppress it failed that target alone.
+``unit-llr_pool-release_after_read`` releases a slot's next job before any
+of its beats after the chain before it was read or released, and a copy of
+the pool that stored the late beats of that job as a new chain failed all
+seven of its variants.
 
 All 72 cover points of the job space were hit, among them every corner case
 of the requirements. Of all 172 cover points, 149 were hit. A cover point of

@@ -1203,6 +1203,96 @@ void test_release_pending(Bench& bench, bool release_new) {
                      bench.free_pages(), kPages);
 }
 
+// A slot's next job released before any of its beats, after the chain of the job before it
+// was read to its end or released while open or complete. Every late beat of the released
+// generation is dropped, its last beat included, and the generation after it is stored and
+// read back. With read_end set, the release comes in the first cycle after the read ends.
+enum class Before { read, released_open, released_complete };
+
+struct AfterRead {
+  const char* name;
+  int queue;
+  int slot;
+  Before before;
+  int gap;
+  int late_llrs;
+};
+
+void test_release_after_read(Bench& bench, bool read_end) {
+  const std::vector<AfterRead> variants =
+      read_end ? std::vector<AfterRead>{
+                     {"read, release in the first cycle after the read end", 14, 10, Before::read, 0, 70 * kBeatLlrs},
+                     {"read, one late beat, release in the first cycle after the read end", 14, 11, Before::read, 0,
+                      17},
+                 }
+               : std::vector<AfterRead>{
+                     {"read, release in the second cycle after the read end", 14, 3, Before::read, 1, 70 * kBeatLlrs},
+                     {"read, release later", 14, 4, Before::read, 20, 3 * kBeatLlrs - 11},
+                     {"read, one late beat", 14, 5, Before::read, 1, 17},
+                     {"open, releases in consecutive cycles", 15, 6, Before::released_open, 0, 70 * kBeatLlrs},
+                     {"open, releases apart", 15, 7, Before::released_open, 20, 5 * kBeatLlrs},
+                     {"complete, releases in consecutive cycles", 15, 8, Before::released_complete, 0,
+                      2 * kBeatLlrs},
+                     {"complete, releases apart", 15, 9, Before::released_complete, 20, 1},
+                 };
+  int gen = 100;
+  for (const AfterRead& variant : variants) {
+    uint64_t mismatches = bench.stats.mismatches;
+    int jid = jid_of(variant.queue, variant.slot);
+    int gen0 = gen++;
+    int gen1 = gen++;
+    int gen2 = gen++;
+
+    // previous job of the slot
+    bench.post(jid, true, gen0);
+    Job previous = bench.make_job(jid, gen0, 150 * kBeatLlrs);
+    if (variant.before == Before::released_open) {
+      for (int i = 0; i < 100; ++i) bench.send(bench.next_beat(previous));
+      bench.drain(5);
+      bench.post(jid, true, gen1);
+      bench.free_job(jid, gen0);
+    } else {
+      bench.expect_done(previous);
+      send_job(bench, previous);
+      bench.drain(10);
+      if (variant.before == Before::read) {
+        bench.read_job(jid);
+      } else {
+        bench.post(jid, true, gen1);
+        bench.free_job(jid, gen0);
+      }
+    }
+
+    // the next job is released before its first beat
+    bench.drain(variant.gap);
+    bench.free_job(jid, gen1);
+    if (variant.before == Before::read) bench.post(jid, true, gen1);
+    Job late = bench.make_job(jid, gen1, variant.late_llrs);
+    while (late.beats_sent < late.beats()) {
+      Beat beat = bench.next_beat(late);
+      beat.expect_pool_drop = true;
+      bench.send(beat);
+    }
+    bench.drain(20);
+    bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the late beats", bench.free_pages(),
+                       kPages);
+
+    // the generation after it is stored and read back
+    bench.post(jid, true, gen2);
+    Job next = bench.make_job(jid, gen2, 80 * kBeatLlrs - 5);
+    bench.expect_done(next);
+    send_job(bench, next);
+    bench.drain(10);
+    bench.read_job(jid);
+    bench.post(jid, false, gen2);
+    bench.check_quiet(variant.name);
+    bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after the next generation",
+                       bench.free_pages(), kPages);
+    std::printf("%s: %llu mismatches\n", variant.name,
+                (unsigned long long)(bench.stats.mismatches - mismatches));
+  }
+}
+
 // A one-beat job and a 70-beat job, each released in the cycle after its last beat was
 // taken: neither completes, nothing is dropped, and the pages and reservations return.
 void test_release_after_last(Bench& bench) {
@@ -1258,6 +1348,10 @@ int main(int argc, char** argv) {
       test_release_pending(bench, false);
     } else if (single_case == "release_pending_new" && TB_INLINE) {
       test_release_pending(bench, true);
+    } else if (single_case == "release_after_read" && TB_INLINE) {
+      test_release_after_read(bench, false);
+    } else if (single_case == "release_read_end" && TB_INLINE) {
+      test_release_after_read(bench, true);
     } else if (single_case == "release_after_last" && !TB_INLINE) {
       test_release_after_last(bench);
     } else if (single_case == "zombie_single" && !TB_INLINE) {

@@ -13,7 +13,8 @@ LLR_POOL_BINS := $(LLR_POOL_BUILD)/in/Vgdr_pool_tb $(LLR_POOL_BUILD)/la/Vgdr_poo
 UNIT_SHARED_BINS += $(LLR_POOL_BINS)
 
 # corner cases that run on their own, each in the build it needs
-LLR_POOL_CASES_IN := unit-llr_pool-release_reuse unit-llr_pool-release_pending unit-llr_pool-release_pending_new
+LLR_POOL_CASES_IN := unit-llr_pool-release_reuse unit-llr_pool-release_pending unit-llr_pool-release_pending_new \
+  unit-llr_pool-release_after_read unit-llr_pool-release_read_end
 LLR_POOL_CASES_LA := unit-llr_pool-zombie_single unit-llr_pool-fetch_with_beat unit-llr_pool-release_after_beat \
   unit-llr_pool-release_after_last
 
