@@ -330,3 +330,10 @@ which the test runner reads so they do not fail CI.
     table; R6-1, rounds held at a queue's own slot limit), three are fixed
     in part, and four have no case in their covering test
     (`doc/design_review.rst`).
+28. `unit-llr_pool-release_read_end` fails. A release of a ring slot's next
+    job in the first cycle after the read of the chain before it ends fires
+    the pool's assertion `free_not_while_read`, although the chain counts as
+    released from that cycle. The late beats of the released job are then
+    stored as a new chain that completes, and the beats of the generation
+    after it are dropped. A release one cycle later is handled as specified
+    (`unit-llr_pool-release_after_read`, `doc/llr_pool.rst`, Verification).
