@@ -287,10 +287,10 @@ slot released before any beat after the chain before it was read to its end
 or released while open or complete, followed by its late beats up to its last
 and a stream of the generation after it (``unit-llr_pool-release_after_read``),
 and the same release in the first cycle after the read ends
-(``unit-llr_pool-release_read_end``). The last of these fails. A release in
-that cycle fires the assertion ``free_not_while_read``, and the late beats
-are stored as a new chain, although the chain counts as released from that
-cycle (Reads).
+(``unit-llr_pool-release_read_end``). Both failed on the pool before its
+release took the state of a read finishing in the same cycle and made a
+released chain's slot stale for the new generation, because the late beats
+of the released job were stored as a new chain.
 Assertions check that the state a beat reads when it is taken is the state
 of the next cycle, that pages are conserved, and the handshakes between the
 sub-units.

@@ -696,15 +696,17 @@ says little about deep backlogs.
 
 ``random_deep`` was run at seeds 1 to 6 on both builds with two option sets
 each: the default options and latency 400 with backpressure 0.3 (look-aside),
-the default options and backpressure 0.3 (inline). A passing run took 39 to 78 s and
-126,000 to 228,000 cycles. All 24 runs passed except inline seeds 2 and 4
-with backpressure 0.3. At seed 2 job 299 (queue 15, ring 78) completed
+the default options and backpressure 0.3 (inline). A passing run took 39 to
+78 s and 126,000 to 228,000 cycles. All 24 runs passed except inline seeds 2
+and 4 with backpressure 0.3. At seed 2 job 299 (queue 15, ring 78) completed
 ``ERR_LLR_COUNT`` at cycle 89,353, and at seed 4 job 315 (queue 6, ring 66)
-at cycle 87,465, where the run first reports the missing HARQ-stored flag
-as a refusal. In both cases the job before it in the same slot was
+at cycle 87,465. In both cases the job before it in the same slot was
 malformed and retired before its beats arrived, and the slot's job before
-that had been decoded. ``in_retired_beats`` repeats these conditions and
-fails in the same way, while the same sequence in slots never used passes.
+that had been decoded. ``in_retired_beats`` repeats these conditions. The
+fault was in the LLR pool, whose release left such a slot with the
+generation of the decoded job, so the late beats were stored as a new chain
+and the next job's beats were dropped (:doc:`llr_pool`, Verification). After
+the fix ``in_retired_beats`` and both failing seeds pass.
 
 Throughput
 ~~~~~~~~~~
@@ -2350,9 +2352,11 @@ not a branch, so the figures do not show it. It is reached by
 ``unit-llr_pool-release_after_last``, and a copy of the pool that does not
 suppress it failed that target alone.
 ``unit-llr_pool-release_after_read`` releases a slot's next job before any
-of its beats after the chain before it was read or released, and a copy of
-the pool that stored the late beats of that job as a new chain failed all
-seven of its variants.
+of its beats after the chain before it was read or released, and the pool
+before its fix, which stored the late beats of that job as a new chain,
+failed all seven of its variants. ``unit-llr_pool-release_read_end`` makes
+the release in the first cycle after the read ends and failed on the same
+pool and on the pool with only the first half of the fix.
 
 All 72 cover points of the job space were hit, among them every corner case
 of the requirements. Of all 172 cover points, 149 were hit. A cover point of

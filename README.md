@@ -304,14 +304,7 @@ which the test runner reads so they do not fail CI.
     each HARQ process one transmission at a time, never flushes or resets
     under the backlog, and was run at seeds 1 to 6 only
     (`doc/verification.rst`, Seed sweep).
-24. In the inline build a job completes `ERR_LLR_COUNT` instead of `OK` when
-    the job before it in its ring slot was malformed and retired before its
-    beats arrived, and the slot had held a decoded job before that.
-    `top-in-in_retired_beats` fails for jobs at rings 68 and 69 after
-    malformed jobs of 221 beats, and passes the same sequence in slots never
-    used. `random_deep` at seeds 2 and 4 with backpressure 0.3 (inline)
-    fails in the same way. The unit at fault has not been found.
-25. Some checks run on few cases. In every run of `flush_flag` in CI all
+24. Some checks run on few cases. In every run of `flush_flag` in CI all
     twelve jobs complete `FLUSHED`, so its checks of jobs released before
     the flush ran only in a trial with shorter decodes. `harq_free_flush`
     places a queue-1 reservation inside the chain free only at some seeds
@@ -319,21 +312,14 @@ which the test runner reads so they do not fail CI.
     write comes from its modelled write stage but not that the stage offers
     it at once (`doc/verification.rst`, Top-level tests and Queue manager
     unit test).
-26. Three targets of the requirements are not measured: rate recovery
+25. Three targets of the requirements are not measured: rate recovery
     against py3gpp for a limited buffer, because py3gpp 0.6.0 recovers only
     at Ncb = N; the LLR rate two engines consume at rate 8/9 against the
     inline stream's 32 LLRs per cycle, because no run reports it; and the
     house-style rules beyond format, lint and elaboration, because no tool
     of the flow checks them.
-27. Three findings of the design review are open (R3-10, no lower limit on
+26. Three findings of the design review are open (R3-10, no lower limit on
     `QUANTUM` and `FE_QUANTUM`; R4-3, the LLR-pool share against the sizing
     table; R6-1, rounds held at a queue's own slot limit), three are fixed
     in part, and four have no case in their covering test
     (`doc/design_review.rst`).
-28. `unit-llr_pool-release_read_end` fails. A release of a ring slot's next
-    job in the first cycle after the read of the chain before it ends fires
-    the pool's assertion `free_not_while_read`, although the chain counts as
-    released from that cycle. The late beats of the released job are then
-    stored as a new chain that completes, and the beats of the generation
-    after it are dropped. A release one cycle later is handled as specified
-    (`unit-llr_pool-release_after_read`, `doc/llr_pool.rst`, Verification).
