@@ -1684,8 +1684,11 @@ small ones going.
    * - ``gdr_rr_harq_buf``, ``gdr_pool_store``, ``gdr_queue_fetch``
      - clock-tree synthesis stopped at the hold-buffer limit
      - 3,517, 1,246 and 439 endpoints with hold violations at a port
-       latency of 0 ps, against trees that reach 24, 24 and 7 macros; their
-       own port latency was not measured
+       latency of 0 ps, against trees that reach 24, 24 and 7 macros. For
+       ``gdr_queue_fetch`` ``make pnr-latency-queue_fetch`` gives an
+       insertion delay of 136.6 ps to the flops and 249.8 ps to the macros
+       (113.2 ps of skew), and the layout was not run again with it. The
+       other two were not measured
    * - ``gdr_harq_sram``
      - three runs, none routed (see below)
      - third run after clock-tree synthesis: setup -214 ps, hold +0.04 ps
