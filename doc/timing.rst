@@ -531,8 +531,10 @@ cells, ``u_admit.pend_valid_q`` to ``u_dwrr.cap_room_q``) and 271 ps
 25 ps on a path outside the deficit logic, which is within the spread of the
 mapping described below. The other rows come from earlier runs and were not
 repeated, and ``make synth`` as a whole was not
-run again. The INLINE=1 row of ``gdr_llr_pool`` was taken before the change
-to its page decision (see Fixes), which touches the inline build as well.
+run again. The INLINE=1 row of ``gdr_llr_pool`` was taken after the fix of
+its release of a slot whose last chain was read (:doc:`llr_pool`,
+Verification), with 788 macros. The chain states it writes (``st_q``) end
+3 ps behind the worst path.
 
 .. list-table::
    :header-rows: 1
@@ -557,8 +559,8 @@ to its page decision (see Fixes), which touches the inline build as well.
      - ``u_admit.bank_fe_estimate_q``
    * - ``gdr_llr_pool``
      - INLINE=1
-     - 193,521
-     - 477
+     - 196,383
+     - 549
      - ``b1_jid_q``
      - ``u_share.used_q``
    * - ``gdr_llr_pool``
