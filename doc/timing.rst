@@ -1705,9 +1705,13 @@ small ones going.
      - routed, met (current RTL, four threads, 21 minutes, 3.6 GB)
      - setup +747.6 / +949.4 ps, hold +19.1 / +32.8 ps, 0 DRC, 0 antenna,
        45.1%, 4.47 mW
+   * - ``gdr_out_deseg_beat``
+     - routed, met (current RTL, four threads, 26 minutes, 4.9 GB)
+     - setup +359.1 / +937.9 ps, hold +25.0 / +43.4 ps, 0 DRC, 0 antenna,
+       43.8%, 9.07 mW
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage_bank``,
        ``gdr_rr_stage_read``, ``gdr_out_deseg_carry``, ``gdr_out_gather``,
-       ``gdr_out_deseg_beat``, ``gdr_sched_dwrr_pick``
+       ``gdr_sched_dwrr_pick``
      - not run
      - none
 
