@@ -221,8 +221,9 @@ which the test runner reads so they do not fail CI.
 7. `make pnr` does not pass. 13 of the 34 modules are routed and met,
    `gdr_pool_share` is routed with two DRC violations, `gdr_harq_sram`
    (-214 ps), `gdr_queue_ring` (-202.7 ps) and `gdr_harq_mgr` (-52.3 ps) miss
-   setup in runs made before their fixes, `gdr_rr_position` misses by 1.1 ps,
-   and 16 were stopped or not run, because detailed routing of the larger
+   setup in runs made before their fixes, `gdr_rr_position` misses by 1.1 ps
+   in a run made before its segment pieces were summed in parallel, and 16
+   were stopped or not run, because detailed routing of the larger
    modules takes 7 to 13 GB and runs one at a time for up to two hours
    (`doc/timing.rst`, Layout results).
 8. Both tops miss the 150 ps margin before placement, LA at +32 ps and IN at
