@@ -1870,7 +1870,10 @@ inside ``make ci`` on a clean clone, in 1,641 s, before the scheduler
 changes, and passed: every row that survived its test was proved equivalent
 or waived in ``dv/mutants/resolved.tsv``, and none was left unrun.
 After the held-round scheduler rules it was run by ``make mutants`` alone in
-3,516 s and inside ``.ci/run`` in 3,280 s, with the same verdicts.
+3,516 s and inside ``.ci/run`` in 3,280 s, with the same verdicts. Through
+the compiler cache of ``scripts/mutants.py`` it ran alone in 2,214 s with the
+same verdicts, and it passed inside ``.ci/run`` on a clean clone in 2,233 s
+after the LLR-pool release fix.
 
 Coverage
 --------
