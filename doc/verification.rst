@@ -1562,28 +1562,27 @@ expected outcome at that size, while ``retx_qm_e`` passes in 6,876 cycles.
    * - target
      - result
    * - ``make gatesim-top-la-xcheck``
-     - passes on the version 1.0 RTL: 4,980 checks over 8 reset cycles and
-       269 later cycles, every control output known from the first sample in
-       reset, the quiet rule met, ``ID`` (``0x47445210``) and ``CAPS`` read
+     - passes on the RTL before the LLR-pool release fix: 4,980 checks over
+       8 reset cycles and 269 later cycles, every control output known from
+       the first sample in reset, the quiet rule met, ``ID`` (``0x47445210``) and ``CAPS`` read
        back as specified. The run before the front end's timing change gave
        the same checks on a netlist of 575,825 cells after 1,539 s of
        synthesis, 7.3 GB at the peak. An earlier netlist of 491,106 cells
        left 764 of 982 payload bits X at the end, and Icarus took 5 min 43 s
        and 6.2 GB.
    * - ``make gatesim-top-in-xcheck``
-     - passes on the version 1.0 RTL before the front end's timing change:
+     - passes on the RTL before the front end's timing change:
        1,402 checks over 8 reset cycles and 271 later cycles, ``ID`` and
        ``CAPS`` read back as specified, on a netlist of 573,102 cells after
        1,365 s of synthesis, 31 minutes in all and 7.3 GB at the peak. An
        earlier run left 337 of 369 payload bits X at the end.
    * - ``make gatesim-top-la-test``
-     - passes on the version 1.0 RTL: ``retx_qm_e`` at seed 1 on a netlist
-       of 575,551 cells (575,426 after inlining, 73,316 flip-flops), three
+     - passes on the RTL before the LLR-pool release fix: ``retx_qm_e`` at
+       seed 1 on a netlist of 575,551 cells (575,426 after inlining, 73,316 flip-flops), three
        completions, three transport blocks compared with the model, no
        error, in 6,892 cycles. Synthesis took 1,217 s and 5.0 GB, Verilator
        486 s, the C++ build 374 s, and the whole target 36 minutes beside a
-       layout run. The
-       first run, on a netlist of 491,106 cells, took 6,876 cycles, as on
+       layout run. The first run, on a netlist of 491,106 cells, took 6,876 cycles, as on
        the RTL of its time.
 
 An earlier look-aside netlist failed the reset check with

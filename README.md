@@ -181,9 +181,9 @@ Every figure below names the command that produced it. Runs are on a
 | layout configuration | `make pnr` unit by unit from one config and one SDC, the engine at a 96-lane build, HARQ SRAM at 256 KiB, the README saying which | one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ storage is laid out whole at 256 KiB. The engine is laid out as its four submodules, two of them at LANES=16, and not at 96 lanes (known issue 20). The modules and sizes are listed in `doc/timing.rst`, Sizes, and under Build and test above | `make pnr` |
 | layout constraints | the stated clock, separate minimum and maximum delays on all ports, every timing exception with a reason | met: a 1,876 ps clock, and a maximum external delay of 375 ps and a minimum of 94 ps on every input and output, reset included. The port delays refer to a virtual clock that carries the unit's own insertion delay, for the reason given in `doc/timing.rst`, Flow settings. The SDC has no false or multicycle path. The synthesis runs leave paths from `rst_ni` untimed, because the reset is not buffered before placement (`doc/timing.rst`, Conditions) | `make pnr-<module>` (the flow reads `syn/pnr/constraint.sdc`) |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
-| whole LA netlist at two lanes leaving reset from X in Icarus | every control output known | met on the version 1.0 RTL: 4,980 checks over 8 reset and 269 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (575,825 cells and 7.3 GB at the peak in the run before the front end's timing change, which gave the same checks) | `make gatesim-top-la-xcheck` (outside CI) |
-| whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the version 1.0 RTL before the front end's timing change: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
-| the LA netlist at two lanes (575,551 cells) under one top-level test (`retx_qm_e`) | passes | met on the version 1.0 RTL: three transport blocks compared with the model, no error, 6,892 cycles (1,217 s of synthesis, 486 s of Verilator, 36 minutes in all, 5.0 GB at the peak) | `make gatesim-top-la-test` (outside CI) |
+| whole LA netlist at two lanes leaving reset from X in Icarus | every control output known | met on the RTL before the LLR-pool release fix, with the version 1.0 `ID`: 4,980 checks over 8 reset and 269 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (575,825 cells and 7.3 GB at the peak in the run before the front end's timing change, which gave the same checks) | `make gatesim-top-la-xcheck` (outside CI) |
+| whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the RTL before the front end's timing change, with the version 1.0 `ID`: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
+| the LA netlist at two lanes (575,551 cells) under one top-level test (`retx_qm_e`) | passes | met on the RTL before the LLR-pool release fix: three transport blocks compared with the model, no error, 6,892 cycles (1,217 s of synthesis, 486 s of Verilator, 36 minutes in all, 5.0 GB at the peak) | `make gatesim-top-la-test` (outside CI) |
 | deliverable | one IP repository with `rtl/` and its `.f` file lists, `dv/`, `doc/` in reStructuredText with `doc/interface.rst`, `syn/`, a register header, a Makefile and a README with block diagram, features and measured results | present: `rtl/gdr_la.f` and `rtl/gdr_in.f`, `dv/` with the project's own test inputs in `dv/tests/cases/`, `doc/interface.rst`, `syn/`, `sw/gdr_regs.h`, `Makefile` and this README. There is no `dv/tests/fixtures/`, because no test input is taken from elsewhere | none (repository contents) |
 | design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Three are open (R3-10, R4-3 and R6-1), three are fixed in part or not verified in full (R3-1, R3-2 and R3-7), four have no case in their covering test (R3-6, R3-8, R5-2 and R5-3), and the covering run of R6-8 has not been made since its change | none (document) |
 
@@ -229,11 +229,12 @@ which the test runner reads so they do not fail CI.
 8. Both tops miss the 150 ps margin before placement, LA at +32 ps and IN at
    -1 ps, in runs made before the front end's write-back, converter and
    position paths were shortened (its unit run is now at +209 ps from +73
-   ps), because a whole-top run takes 86 minutes or more and was not
+   ps) and before the LLR-pool release fix (its unit run at +549 ps), because a whole-top run takes 86 minutes or more and was not
    repeated since (`doc/timing.rst`, Whole tops and Results).
 9. Gate-level simulation covers three unit netlists and both tops at two
-   lanes only, no top-level test runs on the IN netlist, and the IN reset
-   check was last run before the front end's timing change. Each top run
+   lanes only, no top-level test runs on the IN netlist, and the top runs
+   were last made before the LLR-pool release fix (IN also before the front
+   end's timing change). Each top run
    takes 20 to 45 minutes and up to 7.3 GB, so these runs are made by hand
    outside CI (`doc/verification.rst`, Gate-level simulation).
 10. The proofs are small or bounded (HARQ page allocator 12 cycles at 4
@@ -243,8 +244,8 @@ which the test runner reads so they do not fail CI.
     page and splice events from the specification (`doc/verification.rst`,
     Formal proofs).
 11. The coverage run was not repeated after the staging-buffer,
-    release-stream and deficit-round-robin splits and the statistics counter
-    change.
+    release-stream and deficit-round-robin splits, the statistics counter
+    change and the LLR-pool release fix.
     Six units miss 90% only by points listed with their reasons, and two
     cover points of `formal-sim-harq_alloc_p8` were never hit, because its
     stimulus never joined a chain in a cycle that took a page from the free
