@@ -1542,8 +1542,9 @@ whole module, and the cause of the difference was not examined. The register of 
 front-end charge, shared by all queues, stays in the parent. In the layout of
 ``gdr_sched_dwrr_queue`` it is an input with the port delay of the SDC, so
 the front-end deficit path there starts 375 ps into the cycle.
-``gdr_sched_dwrr_queue`` has been laid out and met (Layout results).
-``gdr_sched_dwrr_pick`` has not been laid out.
+``gdr_sched_dwrr_queue`` has been laid out and met, and
+``gdr_sched_dwrr_pick`` was routed with two DRC violations left (Layout
+results).
 
 First layout of the HARQ storage
 --------------------------------
@@ -1709,9 +1710,13 @@ small ones going.
      - routed, met (current RTL, four threads, 26 minutes, 4.9 GB)
      - setup +359.1 / +937.9 ps, hold +25.0 / +43.4 ps, 0 DRC, 0 antenna,
        43.8%, 9.07 mW
+   * - ``gdr_sched_dwrr_pick``
+     - routed, missed: two router DRC violations left after the last
+       detailed-routing pass (current RTL, four threads, 52 minutes)
+     - setup +94.8 / +605.6 ps, hold +28.3 / +33.2 ps, 2 DRC, 0 antenna,
+       22.9%, 3.94 mW
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage_bank``,
-       ``gdr_rr_stage_read``, ``gdr_out_deseg_carry``, ``gdr_out_gather``,
-       ``gdr_sched_dwrr_pick``
+       ``gdr_rr_stage_read``, ``gdr_out_deseg_carry``, ``gdr_out_gather``
      - not run
      - none
 
