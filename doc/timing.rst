@@ -1712,7 +1712,7 @@ small ones going.
        43.8%, 9.07 mW
    * - ``gdr_sched_dwrr_pick``
      - routed, missed: two router DRC violations left after the last
-       detailed-routing pass (current RTL, four threads, 52 minutes)
+       detailed-routing pass (current RTL, four threads, 52 minutes, 7.0 GB)
      - setup +94.8 / +605.6 ps, hold +28.3 / +33.2 ps, 2 DRC, 0 antenna,
        22.9%, 3.94 mW
    * - ``gdr_rr_deinterleave``, ``gdr_rr_combine``, ``gdr_rr_stage_bank``,
