@@ -108,9 +108,16 @@ struct, and the test fails when an engine reports a job done that the probes
 did not see start.
 
 ``dv/harness/gdr_latency_probe.sv`` is bound into ``gdr_sched`` and reports
-the eligibility, dispatch, load, start and done events of every job, with
-its engine, to the harness through DPI. The scheduling tests split latency
-and count engine cycles from them, and ``tb_reverse`` takes the order in
+the events of every job to the harness through DPI: taken from the parser,
+LLR completion, read as its queue's head, eligible, dispatched, loaded,
+started and done, with its engine. The LLR completion is taken after the
+scheduler has dropped a stale one, and eligibility counts only while the head
+is valid, because the registered eligible bit stays high for one cycle after
+a take, when the head slot already names the next job. The harness adds the
+descriptor handshake to the parser and, in the inline build, the first and
+last beat of each job on the input stream, both sampled at the ports. The
+scheduling tests and the flood run split latency and count engine cycles
+from these events (see Latency split), and ``tb_reverse`` takes the order in
 which the engines finished the code blocks of a transport block.
 
 Scoreboard
@@ -214,6 +221,105 @@ counted over the jobs that arrived at least one latency budget before the
 end of the window, has a p99 latency within one maximum BG1 decode of the
 alone p99, and completes every job ``OK`` with its soft bits stored, and
 unless no input beat was dropped (inline build).
+
+Latency split
+~~~~~~~~~~~~~
+
+The time from a job's arrival to its eligibility is split into stages that
+add up. A stage ends at its own event or at the end of the stage before it,
+whichever is later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - ends when
+   * - ``held``
+     - the descriptor is written (the flood run keeps an arrival in software
+       while its queue has its limit of jobs in flight, and the inline build
+       writes a descriptor in 80 cycles over APB)
+   * - ``doorbell``
+     - the doorbell write completes
+   * - ``fetch``
+     - the queue manager hands the descriptor to the parser
+   * - ``parse``
+     - the scheduler takes the parsed job
+   * - ``queued``
+     - the job is read as its queue's head, so this is the wait behind the
+       queue's own earlier jobs
+   * - ``head_llrs``
+     - the LLR completion reaches the scheduler
+   * - ``head_elig``
+     - the head is eligible
+
+The LLR path is printed beside them: ``beat_wait`` from the doorbell to the
+first beat taken, ``beats`` from the first to the last beat and ``pool`` from
+the last beat to the LLR completion (inline build), and ``bell_llrs`` from the
+doorbell to the LLR completion (both builds). The time from eligibility to
+completion is split into credit wait, bank wait, load, loaded to start,
+decode and readout. Every part is printed per queue as p50/p99. A scheduling
+test fails when a job lacks the fetch, parse, head or LLR completion event,
+and the flood run counts such a job as unsplit.
+
+In ``sched_short_long`` the LLR source serves the queues in turn, one beat at
+a time and the oldest job of each queue first (``round_robin``), as a
+demapper serving several cells would. ``sched_short_long_ordered`` (inline
+build) keeps the source used before, which sends whole jobs in posting order.
+Both were run at seed 1 (``make top-in-sched_short_long
+top-in-sched_short_long_ordered top-la-sched_short_long``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - IN, ordered
+     - IN, in turn
+     - LA
+   * - share of the short queue
+     - 10.3%
+     - 49.9%
+     - 50.0%
+   * - short queue, posting to eligible, p50/p99
+     - 23,965 / 34,555
+     - 4,749 / 6,083
+     - 5,037 / 6,530
+   * - of which ``queued``
+     - 23,927 / 34,517
+     - 4,711 / 6,045
+     - 4,976 / 6,469
+   * - of which ``head_llrs``
+     - 0 / 34
+     - 0 / 0
+     - 0 / 0
+   * - short queue, ``beat_wait``
+     - 224 / 2,738
+     - 22 / 42
+     -
+   * - short queue, credit wait
+     - 378 / 10,254
+     - 378 / 1,012
+     - 382 / 1,016
+   * - short queue, loaded to start
+     - 262 / 9,988
+     - 262 / 262
+     - 262 / 262
+
+The time to eligible is ordinary queueing in every run. Doorbell, fetch and
+parse take 36 cycles (IN) and 63 (LA) at the median, and each queue holds 16
+or 5 jobs, so a job waits for the earlier jobs of its queue at the rate the
+queue is served. With the ordered source the short queue loses its share in
+the first 5,000 cycles. Its first job posted after the five long jobs had
+3,960 long beats ahead of it, and while the short queue had no eligible head
+(cycles 3,747 to about 5,300) the long queue dispatched three jobs and took
+both engines and both spare banks. The low share then persists. From cycle
+48,700 on the long queue's engine deficit stays at its lower limit (-33,792)
+through every dispatch, two jobs about 345 cycles apart in every 11,835
+cycles, while the short queue holds credit and an eligible head but is not
+admitted at its slot limit of four, and its loaded jobs wait up to 9,988
+cycles to start (:doc:`design_review`, R6-1). The deficits were
+read once with a local copy of the probe that prints them at every dispatch.
+``sched_short_long_ordered`` fails and is listed in
+``dv/known_failures.txt``.
 
 Top-level tests
 ---------------
@@ -376,9 +482,15 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``sched_short_long``
      - two backlogged weight-1 queues, one of BG2 Zc 64 decodes of 377
        cycles and one of BG1 Zc 384 decodes of 10,057 cycles (31 iterations,
-       no early termination), for 240,000 cycles
+       no early termination), for 240,000 cycles. The inline stream serves
+       the queues in turn, one beat each
      - each queue gets at least 95% of its weighted share of the engine
-       cycles from cycle 30,000 to the end of posting
+       cycles from cycle 30,000 to the end of posting, and every job has its
+       events from fetch to done (see Latency split)
+   * - ``sched_short_long_ordered``
+     - the same in the inline build, with the LLRs of whole jobs in posting
+       order
+     - the same
    * - ``sched_scale_swing``
      - a weight-1 queue whose BG1 Zc 384 blocks alternate between early
        termination and the cap of 31 iterations, against a weight-1 queue of

@@ -84,11 +84,14 @@ std::vector<Decode> run_backlog(TestBench& bench, std::vector<Feed>& feeds, uint
   std::vector<Decode> decodes;
   std::vector<int> queues;
   std::vector<std::vector<std::vector<uint64_t>>> parts(feeds.size());
+  std::vector<std::vector<std::vector<uint64_t>>> front(feeds.size());
   int unmatched = 0;
+  int unstaged = 0;
   for (size_t index = 0; index < feeds.size(); index++) {
     const Feed& feed = feeds[index];
     queues.push_back(feed.queue);
     parts[index].assign(kLatencyParts, std::vector<uint64_t>());
+    front[index].assign(kFrontParts, std::vector<uint64_t>());
     for (int id : feed.ids) {
       const Job& job = env.job(id);
       LatencyMarks marks;
@@ -101,6 +104,8 @@ std::vector<Decode> run_backlog(TestBench& bench, std::vector<Feed>& feeds, uint
       for (int part = 0; part < kLatencyParts; part++) {
         parts[index][static_cast<size_t>(part)].push_back(split[part]);
       }
+      const Posting posting{job.posted, job.posted, job.doorbell};
+      unstaged += !add_front_split(marks, posting, front[index]);
       Decode decode;
       decode.queue = job.queue;
       decode.engine = marks.engine;
@@ -111,8 +116,11 @@ std::vector<Decode> run_backlog(TestBench& bench, std::vector<Feed>& feeds, uint
     }
   }
   print_latency_split("posting to completion", queues, parts);
+  print_front_split("posting to eligible", queues, front);
   require(bench, unmatched == 0,
           std::to_string(unmatched) + " jobs have no complete start and done events from the scheduler");
+  require(bench, unstaged == 0,
+          std::to_string(unstaged) + " jobs have no fetch, parse, head or LLR completion event");
   return decodes;
 }
 
@@ -163,7 +171,7 @@ void require_shares(TestBench& bench, const std::string& missed) {
 }
 
 // two weight-1 queues, one of short and one of long decodes, both backlogged
-void test_sched_short_long(TestBench& bench) {
+void run_short_long(TestBench& bench, bool cells_in_turn) {
   Env& env = bench.env;
   env.start();
   JobFields fields;
@@ -199,6 +207,11 @@ void test_sched_short_long(TestBench& bench) {
     env.setup_queue(feed.queue, setup);
   }
 
+  // A demapper serving several cells sends beats of every cell in turn. Whole jobs in posting order
+  // hold a short job's beats behind up to five long jobs.
+  if (!env.look_aside()) {
+    env.llr()->round_robin = cells_in_turn;
+  }
   Window window;
   const std::vector<Decode> decodes = run_backlog(bench, feeds, 240000, window);
   for (const Feed& feed : feeds) {
@@ -211,6 +224,10 @@ void test_sched_short_long(TestBench& bench) {
   }
   require_shares(bench, short_queues(feeds, decodes, window));
 }
+
+void test_sched_short_long(TestBench& bench) { run_short_long(bench, true); }
+
+void test_sched_short_long_ordered(TestBench& bench) { run_short_long(bench, false); }
 
 // a queue whose blocks alternate between early termination and the iteration
 // cap, so its scale changes with every decode, against a queue of steady blocks
@@ -302,6 +319,8 @@ std::vector<TestCase> sched_tests() {
   return {
       {"sched_short_long", "two weight-1 queues of short and long decodes, both backlogged", true,
        true, test_sched_short_long},
+      {"sched_short_long_ordered", "the same with the LLRs of whole jobs in posting order", false,
+       true, test_sched_short_long_ordered},
       {"sched_scale_swing", "a queue alternating early termination and the iteration cap", true,
        true, test_sched_scale_swing},
   };

@@ -331,9 +331,10 @@ int run_fair(Env& env, const FairRun& run) {
 
   // latency parts of every job, from the events of the scheduler probe
   int unsplit = 0;
-  auto collect = [&](const std::vector<std::pair<int, uint64_t>>& jobs,
-                     std::vector<std::vector<uint64_t>>& into) {
+  auto collect = [&](const std::vector<std::pair<int, uint64_t>>& jobs, std::vector<std::vector<uint64_t>>& into,
+                     std::vector<std::vector<uint64_t>>& front) {
     into.assign(kLatencyParts, std::vector<uint64_t>());
+    front.assign(kFrontParts, std::vector<uint64_t>());
     for (const auto& posted : jobs) {
       const Job& job = env.job(posted.first);
       LatencyMarks marks;
@@ -346,10 +347,12 @@ int run_fair(Env& env, const FairRun& run) {
       for (int part = 0; part < kLatencyParts; part++) {
         into[static_cast<size_t>(part)].push_back(parts[part]);
       }
+      unsplit += !add_front_split(marks, Posting{posted.second, job.posted, job.doorbell}, front);
     }
   };
   std::vector<std::vector<std::vector<uint64_t>>> alone_parts(1);
-  collect(alone, alone_parts[0]);
+  std::vector<std::vector<std::vector<uint64_t>>> alone_front(1);
+  collect(alone, alone_parts[0], alone_front[0]);
 
   // flood
   for (int q = 0; q < queues; q++) {
@@ -414,16 +417,21 @@ int run_fair(Env& env, const FairRun& run) {
   std::printf("queue %d alone: p99 latency %.0f cycles over %d blocks\n", probe, alone_p99, alone_blocks);
   std::vector<int> split_queues;
   std::vector<std::vector<std::vector<uint64_t>>> split_parts;
+  std::vector<std::vector<std::vector<uint64_t>>> split_front;
   for (int q = 0; q < queues; q++) {
     if (fair[static_cast<size_t>(q)].posted.empty()) {
       continue;
     }
     split_queues.push_back(q);
     split_parts.push_back(std::vector<std::vector<uint64_t>>());
-    collect(fair[static_cast<size_t>(q)].posted, split_parts.back());
+    split_front.push_back(std::vector<std::vector<uint64_t>>());
+    collect(fair[static_cast<size_t>(q)].posted, split_parts.back(), split_front.back());
   }
+  const std::string title = run.flood_off ? "flood off" : "flood";
   print_latency_split("alone", std::vector<int>(1, probe), alone_parts);
-  print_latency_split(run.flood_off ? "flood off" : "flood", split_queues, split_parts);
+  print_front_split("alone", std::vector<int>(1, probe), alone_front);
+  print_latency_split(title, split_queues, split_parts);
+  print_front_split(title, split_queues, split_front);
   std::printf("queue weight offered blocks  share  served  p50_latency  p99_latency\n");
   int failures = 0;
   if (unsplit != 0) {

@@ -72,7 +72,7 @@ HARNESS_COMMON_TESTS := bg2_single bg1_single qm_all rv_all limited_buffer multi
   retx_qm_e malformed flush reset_traffic cpl_ring_full weights harq_quota harq_written_pages \
   harq_mid_malformed head_stuck iteration_cycles registers irq flush_busy fe_flood
 HARNESS_LA_TESTS := axi_err_desc axi_err_llr axi_err_out axi_err_cpl axi_err_harq
-HARNESS_IN_TESTS := in_interleave in_late_beats in_share pool_full16
+HARNESS_IN_TESTS := in_interleave in_late_beats in_share pool_full16 sched_short_long_ordered
 # tests that reach coverage points the ones above miss
 HARNESS_COMMON_TESTS += llr_range irq_timer_limit zc_sets ring_log2 register_map weight_zero
 # tests written from the interface chapter

@@ -133,7 +133,7 @@ Every figure below names the command that produced it. Runs are on a
 | Yosys elaboration of both builds | no unintended latch, combinational loop, undriven or multiply driven net | met: no latch cell, and `check -assert` after flattening reports 0 problems in both builds. The slang front end warns 107 times (LA) and 101 times (IN), each time for a variable declared inside an `always_ff` block ("asynchronous load value missing") | `make elab` (3 min 54 s, two jobs) |
 | RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
 | RTL rules and house style | one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs, clock gates and synchronizers behind wrappers, concurrent assertions on handshakes, FIFOs and invariants, no loop that searches a RAM and no divide operator on signals. Prefix `gdr_`, `_i`/`_o` ports, `_d`/`_q` registers, packed structs and enums from packages, active-low asynchronous reset, assertion macros in each module | not measured. Only the Verible format, lint and elaboration rows above are checked by a target, because no standard tool checks the other rules and home-made lint tools are out of scope | none |
-| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` | 182 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 27 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 59 top-level tests on LA and 58 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The last local `.ci/run` on a clean clone with an empty `HOME` passed the other 177 and the nine builds that come first, and the five known failures failed as listed ("186 passed, 0 failed"). The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
+| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` | 182 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 27 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 59 top-level tests on LA and 58 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long_ordered`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The last local `.ci/run` on a clean clone with an empty `HOME` passed the other 177 and the nine builds that come first, and the five known failures failed as listed ("186 passed, 0 failed"). The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: the last local `.ci/run` on a clean clone took 2,668 s, of which `make mutants` took 2,233 s (two rows at a time through a compiler cache, beside the rest of the suite and a layout run), and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 15 s and 147 s per build in that run | `.ci/run` |
 | deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 2,214 s alone with these verdicts, two rows at a time through a compiler cache, and passed in 2,233 s in the last local `.ci/run` (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
@@ -192,10 +192,12 @@ Every figure below names the command that produced it. Runs are on a
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which the test runner reads so they do not fail CI.
 
-1. `top-in-sched_short_long` gives the short queue 10.3% of the engine
-   cycles against at least 47.5%, because its jobs take a median 23,973
-   cycles from posting to eligible and the long queue takes the engine it
-   leaves short of work (`doc/scheduling.rst`, Measured shares).
+1. `top-in-sched_short_long_ordered` gives the short queue 10.3% of the
+   engine cycles against at least 47.5%. With the LLRs of whole jobs in
+   posting order its head waits behind long jobs at the start, and the long
+   queue then dispatches at the lower limit of its deficit, where its cycles
+   are not charged, while the short queue holds credit at its slot limit
+   (`doc/verification.rst`, Latency split).
 2. `top-la-fair`, `top-in-fair` and the last 2,000-block flood run miss the
    99th-percentile latency target (weight-1 queues up to 10,111 cycles in IN
    against 7,133 and up to 10,670 in LA against 7,150), because jobs wait long
