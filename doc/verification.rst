@@ -214,8 +214,9 @@ offered loads. One weight-1 queue first runs 20 blocks alone to measure its
 latency. Latency runs from a block's arrival in software to its completion.
 
 For each queue the run prints its share of engine cycles over the arrival
-window, the fraction of its demand served within the window, and its p50 and
-p99 latency. It fails unless every weight-1 queue gets at least 95% of its
+window, the fraction of its demand served within the window, its p50 and
+p99 latency and its latency split (see Latency split). In the inline build
+the LLR source serves the queues in turn, one beat each. It fails unless every weight-1 queue gets at least 95% of its
 demand or of its weighted share of engine cycles (whichever is smaller),
 counted over the jobs that arrived at least one latency budget before the
 end of the window, has a p99 latency within one maximum BG1 decode of the
@@ -320,6 +321,57 @@ cycles to start (:doc:`design_review`, R6-1). The deficits were
 read once with a local copy of the probe that prints them at every dispatch.
 ``sched_short_long_ordered`` fails and is listed in
 ``dv/known_failures.txt``.
+
+The flood runs split as follows (``make top-in-fair top-la-fair``, 240
+blocks, seed 1). The table gives the range over the seven weight-1 queues of
+p50 / p99 in cycles. Doorbell, ``queued`` and ``head_elig`` take 6, 2 and 2
+cycles in both builds, and parse takes 26.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - IN
+     - LA
+   * - ``held`` (descriptor writes)
+     - 80 / 80
+     - 0 / 0
+   * - fetch
+     - 4 / 4
+     - 31 to 47 / 31 to 68
+   * - ``head_llrs``
+     - 652 to 1,478 / 883 to 2,442
+     - 689 to 2,224 / 948 to 3,014
+   * - ``beats``
+     - 659 to 1,476 / 877 to 2,458
+     -
+   * - arrival to eligible
+     - 772 to 1,598 / 1,003 to 2,562
+     - 756 to 2,322 / 1,015 to 3,098
+   * - credit wait
+     - 18 / 20 to 401
+     - 18 / 22 to 71
+   * - bank wait
+     - 0 to 366 / 174 to 3,253
+     - 0 to 850 / 400 to 3,734
+   * - loaded to start
+     - 443 to 1,452 / 1,867 to 3,099
+     - 796 to 1,452 / 1,819 to 3,083
+   * - latency
+     - 5,002 to 7,108 / 6,761 to 10,125
+     - 5,110 to 8,270 / 6,921 to 10,670
+
+A weight-1 job is eligible once its LLRs are in, and its head never waits
+behind an earlier job of its queue. In IN the time to eligible is the
+stream itself, because the 792 beats of a job take turns with the other
+queues' beats and need up to 2,458 cycles. In LA it is the LLR fetch after
+parsing. The rest of the p99 tail lies after eligibility, in the bank wait
+(an eligible head that finds no spare bank or output slot, or is held for
+the other engine) and from load to start. Before the probe counted
+eligibility only for a valid head, a job that arrived after its queue's
+previous dispatch was taken as eligible at its own dispatch, so the bank
+wait of those jobs was counted in the time to eligible and their bank wait
+read zero.
 
 Top-level tests
 ---------------
