@@ -264,10 +264,13 @@ and the flood run counts such a job as unsplit.
 
 In ``sched_short_long`` the LLR source serves the queues in turn, one beat at
 a time and the oldest job of each queue first (``round_robin``), as a
-demapper serving several cells would. ``sched_short_long_ordered`` (inline
-build) keeps the source used before, which sends whole jobs in posting order.
-Both were run at seed 1 (``make top-in-sched_short_long
-top-in-sched_short_long_ordered top-la-sched_short_long``).
+demapper serving several cells would. The random mix of ready jobs
+(``interleave``) was not chosen, because it gives a queue beats in proportion
+to its pending jobs rather than one turn per cell. The flood run uses the same
+source. ``sched_short_long_ordered`` (inline build) keeps the source used
+before, which sends whole jobs in posting order. The runs below used seed 1
+(``make top-in-sched_short_long top-in-sched_short_long_ordered
+top-la-sched_short_long``).
 
 .. list-table::
    :header-rows: 1
