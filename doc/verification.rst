@@ -376,6 +376,13 @@ previous dispatch was taken as eligible at its own dispatch, so the bank
 wait of those jobs was counted in the time to eligible and their bank wait
 read zero.
 
+With these probe and source changes, ``sched_short_long``,
+``sched_scale_swing``, ``fair``, ``head_stuck``, ``tb_reverse``, ``weights``,
+``random_s1`` and ``random_s2`` were run on both builds, and
+``sched_short_long_ordered`` and ``in_interleave`` on IN. The listed known
+failures failed as listed and the rest passed. The 2,000-block flood run was
+not repeated.
+
 Top-level tests
 ---------------
 
