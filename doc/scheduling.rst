@@ -320,14 +320,15 @@ quickly is held back by Df even while its De allows dispatch.
 A decision that adds rounds waits four cycles per round. A queue dispatched
 by rule 1 is in debt by at most its largest estimate (11,346 cycles) and needs
 at most 11,346 / Ce rounds, while a queue at the lower limit needs
-(Ce + 32,768) / Ce. ``quantum_i`` and ``fe_quantum_i`` should therefore be
-1,024 or more, which keeps a decision within 12 rounds (48 cycles) after a
-rule 1 dispatch and within 33 rounds (132 cycles) at the lower limit. Smaller
-values are used as written. With a ``quantum_i`` of 16, a weight-1 queue that
-is the only ready queue waits 710 rounds (2,840 cycles) after a job at the
-iteration cap, and the engines can run empty. No lower limit is enforced,
-because a credit of 1,024 times a weight of 255 is about 90 maximum decodes,
-and shares measured over short windows then follow the weights only coarsely.
+(Ce + 32,768) / Ce. The register block stores a ``QUANTUM`` or
+``FE_QUANTUM`` write below 1,024 as 1,024 (:doc:`interface`, Registers), so
+``quantum_i`` and ``fe_quantum_i`` are at least 1,024 in both builds. A
+decision then takes at most 12 rounds (48 cycles) after a rule 1 dispatch and
+at most 33 rounds (132 cycles) at the lower limit. The scheduler itself uses
+its inputs as given, and its unit tests may drive smaller values. The minimum
+is kept low because a credit of 1,024 times a weight of 255 is already about
+90 maximum decodes, and shares measured over short windows then follow the
+weights only coarsely.
 
 Sparse jobs
 ~~~~~~~~~~~
