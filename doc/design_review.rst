@@ -406,11 +406,14 @@ that test has run on the design as it stands and what it showed.
      - low
      - Give ``QUANTUM`` and ``FE_QUANTUM`` a minimum of 1,024 (smaller
        values act as 1,024), which bounds the rounds per decision at 12.
-     - ``registers`` test of the clamp; ``unit-sched`` decision latency at
-       the minimum quantum
-     - open: the bound is documented in the scheduling chapter, no minimum
-       is enforced. A round now takes four cycles, so the wait at a
-       ``QUANTUM`` of 16 is 2,840 cycles
+     - ``top-*-spec_registers`` (the clamp, written from the register
+       table); ``unit-sched`` decision latency at the minimum quantum
+     - fixed: the register block stores a write that leaves ``QUANTUM`` or
+       ``FE_QUANTUM`` below 1,024 as 1,024, after merging the byte lanes,
+       and an assertion requires both outputs to be at least 1,024.
+       ``top-*-registers``, ``top-*-spec_registers`` and
+       ``top-*-register_map`` pass on both builds, and the clamp case of
+       ``top-*-spec_registers`` is still to be written
    * - R3-11
      - Two document defects. In the scheduling chapter the table of requests
        that meet ends without a blank line before the heading "HARQ

@@ -61,6 +61,7 @@ module gdr_regs
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4744_5210;
+  localparam logic [CYCLE_W-1:0] QUANTUM_MIN = CYCLE_W'(1024);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -129,6 +130,11 @@ module gdr_regs
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] value,
                                         input logic [31:0] mask);
     return (old_value & ~mask) | (value & mask);
+  endfunction
+
+  // clamp after the byte lanes are merged
+  function automatic logic [CYCLE_W-1:0] clamp_quantum(input logic [CYCLE_W-1:0] value);
+    return (value < QUANTUM_MIN) ? QUANTUM_MIN : value;
   endfunction
 
   assign byte_mask   = {{8{wstrb_q[3]}}, {8{wstrb_q[2]}}, {8{wstrb_q[1]}}, {8{wstrb_q[0]}}};
@@ -315,8 +321,8 @@ module gdr_regs
   // register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quantum_q <= CYCLE_W'(1024);
-      fe_quantum_q <= CYCLE_W'(1024);
+      quantum_q <= QUANTUM_MIN;
+      fe_quantum_q <= QUANTUM_MIN;
       harq_base_q <= '0;
       harq_pages_q <= '0;
       enable_q <= '0;
@@ -351,9 +357,10 @@ module gdr_regs
                 flush_req_q <= '1;
               end
             end
-            REG_QUANTUM[7:0]: quantum_q <= CYCLE_W'(merge(32'(quantum_q), wdata_q, byte_mask));
+            REG_QUANTUM[7:0]:
+            quantum_q <= clamp_quantum(CYCLE_W'(merge(32'(quantum_q), wdata_q, byte_mask)));
             REG_FE_QUANTUM[7:0]:
-            fe_quantum_q <= CYCLE_W'(merge(32'(fe_quantum_q), wdata_q, byte_mask));
+            fe_quantum_q <= clamp_quantum(CYCLE_W'(merge(32'(fe_quantum_q), wdata_q, byte_mask)));
             REG_HARQ_BASE_LO[7:0]:
             harq_base_q[31:0] <= merge(harq_base_q[31:0], wdata_q, byte_mask) & 32'hffff_ffe0;
             REG_HARQ_BASE_HI[7:0]:
@@ -519,6 +526,7 @@ module gdr_regs
                                                                 win_req_wdata_o})
   `GDR_ASSERT(win_rsp_expected, win_rsp_valid_i |-> (state_q == ST_WINDOW))
   `GDR_ASSERT(one_event, !(doorbell_valid_o && cpl_ci_valid_o))
+  `GDR_ASSERT(quantum_min, (quantum_o >= QUANTUM_MIN) && (fe_quantum_o >= QUANTUM_MIN))
   `GDR_ASSERT_KNOWN(req_ready_known, req_ready_o)
   `GDR_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o)
 
