@@ -19,11 +19,17 @@
 
 `define GDR_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
+
+// for modules without a clock, checked after the inputs settle in each time step
+`define GDR_ASSERT_COMB(name, prop) \
+  name : assert final (prop) \
+    else $error("assertion %s failed", `"name`");
 `else
 `define GDR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define GDR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define GDR_ASSERT_HOLD(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
 `define GDR_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`define GDR_ASSERT_COMB(name, prop)
 `endif
 
 `endif

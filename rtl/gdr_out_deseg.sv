@@ -1,3 +1,5 @@
+`include "gdr_assert.svh"
+
 module gdr_out_deseg
   import gdr_pkg::*;
 #(
@@ -5,7 +7,10 @@ module gdr_out_deseg
     parameter int unsigned SLOT_ADDR_W = $clog2(OUT_SLOTS * MAX_INFO_COLS)
 ) (
     input logic clk_i,
+    // the assertion macros sample rst_ni in disable iff, which verilator counts as a sync use
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // released job
     input  logic                      rel_valid_i,
@@ -241,5 +246,25 @@ module gdr_out_deseg
       .out_o       (out_o),
       .last_valid_o(last_valid)
   );
+
+`ifndef SYNTHESIS
+  int unsigned payload_words;
+  int unsigned slot_end;
+
+  assign payload_words = 32'(pe_word) + 32'(pe_rem != '0);
+  assign slot_end = 32'(gather_base) + MAX_INFO_COLS;
+`endif
+
+  // gathered words reach the payload end and the last output byte
+  `GDR_ASSERT(final_word_covers_payload,
+              (word_valid && word_final && out_on) |-> (32'(word_index) + 1 >= payload_words))
+  `GDR_ASSERT(final_word_covers_output,
+              (word_valid && word_final && has_output) |-> (word_index >= last_word))
+
+  `GDR_ASSERT(slot_read_in_slot,
+              slot_rd_en_o |-> (slot_rd_addr_o >= gather_base) && (32'(slot_rd_addr_o) < slot_end))
+  `GDR_ASSERT(finish_after_gather, pend_valid_o |-> !gather_busy)
+  `GDR_ASSERT_KNOWN(rel_ready_known, rel_ready_o)
+  `GDR_ASSERT_KNOWN(slot_rd_en_known, slot_rd_en_o)
 
 endmodule

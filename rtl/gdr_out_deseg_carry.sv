@@ -1,8 +1,13 @@
+`include "gdr_assert.svh"
+
 module gdr_out_deseg_carry
   import gdr_pkg::*;
 (
     input logic clk_i,
+    // the assertion macros sample rst_ni in disable iff, which verilator counts as a sync use
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // a new release reads its queue's carry and clears the captured word
     input  logic               accept_i,
@@ -41,5 +46,25 @@ module gdr_out_deseg_carry
       .wr_addr_i(write_queue_i),
       .wr_data_i(carry_q)
   );
+
+`ifndef SYNTHESIS
+  logic captured_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_q <= 1'b0;
+    end else if (capture_i) begin
+      captured_q <= 1'b1;
+    end else if (accept_i || write_i) begin
+      captured_q <= 1'b0;
+    end
+  end
+`endif
+
+  // a read of the queue whose carry is written in the same cycle returns the old word
+  `GDR_ASSERT(read_apart_from_write, !(accept_i && write_i && (read_queue_i == write_queue_i)))
+  `GDR_ASSERT(capture_apart_from_accept, !(capture_i && accept_i))
+  `GDR_ASSERT(one_capture_per_block, capture_i |-> !captured_q)
+  `GDR_ASSERT(write_after_capture, write_i |-> captured_q)
 
 endmodule

@@ -1,10 +1,15 @@
+`include "gdr_assert.svh"
+
 module gdr_out_deseg_crc
   import gdr_pkg::*;
 #(
     parameter int unsigned WORD_INDEX_W = 6
 ) (
     input logic clk_i,
+    // the assertion macros sample rst_ni in disable iff, which verilator counts as a sync use
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // release context
     input logic                    load_i,
@@ -115,5 +120,40 @@ module gdr_out_deseg_crc
   assign tb_ok_o  = out_on_i && last_i && (tb_crc16_i ? tb16_zero : tba_zero);
   assign cb_ok_o  = ok_i && (multi_i ? cb_zero : tb_ok_o);
   assign tb_crc_o = tb_crc16_i ? {8'h00, tb16_crc} : tba_crc;
+
+`ifndef SYNTHESIS
+  localparam int unsigned CONTEXT_W = 5 + 8 + WORD_INDEX_W + 8;
+
+  logic [WORD_INDEX_W-1:0] next_index_q;
+  logic                    streaming_q;
+  logic [   CONTEXT_W-1:0] block_context;
+  logic [   CONTEXT_W-1:0] block_context_q;
+
+  assign block_context = {multi_i, last_i, ok_i, tb_crc16_i, out_on_i, fill_i, pe_word_i, pe_rem_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_index_q <= '0;
+      streaming_q  <= 1'b0;
+    end else if (load_i) begin
+      next_index_q <= '0;
+      streaming_q  <= 1'b0;
+    end else if (word_valid_i) begin
+      next_index_q <= next_index_q + 1'b1;
+      streaming_q  <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_i && !streaming_q) begin
+      block_context_q <= block_context;
+    end
+  end
+`endif
+
+  // both crcs depend on word order, and the context decides per word what is fed
+  `GDR_ASSERT(words_in_order, word_valid_i |-> (word_index_i == next_index_q))
+  `GDR_ASSERT(context_steady, (word_valid_i && streaming_q) |-> (block_context == block_context_q))
+  `GDR_ASSERT(crc16_single_block, (word_valid_i && out_on_i) |-> !(tb_crc16_i && multi_i))
 
 endmodule

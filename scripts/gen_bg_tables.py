@@ -230,6 +230,27 @@ def emit_rom(graphs):
         '    $error("base graph has more edges than MAX_EDGES");',
         "  end",
         "",
+    ]
+    set_max = [max(size for size, ils in lifting_sizes() if ils == index) for index in range(NUM_SETS)]
+    out += [
+        "`ifndef SYNTHESIS",
+        "  // verilog_format: off",
+        "  localparam int unsigned SET_ZC_MAX[gdr_bg_pkg::NUM_SETS] = '{"
+        + ", ".join(str(size) for size in set_max)
+        + "};",
+        "  // verilog_format: on",
+        "  int unsigned graph_edges;",
+        "  int unsigned graph_cols;",
+        "",
+        "  assign graph_edges = (bg_i == gdr_pkg::BG1) ? gdr_bg_pkg::BG1_EDGES : gdr_bg_pkg::BG2_EDGES;",
+        "  assign graph_cols  = (bg_i == gdr_pkg::BG1) ? gdr_pkg::BG1_COLS : gdr_pkg::BG2_COLS;",
+        "",
+        "  // edges of the graph stay inside its columns and below the largest lifting size of the set",
+        "  `GDR_ASSERT_COMB(col_in_graph, (32'(edge_i) >= graph_edges) || (32'(col_o) < graph_cols))",
+        "  `GDR_ASSERT_COMB(shift_below_set_zc,",
+        "                   (32'(edge_i) >= graph_edges) || (32'(shift_o) < SET_ZC_MAX[ils_i]))",
+        "`endif",
+        "",
         "endmodule",
     ]
     return out
