@@ -712,7 +712,7 @@ Throughput
 ~~~~~~~~~~
 
 ``make throughput``, which is not part of CI, runs ``gdr_harness --throughput
-MIX`` on both builds for five job mixes and prints the decoded code blocks per 1,000 cycles and the
+MIX`` on both builds for seven job mixes and prints the decoded code blocks per 1,000 cycles and the
 look-aside shortfall. The look-aside build has 400 cycles of latency on both
 masters, and the inline stream offers one beat per cycle. Each queue draws its
 blocks and noise from its own seed, so both builds decode the same jobs.
@@ -764,11 +764,15 @@ and it is not held to the target.
    * - ``retx13-w255``
      - ``--throughput retx13 --weights 255,1``: the same jobs on two queues,
        16 processes per queue
+   * - ``retx89-w4``
+     - ``--throughput retx89 --weights 4,1,1,1,1,1,1,1``: eight queues of the
+       ``retx89`` jobs (4 written pages each), 12 processes per queue
+   * - ``retx89-w255``
+     - ``--throughput retx89 --weights 255,1``: the same jobs on two queues,
+       16 processes per queue
 
-The figures below are code blocks per 1,000 cycles. The first three mixes
-were measured by ``make throughput`` after the prefetch's dispatch-order
-pick. The two weighted mixes were measured with harness binaries built by
-hand, and ``make throughput`` has not been run as a whole since.
+The figures below are code blocks per 1,000 cycles from one run of ``make
+throughput`` on both builds as they stand.
 
 .. list-table::
    :header-rows: 1
@@ -781,45 +785,92 @@ hand, and ``make throughput`` has not been run as a whole since.
    * - ``retx89``
      - 3.181
      - 3.179
-     - 0.05%
+     - 0.1%
      - met
    * - ``rate13``
-     - not recorded
-     - not recorded
-     - -0.2%
+     - 1.706
+     - 1.713
+     - -0.4%
      - met
    * - ``mixed``
-     - not recorded
-     - not recorded
-     - 1.0%
+     - 1.597
+     - 1.575
+     - 1.3%
      - met
    * - ``retx13-w4``
-     - 1.344
-     - 1.317
-     - 2.0%
+     - 1.343
+     - 1.297
+     - 3.4%
      - met
    * - ``retx13-w255``
-     - 1.344
-     - 1.274
-     - 5.2%
+     - 1.346
+     - 1.259
+     - 6.5%
      - missed
+   * - ``retx89-w4``
+     - 3.237
+     - 2.435
+     - 24.8%
+     - missed
+   * - ``retx89-w255``
+     - 3.181
+     - 3.181
+     - 0.0%
+     - met
 
-Every retransmission of the two weighted mixes combined (160 of 160). The
-customer's vector command takes 27,307 cycles on IN and 29,276 on LA, 7.2%
+Every retransmission of the four weighted mixes combined (160 of 160 in each).
+The customer's vector command takes 27,939 cycles on IN and 29,011 on LA, 3.8%
 longer.
+
+The inline run of ``retx89`` also gives the LLR rate that two engines consume
+at rate 8/9. The decode cycles of a job run from its engine's start to its
+done, and the load cycles are the cycles in which the front end writes a
+column into either engine's banks. Both are summed over the measured run and
+divided by its decodes and loaded jobs. Two engines that decode back to back
+consume 2E / D LLRs per cycle, where E is the LLRs of a job and D its decode
+cycles. The report also gives 2E / (D + L), where L is the load cycles, and
+the LLRs per cycle that the run delivered. It fails when 2E / D is not below
+the 32 LLRs per cycle of the inline stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure of the inline ``retx89`` run
+     - value
+   * - LLRs per job (E)
+     - 8,720
+   * - decode cycles per job (D), 4 iterations, early termination off
+     - 463.0
+   * - load cycles per job (L)
+     - 30.0
+   * - two engines consume (2E / D)
+     - 37.7 LLRs per cycle
+   * - with each load added to its decode (2E / (D + L))
+     - 35.4 LLRs per cycle
+   * - delivered in the run
+     - 27.7 LLRs per cycle
+
+At 4 iterations two engines consume more than the inline stream carries, so
+the statement of the requirements that 32 LLRs per cycle is well above their
+need does not hold for this mix. Only this iteration count was measured.
 
 In ``retx89`` each engine decodes 72% of the time. The two prefetch slots of
 the front end set the rate there, because the soft bits of job n + 2 wait for
 the write-back of job n. A third slot, about 152 kbit more slot RAM, would
 move the limit to phase A.
 
-In ``retx13-w255`` 107 of the 160 combining jobs are served from the
+In ``retx13-w255`` 56 of the 160 combining jobs are served from the
 look-aside prefetch buffer. The others read card memory when they reach the
 front end, where the two prefetch slots leave too little time to hide 400
 cycles of latency. The shortfall was 5.9% before entries still issuing their
 reads were bound at reservation. Picking a queue for the prefetch only while
 its spare banks are not taken did not change this mix and raised the
 shortfall of ``retx13-w4`` to 7.0%, so it was not kept.
+
+The cause of the 24.8% shortfall of ``retx89-w4`` has not been analysed. In
+that run 121 of the 160 combining jobs were served from the prefetch buffer,
+and the engines of LA decoded 57% and 52% of the time against 74% and 70% on
+IN.
 
 Not in CI
 ~~~~~~~~~

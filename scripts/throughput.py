@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Decoded code blocks per 1,000 cycles of both builds for each job mix, and
-the look-aside shortfall against the target of 5%.
+the look-aside shortfall against the target of 5%. The inline build's
+rate-8/9 mix also gives the LLRs per cycle that two engines consume, against
+the 32 of the inline stream.
 
 The look-aside build runs with 400 cycles of latency on both AXI masters, and
 the inline stream offers one beat per cycle. A run that fails or prints no
@@ -20,8 +22,11 @@ MIXES = {
     'mixed': ('mixed', None),
     'retx13-w4': ('retx13', '4,1,1,1,1,1,1,1'),
     'retx13-w255': ('retx13', '255,1'),
+    'retx89-w4': ('retx89', '4,1,1,1,1,1,1,1'),
+    'retx89-w255': ('retx89', '255,1'),
 }
 TARGET = 0.05
+STREAM_LLRS = 32
 LATENCY = 400
 VECTORS = ['--vectors', 'vec/bg1_z384_qm8_rv0rv2.bin', '--queues', '8', '--weights', '4,1,1,1,1,1,1,1',
            '--seed', '7']
@@ -54,13 +59,17 @@ def measure(build, name, args):
     span = re.search(r'^mix \S+: .*, ([0-9]+) cycles$', output, re.M)
     busy = re.search(r'^engines busy (\S+) and (\S+) of', output, re.M)
     combined = re.search(r"^combined ([0-9]+) of ([0-9]+) retransmissions, .*, ([0-9]+) served from", output, re.M)
-    if code != 0 or not rate or not span or not busy or (weights and not combined):
+    llr = re.search(r'^llr rate 8/9: ([0-9.]+) LLRs per job, ([0-9.]+) decode cycles and ([0-9.]+) load cycles '
+                    r'per job over ([0-9]+) decodes, two engines consume ([0-9.]+) LLRs per cycle, ([0-9.]+) with '
+                    r'each load added to its decode, the run delivered ([0-9.]+)', output, re.M)
+    if code != 0 or not rate or not span or not busy or (weights and not combined) or (name == 'retx89' and not llr):
         no_figure(build, name, code, output)
         return None
     return {'rate': float(rate.group(1)), 'cycles': int(span.group(1)),
             'busy': f'{busy.group(1)}/{busy.group(2)}',
             'combined': f'{combined.group(1)}/{combined.group(2)}' if combined else '-',
-            'hits': combined.group(3) if combined else '-'}
+            'hits': combined.group(3) if combined else '-',
+            'llr': [float(value) for value in llr.groups()] if llr else None}
 
 
 def measure_vectors(build):
@@ -81,8 +90,13 @@ def main():
     parser.add_argument('--blocks', type=int, default=0)
     parser.add_argument('--jobs', type=int, default=2)
     parser.add_argument('--no-vectors', action='store_true')
-    parser.add_argument('mixes', nargs='*', default=list(MIXES), choices=list(MIXES))
+    # checked here, because argparse tests an empty or default list against the choices as one value
+    parser.add_argument('mixes', nargs='*', metavar='MIX', help=', '.join(MIXES))
     args = parser.parse_args()
+    unknown = [name for name in args.mixes if name not in MIXES]
+    if unknown:
+        parser.error('unknown mix ' + ', '.join(unknown))
+    args.mixes = args.mixes or list(MIXES)
 
     runs = [(build, name) for name in args.mixes for build in ('in', 'la')]
     tasks = [lambda run=run: measure(*run, args) for run in runs]
@@ -108,6 +122,21 @@ def main():
         print(f'{name:12} {inline["rate"]:6.3f}  {look_aside["rate"]:6.3f}  {100.0 * shortfall:6.1f}% {verdict:6}  '
               f'{inline["cycles"]:7d}, {look_aside["cycles"]:7d}  {inline["combined"]:>7}, {look_aside["combined"]:>7}'
               f'  {look_aside["hits"]:>14}  {inline["busy"]}, {look_aside["busy"]}')
+
+    # the inline build's rate-8/9 mix, where the stream is the only LLR source
+    if 'retx89' in args.mixes:
+        inline = figures[('in', 'retx89')]
+        if inline is None:
+            print('LLR rate at rate 8/9: not measured')
+            failed = True
+        else:
+            llrs, decode, load, decodes, consume, serial, delivered = inline['llr']
+            verdict = 'below' if consume < STREAM_LLRS else 'not below'
+            failed = failed or consume >= STREAM_LLRS
+            print(f'LLR rate at rate 8/9 (IN retx89, {llrs:.0f} LLRs per job, {decode:.1f} decode and {load:.1f} load '
+                  f'cycles per job over {decodes:.0f} decodes): two engines consume {consume:.1f} LLRs per cycle '
+                  f'({serial:.1f} with each load added to its decode), {verdict} the inline stream\'s '
+                  f'{STREAM_LLRS}; the run delivered {delivered:.1f}')
 
     if not args.no_vectors:
         inline, look_aside = results[len(runs):]

@@ -62,14 +62,18 @@ std::vector<Flow> mix_flows(const std::string& mix, const std::vector<int>& weig
       flows.push_back(std::move(flow));
     }
   } else if (mix == "retx89") {
-    Flow flow;
-    flow.rate = 8.0 / 9.0;
-    flow.qm = 8;
-    flow.snr_db = -8.0;  // never converges, so the soft bits stay stored
-    flow.retransmit = true;
-    flow.fields.et_en = false;
-    flow.fields.iter_limit = 4;
-    flows.push_back(std::move(flow));
+    const int queues = std::max(1, static_cast<int>(weights.size()));
+    for (int q = 0; q < queues; q++) {
+      Flow flow;
+      flow.queue = q;
+      flow.rate = 8.0 / 9.0;
+      flow.qm = 8;
+      flow.snr_db = -8.0;  // never converges, so the soft bits stay stored
+      flow.retransmit = true;
+      flow.fields.et_en = false;
+      flow.fields.iter_limit = 4;
+      flows.push_back(std::move(flow));
+    }
   } else if (mix == "rate13") {
     for (int bg = 1; bg <= 2; bg++) {
       Flow flow;
@@ -120,6 +124,34 @@ std::vector<Flow> mix_flows(const std::string& mix, const std::vector<int>& weig
   return flows;
 }
 
+// Front-end loads into the engine banks: cycles with a column written into either engine,
+// and jobs whose bank is loaded
+class LoadWatch : public Agent {
+ public:
+  explicit LoadWatch(Sim& sim) : sim_(sim) { sim.add(this); }
+
+  void sample() override {
+    if (sim_.in_reset()) {
+      return;
+    }
+    const CoreProbes& probes = sim_.dut().probes;
+    load_cycles += (probes.trace & kLoadBits) != 0;
+    loaded_jobs += (probes.trace & kLoadedBit) != 0;
+    decodes += probes.done[0] + probes.done[1];
+  }
+
+  uint64_t load_cycles = 0;
+  uint64_t loaded_jobs = 0;
+  uint64_t decodes = 0;
+
+ private:
+  // load0, load1 and loaded of the core trace
+  static constexpr uint32_t kLoadBits = 3u << 8;
+  static constexpr uint32_t kLoadedBit = 1u << 10;
+
+  Sim& sim_;
+};
+
 // process and rv of transmission k: rv0 of half the processes, then the next
 // rv of the same half, then the other half
 void schedule_of(const Flow& flow, int k, int& process, int& rv_index) {
@@ -139,6 +171,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   env.strict_harq = false;
   env.stream_delay_max = 0;
   CoreWatch watch(env.sim());
+  LoadWatch loads(env.sim());
   std::unique_ptr<CoreTrace> trace;
   if (run.trace_last > 0) {
     trace.reset(new CoreTrace(env.sim(), run.trace_first, run.trace_last));
@@ -194,6 +227,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     env.setup_queue(flow.queue, setup);
   }
 
+  int last_e = 0;
   auto post_next = [&](Flow& flow) {
     const int k = flow.sent;
     int process = 0;
@@ -232,6 +266,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     fields.harq_proc = process;
     fields.ndi = flow.ndi[p];
     const int id = env.submit(flow.bench->make_job(flow.queue, tb, 0, tx, fields));
+    last_e = tx.e;
     flow.previous.push_back(fresh ? -1 : holder);
     flow.holder[p] = id;
     flow.ids.push_back(id);
@@ -258,9 +293,13 @@ int run_throughput(Env& env, const ThroughputRun& run) {
     first_measured += flow.ids.size();
   }
   std::vector<int> measured;
+  uint64_t measured_llrs = 0;
   const uint64_t began = env.sim().cycle();
   const uint64_t busy_before[2] = {watch.busy_cycles[0], watch.busy_cycles[1]};
   const uint64_t both_before = watch.both_busy_cycles;
+  const uint64_t load_cycles_before = loads.load_cycles;
+  const uint64_t loaded_before = loads.loaded_jobs;
+  const uint64_t decodes_before = loads.decodes;
   std::vector<uint64_t> combines_before(watch.combines, watch.combines + 16);
   std::vector<uint64_t> hits_before(watch.ahead_hits, watch.ahead_hits + 16);
   bool left = true;
@@ -270,6 +309,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
       if (shared_budget) {
         while (budget > 0 && post_next(flow)) {
           measured.push_back(flow.ids.back());
+          measured_llrs += static_cast<uint64_t>(last_e);
           budget--;
         }
         left = budget > 0;
@@ -277,6 +317,7 @@ int run_throughput(Env& env, const ThroughputRun& run) {
       }
       while (flow.sent < flow.warmup + flow.total && post_next(flow)) {
         measured.push_back(flow.ids.back());
+        measured_llrs += static_cast<uint64_t>(last_e);
       }
       left = left || flow.sent < flow.warmup + flow.total;
     }
@@ -348,6 +389,27 @@ int run_throughput(Env& env, const ThroughputRun& run) {
   std::printf("engines busy %.1f%% and %.1f%% of the measured run, both at once %.1f%%\n", 100.0 * busy[0],
               100.0 * busy[1], 100.0 * both);
   std::printf("throughput %s %.4f code blocks per 1000 cycles\n", run.mix.c_str(), rate);
+
+  // Two engines that decode back to back take 2E LLRs per decode time, whatever feeds them.
+  if (run.mix == "retx89") {
+    const double llrs = static_cast<double>(measured_llrs) / static_cast<double>(measured.size());
+    const uint64_t decodes = loads.decodes - decodes_before;
+    const uint64_t loaded = loads.loaded_jobs - loaded_before;
+    if (decodes == 0 || loaded == 0) {
+      env.sim().fail("no decode or load in the measured run, so the LLR rate is not measured");
+      return 1;
+    }
+    const double decode_cycles =
+        static_cast<double>(watch.busy_cycles[0] - busy_before[0] + watch.busy_cycles[1] - busy_before[1]) /
+        static_cast<double>(decodes);
+    const double load_cycles = static_cast<double>(loads.load_cycles - load_cycles_before) / static_cast<double>(loaded);
+    std::printf(
+        "llr rate 8/9: %.0f LLRs per job, %.1f decode cycles and %.1f load cycles per job over %llu decodes, "
+        "two engines consume %.1f LLRs per cycle, %.1f with each load added to its decode, the run delivered "
+        "%.1f, the inline stream 32\n",
+        llrs, decode_cycles, load_cycles, static_cast<unsigned long long>(decodes), 2.0 * llrs / decode_cycles,
+        2.0 * llrs / (decode_cycles + load_cycles), llrs * rate / 1000.0);
+  }
   return env.sim().failures() == 0 ? 0 : 1;
 }
 
