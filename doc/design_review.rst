@@ -592,31 +592,23 @@ review and the model is not kept in the project.
        weight-1 job is read no earlier than its predicted dispatch allows
      - open, fix built and target still missed: a job is picked from the
        queue with the largest De less the estimates of its picked jobs still
-       in the scheduler, ties round robin, and an entry that must wait is set aside
-       so that staging restarts from the entry earliest in pick order
+       in the scheduler, ties round robin, and an entry that must wait is set
+       aside so that staging restarts from the entry earliest in pick order
        whenever buffer pages are freed. The weight share and its exemption
        are removed and ``AHEAD_PER_QUEUE`` is kept. ``unit-harq_mgr`` sets
        deficits of 8,000, -500 and -2,800 on three queues and requires the
        4, 3 and 1 entries of the rule (14 pages, 17 with round-robin picks),
-       and passes at 64, 1,024 and 8,192 pages. ``make throughput`` gives
-       LA shortfalls of 0.1%, -0.2% and 1.0% (retx89, rate13, mixed)
-       against 0.1%, -0.2% and 1.3% before. The customer's ``--vectors``
-       command at latency 400 takes 29,276 cycles on LA against 27,307 on IN
-       with weights 4,1,1,1,1,1,1,1 (LA/IN 0.933) and 34,105 against 29,618
-       with 255 and 1 on two queues (0.868), the same before and after. The
-       file posts each rv2 only after its rv0 has completed, so these runs
-       are set by the latency of each job through host and card memory and
-       not by the pick order. The backlogged runs cannot be made in the
-       project, because ``--throughput`` takes no weights. A local copy of
-       the harness with weights added (not committed) measured 10-page
-       rate-1/3 retransmissions at LA 8.9% below IN with weights
-       4,1,...,1 (12.4% before) and 6.2% below with 255 and 1 (12.8%
-       before), so the target is still missed, and 4-page ones at 255 and 1
-       equal to IN before and after. Its 4-page run at 4,1,...,1 did not
-       combine every retransmission, probably for the mix's HARQ quota, and
-       gave no figure. The unit case is written on deficits rather than
-       weights 255 and 1, because the pick reads the scheduler's deficits
-       and never the weights
+       and passes at 64, 1,024 and 8,192 pages. The unit case is written on
+       deficits rather than weights, because the pick reads the scheduler's
+       deficits and never the weights. ``make throughput`` runs the four
+       backlogged covering mixes and gives LA shortfalls of 3.4%
+       (``retx13-w4``, 10 pages), 6.5% (``retx13-w255``, 10 pages), 24.8%
+       (``retx89-w4``, 4 pages) and 0.0% (``retx89-w255``, 4 pages), so two
+       of the four miss the target, and every retransmission combined. The
+       customer's ``--vectors`` command at latency 400 takes 29,011 cycles on
+       LA against 27,939 on IN (3.8% longer). That file posts each rv2 only
+       after its rv0 has completed, so it follows the latency of single jobs
+       and not the pick order
 
    * - R4-4
      - An entry waiting in step 1 stops the lookahead of every queue. The
