@@ -148,6 +148,13 @@ struct Job {
   // directed checks
   int expect_mask = -1;
   int expect_source = -1;
+  // a read ahead of dispatch returned with error set, page slot to the failed words
+  bool ahead_error = false;
+  std::map<int, std::pair<int, int>> zero_words;
+  std::vector<int> pf_slots;
+  int pf_index = 0;
+  uint64_t first_page_sent = 0, error_returned = 0;
+  int done_error = -1, done_stored = -1;
 };
 
 struct Tx {
@@ -156,6 +163,7 @@ struct Tx {
   int last_slot = 0;
   bool crc_ok = false;
   bool tb_sent = false;
+  uint64_t tb_presented = 0, tb_taken = 0;
 };
 
 struct Proc {
@@ -177,7 +185,13 @@ struct ReadOp {
   uint32_t addr;
   uint64_t due;
   int word = 0;
-  int error_word = -1;
+  int error_first = -1, error_last = -1;
+  bool failed(int at) const { return at >= error_first && at <= error_last; }
+};
+
+// an error response planned for the next read of a storage page
+struct PlannedError {
+  int job, slot, first, last, delay;
 };
 
 struct AckOp {
@@ -268,6 +282,54 @@ class Bench {
     int guard = 0;
     while (top_->ahead_pages_o != pages && guard++ < limit) step();
     return top_->ahead_pages_o == pages;
+  }
+
+  // The next read of a page slot of the job's block, on the chain its process holds now, returns
+  // with error set on the words first to last and the given extra latency.
+  void fail_next_read(int id, int slot, int first, int last, int delay) {
+    const Job& j = jobs_[id];
+    const Proc& p = procs_[j.queue][j.proc];
+    auto it = page_of_.find({j.queue, j.proc, p.chain, j.cb, slot});
+    bool found = p.live && it != page_of_.end();
+    stats.expect(found, "planned read error on a written page", cycle_, id, slot);
+    if (found) planned_errors_[it->second] = PlannedError{id, slot, first, last, delay};
+  }
+  int reads_of(const std::set<uint32_t>& pages, uint64_t since) const {
+    int count = 0;
+    for (const auto& [at, page] : read_log_)
+      if (at >= since && pages.count(page)) ++count;
+    return count;
+  }
+  int reads_since(uint64_t since) const {
+    int count = 0;
+    for (const auto& entry : read_log_)
+      if (entry.first >= since) ++count;
+    return count;
+  }
+  bool reads_idle() const { return reads_.empty(); }
+  void hold_acks(bool on) { hold_acks_ = on; }
+  void hold_tb(bool on) { hold_tb_ = on; }
+  Tx& tx_state(int id) { return txs_[id]; }
+
+  // A job reported on ahead_* that leaves the scheduler without a reservation, as a malformed job
+  // does. gdr_core reports such a job with harq_en clear.
+  int post_unreserved(int queue, int proc, int ndi, int zc, int ncb, int cb, int harq_en) {
+    Job job;
+    job.id = static_cast<int>(jobs_.size());
+    job.queue = queue;
+    job.proc = proc;
+    job.slot = next_slot(queue);
+    job.cb = cb;
+    job.ndi = ndi;
+    job.harq_en = harq_en;
+    job.zc = zc;
+    job.ncb = ncb;
+    job.pages = (ncb + kPageLlrs - 1) / kPageLlrs;
+    job.retire = true;
+    posted_[queue].push_back(job.id);
+    if (ahead_) accept_fifo_.push_back(job.id);
+    jobs_.push_back(job);
+    return job.id;
   }
 
   void reset(int cycles) {
@@ -376,6 +438,11 @@ class Bench {
   // the front end withholds the write-back of one job, and every later one queues behind it
   void hold_write_back(int id) { wb_hold_ = id; }
   void release_write_back() { wb_hold_ = -1; }
+  bool wait_job(int id, int limit) {
+    int guard = 0;
+    while (!jobs_[id].done && guard++ < limit) step();
+    return jobs_[id].done;
+  }
   void wait_reserved(int id, int limit) {
     int guard = 0;
     while (!jobs_[id].reserved && guard++ < limit) step();
@@ -483,6 +550,10 @@ class Bench {
   std::map<uint32_t, PageKey> owner_of_;
   std::vector<LagFree> lag_;
   int held_[kQueues] = {};
+  std::map<uint32_t, PlannedError> planned_errors_;
+  std::vector<std::pair<uint64_t, uint32_t>> read_log_;
+  bool hold_acks_ = false;
+  bool hold_tb_ = false;
 
   int req_job_ = -1;
   std::deque<int> pf_order_, pf_data_, wb_order_;
@@ -545,6 +616,10 @@ class Bench {
     tb_presenting_ = false;
     flush_mask_ = 0;
     flush_active_ = 0;
+    planned_errors_.clear();
+    read_log_.clear();
+    hold_acks_ = false;
+    hold_tb_ = false;
   }
 
   int next_slot(int queue) { return slot_counter_[queue]++ % 32; }
@@ -891,9 +966,10 @@ class Bench {
 
     // packer
     top_->done_ready_i = chance(knobs_.p_done);
-    if (!tb_queue_.empty() && (tb_presenting_ || chance(knobs_.p_tb))) {
+    if (!tb_queue_.empty() && (tb_presenting_ || (!hold_tb_ && chance(knobs_.p_tb)))) {
       tb_presenting_ = true;
-      const Tx& t = txs_[tb_queue_.front()];
+      Tx& t = txs_[tb_queue_.front()];
+      if (t.tb_presented == 0) t.tb_presented = cycle_;
       top_->tb_valid_i = 1;
       top_->tb_i = (uint32_t(t.crc_ok) << 0) | (uint32_t(t.proc) << 1) | (uint32_t((t.queue << 5) | t.last_slot) << 5);
     }
@@ -907,12 +983,12 @@ class Bench {
       const ReadOp& r = reads_.front();
       Word w = read_mem(r.addr + r.word);
       for (int i = 0; i < 9; ++i) top_->hm_rd_data_i[i] = 0;
-      set_bits(top_->hm_rd_data_i, 0, 1, r.word == r.error_word);
+      set_bits(top_->hm_rd_data_i, 0, 1, r.failed(r.word));
       set_bits(top_->hm_rd_data_i, 1, 1, r.word == kPageWords - 1);
       set_word(top_->hm_rd_data_i, 2, w);
       top_->hm_rd_data_valid_i = 1;
     }
-    if (!acks_.empty() && acks_.front().due <= cycle_) {
+    if (!hold_acks_ && !acks_.empty() && acks_.front().due <= cycle_) {
       top_->hm_wr_ack_valid_i = 1;
       top_->hm_wr_ack_error_i = acks_.front().error;
     }
@@ -1006,7 +1082,7 @@ class Bench {
     if (top_->hm_rd_req_valid_o && top_->hm_rd_req_ready_i) on_read_request();
     if (top_->hm_rd_data_valid_i && top_->hm_rd_data_ready_o) {
       ReadOp& r = reads_.front();
-      if (r.word == r.error_word) mark_error(r.job);
+      if (r.failed(r.word) && r.job >= 0) on_read_error(jobs_[r.job]);
       if (++r.word == kPageWords) reads_.pop_front();
     }
     if (top_->hm_wr_valid_o && top_->hm_wr_ready_i) on_write();
@@ -1045,6 +1121,17 @@ class Bench {
       for (const auto& [jid, id] : live_jid_)
         if (jobs_[id].queue == q && !jobs_[id].wb_done) busy = true;
       if (busy) stats.expect(!((top_->harq_idle_o >> q) & 1), "idle with a job in flight", cycle_, q);
+    }
+  }
+
+  // A read ahead of dispatch fails the job that is reserved with its entry, so the error is
+  // charged once the reservation has set the job's chain.
+  void on_read_error(Job& j) {
+    if (j.error_returned == 0) j.error_returned = cycle_;
+    if (!ahead_ || j.reserved) {
+      mark_error(j.id);
+    } else {
+      j.ahead_error = true;
     }
   }
 
@@ -1130,6 +1217,7 @@ class Bench {
     live_jid_[(j.queue << 5) | j.slot] = j.id;
     pf_order_.push_back(j.id);
     wb_order_.push_back(j.id);
+    if (j.ahead_error) mark_error(j.id);
   }
 
   void on_header() {
@@ -1148,6 +1236,7 @@ class Bench {
     last_hdr_job_ = j.id;
     for (int s = 0; s < kMaxCbPages; ++s) {
       if (!((mask >> s) & 1)) continue;
+      j.pf_slots.push_back(s);
       auto it = contents_.find({j.chain, j.cb, s});
       for (int w = 0; w < kPageWords; ++w) j.pf_expect.push_back(it != contents_.end() ? it->second[w] : Word{});
       if (!ahead_) read_expect_.push_back({j.id, s});
@@ -1166,11 +1255,17 @@ class Bench {
     Word got = get_word(top_->pf_data_o, 0);
     // a failed read delivers zeros, and the four bits above the 42 soft values are never passed on
     // the prefetch path passes the back end's read word through in the same cycle
-    const bool read_error = top_->hm_rd_data_valid_i && (top_->hm_rd_data_i[0] & 1u);
-    Word want = read_error ? Word{} : j.pf_expect.front();
+    // a word that failed ahead of dispatch was stored as zero in the buffer
+    const bool read_error = !ahead_ && top_->hm_rd_data_valid_i && (top_->hm_rd_data_i[0] & 1u);
+    const int slot = j.pf_slots[j.pf_index / kPageWords];
+    const int word = j.pf_index % kPageWords;
+    auto zero = j.zero_words.find(slot);
+    const bool zeroed = zero != j.zero_words.end() && word >= zero->second.first && word <= zero->second.second;
+    Word want = read_error || zeroed ? Word{} : j.pf_expect.front();
     want[7] &= 0x0fffffffu;
     stats.expect(got == want, "prefetch data", cycle_, got[0], want[0]);
-    if (j.expect_source >= 0 && !read_error) stats.expect(int(got[0]) == j.expect_source, "prefetch from its own code block", cycle_, got[0]);
+    if (j.expect_source >= 0 && !read_error && !zeroed) stats.expect(int(got[0]) == j.expect_source, "prefetch from its own code block", cycle_, got[0]);
+    if (++j.pf_index == kPageWords) j.first_page_sent = cycle_;
     j.pf_expect.pop_front();
     if (j.pf_expect.empty()) {
       j.pf_done = true;
@@ -1182,12 +1277,25 @@ class Bench {
     uint32_t addr = static_cast<uint32_t>(get_bits(top_->hm_rd_req_o, 7, 19));
     int words = static_cast<int>(get_bits(top_->hm_rd_req_o, 0, 7));
     stats.expect(words == kPageWords && addr % kPageWords == 0, "whole page read", cycle_, addr, words);
+    read_log_.push_back({cycle_, addr / kPageWords});
     // reads ahead of dispatch cannot be told from the others here; their data is checked when
     // the prefetch reaches the front end
     if (ahead_) {
       stats.expect(addr / kPageWords < uint32_t(kPages), "read inside the page pool", cycle_, addr);
       int latency = knobs_.fixed_latency ? knobs_.latency : pick(1, knobs_.latency);
-      reads_.push_back(ReadOp{-1, 0, addr, cycle_ + uint64_t(latency)});
+      ReadOp r{-1, 0, addr, cycle_ + uint64_t(latency)};
+      auto plan = planned_errors_.find(addr / kPageWords);
+      if (plan != planned_errors_.end()) {
+        const PlannedError& e = plan->second;
+        r.job = e.job;
+        r.slot = e.slot;
+        r.error_first = e.first;
+        r.error_last = e.last;
+        r.due += uint64_t(e.delay);
+        jobs_[e.job].zero_words[e.slot] = {e.first, e.last};
+        planned_errors_.erase(plan);
+      }
+      reads_.push_back(r);
       return;
     }
     stats.expect(!read_expect_.empty(), "read for a written page", cycle_);
@@ -1202,7 +1310,7 @@ class Bench {
     stats.expect(found && it->second == addr / kPageWords, "read from the page of its code block", cycle_,
                  addr / kPageWords, found ? long(it->second) : -1);
     ReadOp r{id, slot, addr, cycle_ + uint64_t(pick(1, knobs_.latency))};
-    if (chance(knobs_.p_rd_error)) r.error_word = pick(0, kPageWords - 1);
+    if (chance(knobs_.p_rd_error)) r.error_first = r.error_last = pick(0, kPageWords - 1);
     reads_.push_back(r);
   }
 
@@ -1271,6 +1379,8 @@ class Bench {
     stats.expect(error == j.error, "done error", cycle_, error, j.error);
     bool expect_stored = writes && !j.error && !j.drop_expected;
     stats.expect(stored == expect_stored, "done stored", cycle_, stored, expect_stored);
+    j.done_error = error;
+    j.done_stored = stored;
     j.done = true;
     ++jobs_done_;
     settle_lag(j.id);
@@ -1293,6 +1403,7 @@ class Bench {
     tb_queue_.pop_front();
     Tx& tx = txs_[t];
     tx.tb_sent = true;
+    tx.tb_taken = cycle_;
     Proc& p = procs_[tx.queue][tx.proc];
     int jid = (tx.queue << 5) | tx.last_slot;
     if (tx.crc_ok && p.live && p.last_jid == jid) release_chain(tx.queue, tx.proc, users_of(tx.queue, tx.proc));
@@ -1330,7 +1441,9 @@ class Bench {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   auto top = std::make_unique<Vgdr_harq_mgr>();
-  Bench bench(top.get(), 0x5eed + kPages);
+  unsigned long long seed = 0x5eed + kPages;
+  for (int i = 1; i < argc; ++i) std::sscanf(argv[i], "+seed=%llu", &seed);
+  Bench bench(top.get(), seed);
   // the quota field is 13 bits wide, so 8,191 pages is the largest quota
   for (int q = 0; q < kQueues; ++q) bench.set_quota(q, std::min(kPages, 8191));
   bench.set_quota(1, 24);
@@ -1398,6 +1511,7 @@ int main(int argc, char** argv) {
   bench.reset_in_traffic();
   bench.run(30000, calm);
   bench.flush_all();
+
   // a chain detached while the previous chain of its process is still parked takes a slot of its
   // own, and the pages of both return to the free list once each, so the four-page block
   // allocated after them gets four distinct pages
@@ -1542,6 +1656,64 @@ int main(int argc, char** argv) {
       bench.check_counts("queue count after the pool case");
     }
     bench.set_quota(6, std::min(kPages, 8191));
+  }
+  bench.flush_all();
+
+  // A transport-block end with its CRC passed arrives while a retransmission of block 0 of the same
+  // process waits behind six completions. Both are then pending, and the end is served first, so
+  // the retransmission finds the process empty and appends. Served in arrival order, it would
+  // combine.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    directed.p_tb = 1.0;
+    bench.run(0, directed);
+    const int small = 2 * kPageLlrs;
+    const int eight = 8 * kPageLlrs;
+    bench.hold_tb(true);
+    int block = bench.post_tx(8, 0, 1, 384, small, {{0, 1}}, {}, true);
+    bench.stats.expect(bench.wait_job(bench.tx(block).jobs[0], 20000), "first transmission done", bench.cycle());
+
+    // six completions of 8-page blocks, each P + 4 cycles of table time, held at their acknowledgement
+    bench.hold_acks(true);
+    std::vector<int> busy;
+    for (int proc = 1; proc <= 6; ++proc) busy.push_back(bench.post_tx(7, proc, 1, 384, eight, {{0}}, {}, false));
+    auto written = [&] {
+      for (int t : busy)
+        if (bench.job(bench.tx(t).jobs[0]).acks_pending != 1) return false;
+      return true;
+    };
+    for (int i = 0; i < 20000 && !written(); ++i) bench.run(1, directed);
+    bench.stats.expect(written(), "page writes awaiting acknowledgement", bench.cycle());
+    bench.hold_reservations(true);
+    int retx = bench.post_tx(8, 0, 1, 384, small, {{0, 1}}, {}, false);
+    const int retx_job = bench.tx(retx).jobs[0];
+
+    // reservation presented behind the completions, the end after it
+    const uint64_t released = bench.cycle();
+    bench.hold_acks(false);
+    bench.run(6, directed);
+    bench.hold_reservations(false);
+    bench.run(10, directed);
+    bench.hold_tb(false);
+    bench.wait_reserved(retx_job, 2000);
+    const Job& waiting = bench.job(retx_job);
+    const Tx& end = bench.tx(block);
+    bench.stats.expect(end.tb_presented > waiting.req_cycle && end.tb_presented < waiting.rsp_cycle,
+                       "end presented while the reservation waits", bench.cycle(), long(end.tb_presented),
+                       long(waiting.req_cycle));
+    bench.stats.expect(waiting.act == kActAppend, "end served before a waiting reservation of its process",
+                       bench.cycle(), waiting.act);
+    std::printf("harq_mgr %d pages: acknowledgements released at 0, reservation presented at %llu, end at %llu, "
+                "reservation answered at %llu with act %d\n",
+                kPages, (unsigned long long)(waiting.req_cycle - released),
+                (unsigned long long)(end.tb_presented - released), (unsigned long long)(waiting.rsp_cycle - released),
+                waiting.act);
+    bench.wait_tx(block, 20000);
+    bench.wait_tx(retx, 20000);
+    for (int t : busy) bench.wait_tx(t, 20000);
+    bench.run(10, directed);
+    bench.check_counts("queue count after an end beside a waiting reservation");
   }
   bench.flush_all();
 
@@ -1809,6 +1981,137 @@ int main(int argc, char** argv) {
   }
   bench.flush_all();
 
+  // A read error on the last page of a bound entry after its first page was sent. The entry stays
+  // the source, so the job completes with its error flag and nothing written, its process is
+  // dropped, and the two jobs behind it get their own soft bits from the buffer.
+  {
+    Knobs far = calm;
+    far.random_traffic = false;
+    far.latency = 400;
+    far.fixed_latency = true;
+    bench.run(0, far);
+    const int ncb = 4 * kPageLlrs;
+    std::vector<int> first;
+    for (int proc = 1; proc <= 3; ++proc)
+      first.push_back(bench.post_tx(14, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    for (int t : first) bench.wait_tx(t, 40000);
+    bench.run(200, far);
+    bench.hold_reservations(true);
+    std::vector<int> retx;
+    for (int proc = 1; proc <= 3; ++proc)
+      retx.push_back(bench.post_tx(14, proc, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false));
+    const int failed = bench.tx(retx[0]).jobs[0];
+    for (int k = 0; k < 3; ++k) {
+      Job& j = bench.job(bench.tx(retx[k]).jobs[0]);
+      j.expect_mask = 0xf;
+      if (k > 0) j.expect_source = bench.tx(first[k]).jobs[0];
+    }
+    // the second burst of page 3 fails, 200 cycles late
+    bench.fail_next_read(failed, 3, 32, 63, 200);
+    bench.stats.expect(bench.wait_ahead_pages(12, 2000), "three entries read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    uint64_t hits = bench.ahead_hits(14);
+    bench.hold_reservations(false);
+    for (int t : retx) bench.wait_tx(t, 40000);
+
+    const Job& j = bench.job(failed);
+    bench.stats.expect(j.first_page_sent != 0 && j.error_returned > j.first_page_sent,
+                       "read error after the first page was sent", bench.cycle(), long(j.first_page_sent),
+                       long(j.error_returned));
+    bench.stats.expect(j.done_error == 1 && j.done_stored == 0, "failed read of a bound entry fails its job",
+                       bench.cycle(), j.done_error, j.done_stored);
+    bench.stats.expect(j.pages_written == 0, "no write-back after a failed read", bench.cycle(), j.pages_written);
+    for (int k = 1; k < 3; ++k) {
+      const Job& next = bench.job(bench.tx(retx[k]).jobs[0]);
+      bench.stats.expect(next.pf_index == 4 * kPageWords && next.done_error == 0 && next.done_stored == 1,
+                         "job behind a failed entry gets its own soft bits", bench.cycle(), k, next.pf_index);
+    }
+    bench.stats.expect(bench.ahead_hits(14) == hits + 3, "failed entry and the two behind it served from the buffer",
+                       bench.cycle(), static_cast<long>(bench.ahead_hits(14) - hits));
+    std::printf("harq_mgr %d pages: first page of the bound entry sent %llu cycles before its last page failed\n",
+                kPages, (unsigned long long)(j.error_returned - j.first_page_sent));
+    int again = bench.post_tx(14, 1, 1, 384, ncb, {{0}}, {}, false);
+    bench.wait_tx(again, 40000);
+    bench.stats.expect(bench.job(bench.tx(again).jobs[0]).act == kActAppend, "process dropped after a failed read",
+                       bench.cycle());
+  }
+  bench.flush_all();
+
+  // A read error ahead of dispatch, returned before the job is reserved. The entry is kept and
+  // bound, so the job gets the failed words as zero from the buffer, completes with its error
+  // flag and drops its process, and its pages are not read again.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int ncb = 4 * kPageLlrs;
+    int rv0 = bench.post_tx(13, 2, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    bench.wait_tx(rv0, 40000);
+    bench.run(200, directed);
+    const std::set<uint32_t> pages = bench.block_pages(bench.tx(rv0).jobs[0]);
+    bench.hold_reservations(true);
+    int retx = bench.post_tx(13, 2, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    const int id = bench.tx(retx).jobs[0];
+    bench.job(id).expect_mask = 0xf;
+    bench.fail_next_read(id, 1, 0, 31, 0);
+    bench.stats.expect(bench.wait_ahead_pages(4, 2000), "entry with a failed page read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    for (int i = 0; i < 2000 && !bench.reads_idle(); ++i) bench.run(1, directed);
+    bench.run(50, directed);
+    bench.stats.expect(bench.job(id).error_returned != 0 && !bench.job(id).reserved,
+                       "read error returned before the reservation", bench.cycle());
+    const uint64_t reserved_from = bench.cycle();
+    uint64_t hits = bench.ahead_hits(13);
+    bench.hold_reservations(false);
+    bench.wait_tx(retx, 40000);
+
+    const Job& j = bench.job(id);
+    bench.stats.expect(j.done_error == 1 && j.done_stored == 0, "read error ahead of dispatch fails its job",
+                       bench.cycle(), j.done_error, j.done_stored);
+    bench.stats.expect(bench.ahead_hits(13) == hits + 1, "failed entry bound and served from the buffer",
+                       bench.cycle(), static_cast<long>(bench.ahead_hits(13) - hits));
+    bench.stats.expect(bench.reads_of(pages, reserved_from) == 0, "no second read after a failed read ahead",
+                       bench.cycle(), bench.reads_of(pages, reserved_from));
+    bench.stats.expect(j.pages_written == 0, "no write-back after a failed read ahead", bench.cycle(),
+                       j.pages_written);
+    int again = bench.post_tx(13, 2, 1, 384, ncb, {{0}}, {}, false);
+    bench.wait_tx(again, 40000);
+    bench.stats.expect(bench.job(bench.tx(again).jobs[0]).act == kActAppend,
+                       "process dropped after a failed read ahead", bench.cycle());
+  }
+  bench.flush_all();
+
+  // A retransmission refused by the parser (ERR_ITER, for example) is reported ahead with harq_en
+  // clear, as gdr_core does, and leaves without a reservation. Its block has four written pages,
+  // none of which may be read, while the job behind it is read ahead as usual.
+  {
+    Knobs directed = calm;
+    directed.random_traffic = false;
+    bench.run(0, directed);
+    const int ncb = 4 * kPageLlrs;
+    int rv0 = bench.post_tx(11, 6, 1, 384, ncb, {{0, 1, 2, 3}}, {}, false);
+    int other = bench.post_tx(11, 7, 1, 384, 2 * kPageLlrs, {{0, 1}}, {}, false);
+    bench.wait_tx(rv0, 40000);
+    bench.wait_tx(other, 40000);
+    bench.run(200, directed);
+    const std::set<uint32_t> pages = bench.block_pages(bench.tx(rv0).jobs[0]);
+    bench.hold_reservations(true);
+    const uint64_t from = bench.cycle();
+    bench.post_unreserved(11, 6, 1, 384, ncb, 0, 0);
+    int behind = bench.post_tx(11, 7, 1, 384, 2 * kPageLlrs, {{0, 1}}, {}, false);
+    bench.stats.expect(bench.wait_ahead_pages(2, 2000), "job behind a refused one read ahead", bench.cycle(),
+                       static_cast<long>(bench.ahead_pages()));
+    bench.run(1000, directed);
+    bench.stats.expect(bench.ahead_pages() == 2 && bench.reads_since(from) == 2,
+                       "reads ahead for the job behind only", bench.cycle(), static_cast<long>(bench.ahead_pages()),
+                       bench.reads_since(from));
+    bench.hold_reservations(false);
+    bench.wait_tx(behind, 40000);
+    bench.stats.expect(bench.reads_of(pages, from) == 0, "no read for a refused retransmission", bench.cycle(),
+                       bench.reads_of(pages, from));
+  }
+  bench.flush_all();
+
   bench.reset_in_traffic();
   bench.run(30000, slow);
   bench.flush_all();
@@ -1827,8 +2130,8 @@ int main(int argc, char** argv) {
   std::printf("harq_mgr %d pages: %llu reservations whose action depends on the order of a completion, "
               "%llu chains parked at most\n",
               kPages, (unsigned long long)bench.either_actions(), (unsigned long long)bench.most_parked());
-  std::printf("unit-harq_mgr: %llu checks, %llu mismatches\n", (unsigned long long)bench.stats.checks,
-              (unsigned long long)bench.stats.mismatches);
+  std::printf("unit-harq_mgr: %llu checks, %llu mismatches, seed %llu\n", (unsigned long long)bench.stats.checks,
+              (unsigned long long)bench.stats.mismatches, seed);
   top->final();
   gdr_write_coverage(top->contextp());
   return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;

@@ -1,6 +1,7 @@
 VERILATOR ?= verilator
 HARQ_MGR_BUILD ?= build/unit/harq_mgr
 HARQ_MGR_OPT ?= -O2
+HARQ_MGR_SEED ?=
 HARQ_MGR_RTL := rtl/gdr_pkg.sv rtl/gdr_sched_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1r1w.sv rtl/gdr_harq_ahead.sv \
   rtl/gdr_harq_ahead_buf.sv rtl/gdr_harq_ahead_pick.sv rtl/gdr_harq_ahead_order.sv \
   rtl/gdr_harq_alloc.sv rtl/gdr_harq_inflight.sv rtl/gdr_harq_chain.sv rtl/gdr_harq_cols.sv \
@@ -16,7 +17,8 @@ UNIT_TESTS += unit-harq_mgr
 
 .PHONY: unit-harq_mgr
 unit-harq_mgr: $(HARQ_MGR_BINS)
-	@for bin in $(HARQ_MGR_BINS); do $$bin +verilator+rand+reset+2 || exit 1; done
+	@for bin in $(HARQ_MGR_BINS); do \
+	  $$bin +verilator+rand+reset+2 $(if $(HARQ_MGR_SEED),+seed=$(HARQ_MGR_SEED)) || exit 1; done
 
 $(HARQ_MGR_BUILD)/%/Vgdr_harq_mgr: $(HARQ_MGR_RTL) $(HARQ_MGR_TB) $(HARQ_MGR_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
