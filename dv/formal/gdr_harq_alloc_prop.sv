@@ -7,7 +7,7 @@ module gdr_harq_alloc_prop
     localparam int unsigned COUNT_W = HARQ_PAGE_W + 1,
     localparam int unsigned INDEX_W = $clog2(PAGE_COUNT),
     localparam int unsigned CFG_W = 4,
-    localparam int unsigned STIM_W = CFG_W * (NUM_QUEUES + 1) + CB_PAGE_W + 6 + HARQ_PAGE_W
+    localparam int unsigned STIM_W = CFG_W * (NUM_QUEUES + 1) + CB_PAGE_W + 9 + HARQ_PAGE_W
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -19,6 +19,8 @@ module gdr_harq_alloc_prop
   logic [NUM_QUEUES-1:0][CFG_W-1:0] quota_raw;
   logic [CFG_W-1:0] pages_raw;
   logic check_queue_raw;
+  logic [CB_PAGE_W-1:0] check_pages_raw;
+  logic check_hold_raw;
   logic pop_queue_raw;
   logic join_queue_raw;
   logic [QUEUE_W-1:0] check_queue;
@@ -26,6 +28,8 @@ module gdr_harq_alloc_prop
   logic charge_raw;
   logic pop_raw;
   logic join_raw;
+  logic [1:0] join_delay_raw;
+  logic join_request;
   logic [QUEUE_W-1:0] pop_queue;
   logic [HARQ_PAGE_W-1:0] stale_data;
 
@@ -90,11 +94,10 @@ module gdr_harq_alloc_prop
   logic [COUNT_W-1:0] fresh_count;
   logic pop_chain_q;
 
-  assign {quota_raw, pages_raw, check_queue_raw, check_pages, charge_raw, pop_raw, pop_queue_raw,
-          join_raw, join_queue_raw, stale_data} = stim_i;
+  assign {quota_raw, pages_raw, check_queue_raw, check_pages_raw, check_hold_raw, charge_raw, pop_raw,
+          pop_queue_raw, join_raw, join_delay_raw, join_queue_raw, stale_data} = stim_i;
 
   // two queues, the first and the last, keep the bounded proof deep enough to reuse pages
-  assign check_queue = {QUEUE_W{check_queue_raw}};
   assign pop_queue = {QUEUE_W{pop_queue_raw}};
   assign join_queue = {QUEUE_W{join_queue_raw}};
   assign join_chain = join_queue_raw;
@@ -126,6 +129,13 @@ module gdr_harq_alloc_prop
                            <= (COUNT_W + 1)'(quota[check_queue]))
                        && (COUNT_W'(check_pages) <= model_free);
 
+  // Random stimulus holds the request in one cycle of two and joins in one of eight, so a
+  // reservation is often charged and popped while the other queue's chain still waits for its
+  // join. The proof drives every bit freely, so its reach is unchanged.
+  assign check_queue = check_hold_raw ? check_queue_q : {QUEUE_W{check_queue_raw}};
+  assign check_pages = check_hold_raw ? check_pages_q : check_pages_raw;
+  assign join_request = join_raw && (&join_delay_raw);
+
   // The check is registered, so a charge waits for a request held since the cycle before, with
   // no page moved and nothing charged or joined in that cycle, as the process table holds its
   // request.
@@ -136,7 +146,7 @@ module gdr_harq_alloc_prop
   // included.
   assign charge_valid = charge_raw && check_ok && check_current && (credit_total == '0);
   assign pop = pop_raw && (credit_q[pop_queue] != '0);
-  assign join_valid = join_raw && !charge_valid && (chain_count_q[join_chain] != '0)
+  assign join_valid = join_request && !charge_valid && (chain_count_q[join_chain] != '0)
                    && (credit_q[join_queue] == '0)
                    && !(pop_pending_q && (pop_chain_q == join_chain));
   assign join_head = HARQ_PAGE_W'(chain_page_q[join_chain][0]);
