@@ -202,6 +202,36 @@ void test_spec_registers(TestBench& bench) {
     expect(env, seen == entry.value, entry.name + " reads " + hex(seen) + " after all ones, expected " +
                                          hex(entry.value));
   }
+  // quantum minimum, applied to the value after the byte lanes are merged
+  struct QuantumWrite {
+    uint32_t data;
+    uint32_t strobe;
+    uint32_t expected;
+  };
+  const std::vector<QuantumWrite> quantum_writes = {
+      {16, 0xf, 1024},
+      {1023, 0xf, 1024},
+      {1024, 0xf, 1024},
+      {5000, 0xf, 5000},
+      {0xfff00010u, 0xf, 1024},
+      {0x00410, 0xf, 0x00410},
+      {0x00000, 0x2, 1024},
+      {0x00400, 0xf, 0x00400},
+      {0x00010, 0x1, 0x00410},
+  };
+  for (const RegValue& entry : std::vector<RegValue>{{GDR_REG_QUANTUM, 0, "QUANTUM"},
+                                                     {GDR_REG_FE_QUANTUM, 0, "FE_QUANTUM"}}) {
+    for (const QuantumWrite& write : quantum_writes) {
+      const RegAccess access = env.regs().write(entry.addr, write.data, write.strobe);
+      expect(env, !access.error, "write to " + entry.name + " answered with an error");
+      const uint32_t seen = env.read_reg(entry.addr);
+      expect(env, seen == write.expected,
+             entry.name + " reads " + hex(seen) + " after writing " + hex(write.data) + " with strobes " +
+                 hex(write.strobe) + ", expected " + hex(write.expected));
+    }
+    env.write_reg(entry.addr, 1024);
+  }
+
   // the usable page count is capped by the storage
   const uint32_t free_pages = env.read_reg(GDR_REG_FREE_PAGES);
   const uint32_t all_pages = env.look_aside() ? 8192u : 1024u;
