@@ -336,11 +336,15 @@ that test has run on the design as it stands and what it showed.
        is sent. Afterwards the entry stays the source, the remaining words
        are sent as received, and the job is marked failed as for a
        card-memory read error.
-     - ``unit-harq_mgr`` error on the last page of a bound entry after its
-       first page was sent, checking the job's error flag and the data of
-       the next two jobs
-     - holds in the RTL: a bound entry is never moved to the card-memory
-       path and a failed word sets the job's error flag; no unit case
+     - ``unit-harq_mgr`` error on the second burst of the last page of a
+       bound 4-page entry at latency 400, returned after the job's first page
+       was sent, checking the job's error flag and the data of the next two
+       jobs
+     - passes at 64, 1,024 and 8,192 pages. The job receives the failed
+       words as zero, completes with ``error`` = 1 and ``stored`` = 0, writes
+       nothing and loses its chain. The two jobs behind it are served from
+       the buffer with their own soft bits. A copy of the case that expected
+       no error flag failed
    * - R3-7
      - The prefetch picks jobs round robin over queues, but dispatch follows
        the weights. Two busy queues have weights 4 and 1 and post rv0
@@ -376,10 +380,13 @@ that test has run on the design as it stands and what it showed.
      - low
      - A job with a status other than ``OK`` gets no entry, as in the LLR
        prefetch.
-     - ``unit-harq_mgr`` retransmission with ``ERR_ITER`` and written pages,
-       checking that no read is issued
-     - holds in the RTL: ``gdr_core`` clears ``harq_en`` on the report of a
-       job whose status is not OK; no unit case
+     - ``unit-harq_mgr`` retransmission with four written pages, reported on
+       ``ahead_*`` with ``harq_en`` clear as ``gdr_core`` reports a job with
+       ``ERR_ITER``, checking that no read is issued for it while the job
+       behind it is read ahead
+     - passes at 64, 1,024 and 8,192 pages. With ``harq_en`` left set on the
+       report the same case read the four pages and failed. The clearing of
+       ``harq_en`` in ``gdr_core`` is not exercised by this unit case
    * - R3-9
      - An error on a read ahead of dispatch is not reported. The entry is
        discarded and the job reads the card memory again at dispatch, so an
@@ -725,9 +732,13 @@ the join of whole chains to the free list and added R5-1 to R5-4.
      - ambiguity
      - Keep the priority order and state it in the row
      - ``unit-harq_mgr`` random traffic, whose model follows the order in
-       which the end and the response appear at the ports
-     - fixed in the HARQ chapter; no directed case with the end arriving
-       while the reservation waits was written
+       which the end and the response appear at the ports, and a directed
+       case in which the end with ``crc_ok`` arrives while a retransmission
+       of block 0 of its process waits behind six completions
+     - fixed in the HARQ chapter. The directed case passes at 64, 1,024 and
+       8,192 pages. The end is served first and the retransmission gets
+       APPEND, 88 cycles after the acknowledgements are released. A copy of
+       the case that expected COMBINE, the outcome of arrival order, failed
    * - R5-3
      - A read error ahead of dispatch had two outcomes. The HARQ chapter
        keeps the entry, so its job fails and its process is dropped, and
@@ -735,10 +746,14 @@ the join of whole chains to the free list and added R5-1 to R5-4.
        read the card memory again and completed ``OK``.
      - ambiguity
      - Choose one outcome
-     - none; ``unit-harq_mgr`` injects no read errors ahead of dispatch
-     - fixed in the interface chapter to the HARQ chapter's outcome, which
-       the RTL gives (a read error marks the buffer page and never discards
-       the entry). Not covered by a test
+     - ``unit-harq_mgr`` error on the first burst of page 1 of a 4-page entry,
+       returned before its job is reserved
+     - fixed in the interface chapter to the HARQ chapter's outcome. The case
+       passes at 64, 1,024 and 8,192 pages. The entry is bound and serves the
+       job from the buffer with the failed words as zero, the job completes
+       with ``error`` = 1 and ``stored`` = 0 and writes nothing, its pages are
+       not read again and its process is dropped. A copy of the case that
+       expected the other outcome (``OK`` after a second read) failed
    * - R5-4
      - The stated wait of another queue's reservation behind a flush (2
        cycles for each process) is one cycle short of the operation table

@@ -785,10 +785,15 @@ every prefetch, completion only after acknowledgement, the error and stored
 flags, no page in two chains, and every page free after the final flush. The
 test includes rv0, rv3 and rv2 on one code block whose pages another queue
 used before (written mask 0x30F), a retransmission of three code blocks with
-block 1 skipped, and a reset in mid traffic.
+block 1 skipped, and a reset in mid traffic. The seed of each page count is
+fixed and can be set with ``HARQ_MGR_SEED``. On this RTL the test passed at
+the fixed seeds and at ``HARQ_MGR_SEED`` 1 to 12.
 
 An APPEND is expected from the rule under
-Quotas with the counts of the testbench's own model. Either action is
+Quotas with the counts of the testbench's own model. The stored columns of a
+COMBINE are accepted for the flags of the completed jobs plus those of any
+set of writing jobs whose completion has not appeared on ``done_*``, because a
+job sets its flags in its own completion. Either action is
 accepted only for a reservation presented before the completion of the last
 job on a parked chain of its queue has appeared on ``done_*``, and only when
 the pages of that chain decide it. In every cycle the parked-chain slots in
@@ -804,7 +809,9 @@ flushed chains must be free 49 cycles later. It then presents two rounds of
 new-data reservations on processes 1 to 6 of queue 5, the first once those
 49 cycles have passed. The write-back of the
 first job is held, so the first round detaches chains with no job in flight
-and the second round parks six chains. Every reservation must be answered
+and the second round parks six chains. The write-back of the new transport
+block of queue 15 is held as well, because its completion and end would
+otherwise be served ahead of a waiting reservation. Every reservation must be answered
 within P + 7 cycles of being presented (9 cycles here), and a new transport
 block of queue 15 must get APPEND right after the flush. Once the write-back
 is released every slot must be free, and the counts and the free pages must
@@ -817,7 +824,13 @@ four-page block allocated after both chains are free must get four distinct
 pages. At 64 pages a fourth case puts every page of the pool in a chain, 20
 of them on process 0 of queue 6 with a quota of 20, and sends new data on that
 process with the free list empty and then holding one page. Both blocks of
-the new transport block must get APPEND. After each case the counts of the queues must equal the pages of the
+the new transport block must get APPEND. A fifth case holds the end with
+``crc_ok`` of a one-block transport block of queue 8 and the acknowledgements
+of six one-page write-backs of 8-page blocks of queue 7. It presents a
+retransmission of block 0 of the same process once the acknowledgements are
+released and the end about 8 cycles later, while the six completions are
+still served. The end must be served first, so the retransmission gets APPEND.
+After each case the counts of the queues must equal the pages of the
 model's chains, the free pages must equal the rest of the pool, and no
 written page may belong to two chains. The assertions ``pop_of_free_page``
 and ``join_of_held_chain`` of ``gdr_harq_chain`` follow every chain in a copy
@@ -859,8 +872,29 @@ cycles. Once the write-back and the reservations resume, all four of queue
 12's jobs must be served from the buffer, counted on ``ahead_hit_o`` by the
 job whose header was sent last. The random traffic of this part moves the
 deficits of its queues every 500 cycles on average, and the estimates of its
-jobs differ. Read errors are not injected in this part, because the testbench cannot
-tell which job a read ahead of dispatch belongs to. Assertions in
+jobs differ. Random read errors are not injected in this part, because the
+testbench cannot tell which job a read ahead of dispatch belongs to. Three
+directed cases plan their errors on a known page instead.
+
+* Three 4-page retransmissions of queue 14 are read ahead at a fixed latency
+  of 400 cycles, and the second burst (words 32 to 63) of page 3 of the first
+  returns with ``error`` set 200 cycles late, after page 0 of that job has
+  been sent. The job must receive the failed words as zero, complete with
+  ``error`` = 1 and ``stored`` = 0 and write nothing, and the next block of
+  its process must get APPEND. The two jobs behind it must receive the soft
+  bits of their own blocks, and all three must be served from the buffer.
+* The first burst of page 1 of a 4-page entry of queue 13 fails, and every
+  read of the entry returns before its job is reserved. The job must be
+  served from the buffer with the failed words as zero, complete with
+  ``error`` = 1 and ``stored`` = 0 and write nothing. No read of its pages may
+  follow the reservation, and the next block of its process must get APPEND.
+* A retransmission of queue 11 whose block has four written pages is
+  reported on ``ahead_*`` with ``harq_en`` clear, as ``gdr_core`` reports a
+  job whose status is not ``OK``, and leaves on ``gone_*`` without a
+  reservation. No read of its pages may be issued, and the 2-page job behind
+  it must be read ahead with exactly two reads.
+
+Assertions in
 ``gdr_harq_ahead`` and its units check that every buffer page is free or held
 by exactly one entry, that returned words land only in pages held by an entry
 with reads outstanding, that a page is sent only after all its words have returned, that

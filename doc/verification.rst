@@ -508,10 +508,12 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - every register read after reset and again after a reset in
        mid-traffic; all ones written to the read-only and read-write
        registers; doorbell, consumer and flush writes without their byte
-       strobes; unaligned accesses
+       strobes; unaligned accesses; ``QUANTUM`` and ``FE_QUANTUM`` written
+       with 16, 1,023, 1,024, 5,000 and 0xFFF00010, and by byte lane
      - all 32 bits of each register against the register table, listed bits
        only after writes, ``FREE_PAGES`` at the usable page count, no effect
-       of an access answered with an error
+       of an access answered with an error, a merged value below 1,024 read
+       back as 1,024
    * - ``spec_error_status``
      - a lost completion (``CPL_WR``, look-aside) or a pool share overrun
        (``POOL_DROP``, inline), then more traffic on the queue
@@ -596,6 +598,9 @@ requests cannot be made to meet in one cycle through the ports.
      - ``registers``, ``spec_registers``
    * - usable HARQ pages and ``FREE_PAGES``
      - ``spec_registers``, end check
+   * - minimum of 1,024 for ``QUANTUM`` and ``FE_QUANTUM``, applied after the
+       byte lanes are merged
+     - ``spec_registers``
    * - AXI4 burst, outstanding, ID and reset rules of both masters
      - bus models (look-aside)
    * - input and output stream formats, ``tuser`` fields and drops
@@ -647,7 +652,9 @@ requests cannot be made to meet in one cycle through the ports.
        and a new-data indicator with jobs in flight
      - ``spec_harq_in_flight``, ``harq_rv0rv2``, ``flush_busy``
    * - an error on a HARQ read ahead of dispatch
-     - ``axi_err_harq``, the case bound to a dispatched job only
+     - ``axi_err_harq``, the case bound to a dispatched job only, and unit:
+       ``unit-harq_mgr``, an error returned before the reservation and one
+       returned after the job's first page was sent
    * - a transport-block CRC pass and a later admitted job of the process
      - not checked, because the model frees the chain at the transport-block
        end, so tests keep such jobs apart
@@ -666,7 +673,13 @@ requests cannot be made to meet in one cycle through the ports.
        write responses
      - ``multi_cb``, scoreboard (look-aside)
 
-Every ``spec_`` test passes on the builds it runs on.
+Every ``spec_`` test passes on the builds it runs on except
+``spec_registers``, which is a known failure on both builds. Its first check
+of the minimum writes 16 to ``QUANTUM`` and reads 0x10 back, because the
+register block stores such values as written. A copy of the test that
+expected the values the present register block stores, in place of the
+minimum, passed on the look-aside build, so the test fails on the minimum
+alone.
 
 Seed sweep
 ----------
@@ -1672,7 +1685,7 @@ fails.
        counts of its cycle, no queue holds more than its quota, reserved
        pages are always free
      - bounded, 12 cycles
-     - no failure up to 12 cycles, 96 s (30 s of process time) on a loaded
+     - no failure up to 12 cycles, 41 s (15 s of process time) on a loaded
        machine
    * - ``pool_alloc``
      - ``gdr_pool_alloc``, 4 pages, prefetch of 2, two chains
@@ -1718,7 +1731,13 @@ table returns read data only in the cycle after the read and a free value
 otherwise, as other readers share the port. Because the allocator registers its quota check, a
 reservation is charged only when its request was presented unchanged in the
 cycle before and no page moved and nothing was charged in that cycle, as the
-process table holds a request until its decision. Quotas and the page count are fixed after reset. The
+process table holds a request until its decision. Quotas and the page count are fixed after reset.
+Two stimulus fields of the allocator wrapper only shape the random runs. One
+holds the request of the cycle before, and a join needs two more bits set,
+so in simulation a request is held in about half of the cycles and a join
+offered in about one of eight. A chain then often waits for its join while
+the other queue's reservation takes pages, and the two meet. The proof
+drives these bits freely, so the behaviour it covers is unchanged. The
 LLR-pool allocator gets chains that the wrapper builds page by page and
 returns whole, in a cycle that does not add to the returned chain. The order
 lists get at most one engine, fill and HARQ event per decoded job and an
@@ -1802,7 +1821,7 @@ runs the complete proofs (shifter, FIFO, RAM wrappers, CRC, LLR-pool
 allocator, order lists, share unit). The times of the shifter, FIFO, RAM and CRC proofs
 are from ``make formal FORMAL_JOBS=1``, which took 197 s for them. The HARQ
 allocator proof was run alone with ``make formal-harq_alloc.pages4`` after its
-reference was changed. The LLR-pool allocator and order-list proofs took 10
+stimulus fields were added (96 s before them). The LLR-pool allocator and order-list proofs took 10
 and 24 s through ``scripts/run_suite.py``, as ``make formal-short`` runs them,
 and 48 and 187 s in earlier runs with ``make formal-pool_alloc.pages4`` and
 ``make formal-out_order.small``, both on a shared machine at a load average
@@ -2375,6 +2394,46 @@ every scope are ``c_join_with_pop`` and ``c_join_takes_last`` of the same
 wrapper. Its random stimulus joined a chain behind the free list 551 times
 but never in a cycle that takes a page from the list, so that run does not
 show a join meeting a pop, nor one that takes the last listed page.
+
+The wrapper's stimulus has since been shaped as described under Formal
+proofs. ``make formal-sim-harq_alloc_p8`` was then built with
+``VERILATOR="verilator --coverage-user"`` and ``GDR_COVERAGE_DIR`` set, and
+its model was run for 200,000 cycles at each seed below, with every property
+passing. The counts are those of ``dv/coverage/report.py`` on the data of
+each run. They are not part of the ``make coverage`` figures above, which
+have not been taken again.
+
+.. list-table:: Join cover points of ``formal-sim-harq_alloc_p8``
+   :header-rows: 1
+
+   * - seed
+     - ``c_join_behind_list``
+     - ``c_join_with_pop``
+     - ``c_join_takes_last``
+   * - 1 (before the change)
+     - 551
+     - 0
+     - 0
+   * - 1
+     - 2,622
+     - 56
+     - 9
+   * - 2
+     - 3,030
+     - 75
+     - 7
+   * - 3
+     - 3,104
+     - 64
+     - 6
+   * - 4
+     - 2,894
+     - 69
+     - 8
+   * - 5
+     - 3,208
+     - 79
+     - 8
 
 ``make coverage-ci`` has not been timed in one piece. In an earlier run on
 the shared machine the two instrumented top-level models took 1,395 s

@@ -435,9 +435,9 @@ class Bench {
     stats.expect(tx_done(id), "directed transmission completes", cycle_);
   }
 
-  // the front end withholds the write-back of one job, and every later one queues behind it
-  void hold_write_back(int id) { wb_hold_ = id; }
-  void release_write_back() { wb_hold_ = -1; }
+  // the front end withholds the write-backs of the jobs given, and every later one queues behind them
+  void hold_write_back(int id) { wb_hold_.insert(id); }
+  void release_write_back() { wb_hold_.clear(); }
   bool wait_job(int id, int limit) {
     int guard = 0;
     while (!jobs_[id].done && guard++ < limit) step();
@@ -564,7 +564,7 @@ class Bench {
   std::vector<Word> wb_beats_;
   std::vector<std::array<int, 4>> wb_meta_;  // page, word, empty, last
   int wb_job_ = -1;
-  int wb_hold_ = -1;
+  std::set<int> wb_hold_;
   std::size_t wb_index_ = 0;
   bool wb_presenting_ = false;
   bool tb_presenting_ = false;
@@ -611,7 +611,7 @@ class Bench {
     acks_.clear();
     tb_queue_.clear();
     wb_job_ = -1;
-    wb_hold_ = -1;
+    wb_hold_.clear();
     wb_presenting_ = false;
     tb_presenting_ = false;
     flush_mask_ = 0;
@@ -947,7 +947,7 @@ class Bench {
     // front end
     top_->pf_hdr_ready_i = chance(knobs_.p_hdr);
     top_->pf_data_ready_i = chance(knobs_.p_data);
-    if (wb_job_ < 0 && !wb_order_.empty() && jobs_[wb_order_.front()].pf_done && wb_order_.front() != wb_hold_) {
+    if (wb_job_ < 0 && !wb_order_.empty() && jobs_[wb_order_.front()].pf_done && !wb_hold_.count(wb_order_.front())) {
       start_wb(wb_order_.front());
     }
     if (wb_job_ >= 0 && (wb_presenting_ || chance(knobs_.p_wb))) {
@@ -1146,7 +1146,6 @@ class Bench {
     int expect_act = kActNone;
     bool expect_geom = false;
     int expect_cols = 0;
-    uint32_t alt_mask = 0;
     bool append_allowed = false;
     bool none_allowed = false;
 
@@ -1170,16 +1169,28 @@ class Bench {
     if (expect_act == kActCombine) {
       uint32_t mask = block_mask(p.chain, j.cb);
       expect_cols = stored_cols(mask, p.ncb, p.zc);
-      // flags reach the table when the job that wrote them completes
-      alt_mask = mask;
-      for (const auto& [jid, id] : live_jid_) {
-        const Job& o = jobs_[id];
-        if (o.queue == j.queue && o.proc == j.proc && o.chain == p.chain && o.cb == j.cb && o.flags_applied) {
-          for (int s : o.wb_slots) alt_mask &= ~(1u << s);
+      // A job sets its flags in its completion, so each job whose completion has not appeared
+      // may or may not have set them yet.
+      uint32_t settled = 0;
+      std::vector<uint32_t> unsettled;
+      for (const auto& o : jobs_) {
+        if (o.queue != j.queue || o.proc != j.proc || o.chain != p.chain || o.cb != j.cb || !o.flags_applied) continue;
+        uint32_t slots = 0;
+        for (int s : o.wb_slots) slots |= 1u << s;
+        if (o.done) {
+          settled |= slots;
+        } else {
+          unsettled.push_back(slots);
         }
       }
-      int alt_cols = stored_cols(alt_mask, p.ncb, p.zc);
-      stats.expect(cols == expect_cols || cols == alt_cols, "stored columns", cycle_, cols, expect_cols);
+      bool cols_ok = false;
+      for (uint32_t subset = 0; subset < (1u << unsettled.size()) && !cols_ok; ++subset) {
+        uint32_t seen = settled;
+        for (std::size_t k = 0; k < unsettled.size(); ++k)
+          if ((subset >> k) & 1u) seen |= unsettled[k];
+        cols_ok = cols == stored_cols(seen, p.ncb, p.zc);
+      }
+      stats.expect(cols_ok, "stored columns", cycle_, cols, expect_cols);
     } else {
       stats.expect(cols == 0, "stored columns without combine", cycle_, cols);
     }
@@ -1542,7 +1553,9 @@ int main(int argc, char** argv) {
   // Flood and flush. Queue 15 holds a long chain on each of its 16 processes, with a quota of
   // exactly those pages, and queue 5 a two-page chain on processes 1 to 6. Queue 15 is flushed,
   // and two rounds of new data on queue 5 follow with the first write-back held, so the first
-  // round joins chains with no job in flight and the second parks six. Queues 15 and 5
+  // round joins chains with no job in flight and the second parks six. The write-back of queue
+  // 15's new block is held too, because its completion and end would otherwise be served ahead
+  // of a waiting reservation and lengthen it beyond the bound. Queues 15 and 5
   // carry no jobs reported ahead of dispatch later, whose ring order starts from reset.
   {
     bench.stop_drivers();
@@ -1573,6 +1586,7 @@ int main(int argc, char** argv) {
     for (int proc = 1; proc <= 6; ++proc) rounds.push_back(bench.post_tx(5, proc, 0, 384, small, {{0, 1}}, {}, false));
     int refill = bench.post_tx(15, 0, 0, 384, cb_pages * kPageLlrs, {{0}}, {}, false);
     bench.hold_write_back(bench.tx(rounds[0]).jobs[0]);
+    bench.hold_write_back(bench.tx(refill).jobs[0]);
     bench.flush_queue(15);
     bench.run(3 * kProcs + 1, directed);
     bench.stats.expect(long(bench.free_pages()) == kPages - 6 * 2, "flushed chains free in three cycles each",

@@ -137,13 +137,13 @@ Every figure below names the command that produced it. Runs are on a
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: the last local `.ci/run` on a clean clone took 2,668 s, of which `make mutants` took 2,233 s (two rows at a time through a compiler cache, beside the rest of the suite and a layout run), and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 15 s and 147 s per build in that run | `.ci/run` |
 | deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 2,214 s alone with these verdicts, two rows at a time through a compiler cache, and passed in 2,233 s in the last local `.ci/run` (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
-| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (96 s) | `make formal-harq_alloc.pages4` (outside CI) |
+| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (41 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | every property also written as concurrent SVA and run in Verilator, no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of the RTL's lines and branches, every exclusion with a reason | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
-| cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit | same |
+| cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit in that run, and hit 56 and 9 times at seed 1 once the wrapper's stimulus was shaped (`doc/verification.rst`, Coverage results) | same |
 | decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch. Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
 | every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
-| no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,558,963 to 4,719,026 checks per size and no mismatch, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
+| no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,668,404 to 4,728,836 checks per size and no mismatch, and at `HARQ_MGR_SEED` 1 to 12, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
 | rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,315 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
 | corner case: rv3 with E above Ncb and filler positions inside the window | passes against the model | passes on both builds (seed 1): Ncb of 27 Zc (BG1) and 12.5 Zc (BG2), rv3 with E of 1.5 and 2.5 times the transmitted span and fillers inside the window (`doc/verification.rst`, Top-level tests) | `make top-la-limited_buffer top-in-limited_buffer` |
 | corner case: a retransmission with a different Qm or E than the first | passes against the model | passes on both builds (seed 1): rv0, rv2 and rv3 of one process with Qm 6, 2 and 8 and three values of E | `make top-la-retx_qm_e top-in-retx_qm_e` |
@@ -185,7 +185,7 @@ Every figure below names the command that produced it. Runs are on a
 | whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the RTL before the front end's timing change, with the version 1.0 `ID`: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (575,551 cells) under one top-level test (`retx_qm_e`) | passes | met on the RTL before the LLR-pool release fix: three transport blocks compared with the model, no error, 6,892 cycles (1,217 s of synthesis, 486 s of Verilator, 36 minutes in all, 5.0 GB at the peak) | `make gatesim-top-la-test` (outside CI) |
 | deliverable | one IP repository with `rtl/` and its `.f` file lists, `dv/`, `doc/` in reStructuredText with `doc/interface.rst`, `syn/`, a register header, a Makefile and a README with block diagram, features and measured results | present: `rtl/gdr_la.f` and `rtl/gdr_in.f`, `dv/` with the project's own test inputs in `dv/tests/cases/`, `doc/interface.rst`, `syn/`, `sw/gdr_regs.h`, `Makefile` and this README. There is no `dv/tests/fixtures/`, because no test input is taken from elsewhere | none (repository contents) |
-| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Three are open (R3-10, R4-3 and R6-1), three are fixed in part or not verified in full (R3-1, R3-2 and R3-7), four have no case in their covering test (R3-6, R3-8, R5-2 and R5-3), and the covering run of R6-8 has not been made since its change | none (document) |
+| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Three are open (R3-10, R4-3 and R6-1), three are fixed in part or not verified in full (R3-1, R3-2 and R3-7), and the covering run of R6-8 has not been made since its change | none (document) |
 
 ## Known issues
 
@@ -324,6 +324,11 @@ which the test runner reads so they do not fail CI.
     of the flow checks them.
 26. Three findings of the design review are open (R3-10, no lower limit on
     `QUANTUM` and `FE_QUANTUM`; R4-3, the LLR-pool share against the sizing
-    table; R6-1, rounds held at a queue's own slot limit), three are fixed
-    in part, and four have no case in their covering test
-    (`doc/design_review.rst`).
+    table; R6-1, rounds held at a queue's own slot limit) and three are
+    fixed in part (`doc/design_review.rst`).
+27. `top-la-spec_registers` and `top-in-spec_registers` fail, because
+    `QUANTUM` and `FE_QUANTUM` store a value below 1,024 as written, against
+    the minimum of 1,024 that the fix of R3-10 gives them. The first failing
+    check writes 16 to `QUANTUM` and reads 0x10 back. A copy of the test
+    that expected the values stored now passed on the look-aside build
+    (`doc/verification.rst`, Interface rules).
