@@ -6,8 +6,9 @@ In the LA build every access to host memory goes through AXI4 master 0
 two read clients, descriptor fetch from the queue manager and the LLR fetch.
 The write engine ``gdr_axi_wr`` serves the output stream of the output packer
 and the completion writes of the queue manager. The LLR fetch
-``gdr_llr_fetch`` turns the LLR requests of the pool into reads and writes the
-returned beats into the pool in its 6-bit format.
+``gdr_llr_fetch`` cuts the LLR requests of the pool into bursts, interleaves
+the bursts of jobs of different queues and writes the returned beats into the
+pool in its 6-bit format.
 
 Both engines take requests of any length and split them into bursts. Reads
 and writes use separate channels, IDs and outstanding limits, and neither
@@ -129,9 +130,10 @@ in every cycle, and the pool takes LLR beats in every cycle after reset.
 LLR fetch
 ---------
 
-The LLR fetch takes one request per job from the LLR pool and passes it
-unchanged to read client 1. Up to 16 requests can be in flight, and further
-requests wait. The request fields have fixed meanings.
+The LLR fetch takes one request per job from the LLR pool and keeps it in a
+table of 16 jobs until the final beat of the job has been passed to the pool.
+Further requests wait while the table is full. The request fields have fixed
+meanings.
 
 .. list-table:: LLR fetch request (``req_i``)
    :header-rows: 1
@@ -139,17 +141,50 @@ requests wait. The request fields have fixed meanings.
    * - field
      - meaning
    * - ``addr``
-     - LLR address of the job, 32-byte aligned
+     - LLR address of the job, 32-byte aligned, with the sparse mark of the
+       job in bit 0
    * - ``llrs``
      - the LLR count E of the job, at least 1
    * - ``beats``
      - ceil(E / 32), at most 4,096
    * - ``tag``
-     - job identity {queue, slot}
+     - job identity {queue, slot}, never held by another job of the table
+
+Every job is read as burst requests on read client 1. A burst request ends at
+the end of the job or at the next 1 KiB boundary, whichever comes first, so it
+holds at most 32 beats and the read engine issues it as exactly one burst. A
+job of 100 beats at address 0x1FA0, for example, is requested as bursts of 3,
+32, 32, 32 and 1 beats.
+
+Bursts are chosen one at a time into an output register, which takes a new
+burst in the cycle its previous one is accepted. The choice follows these
+rules:
+
+#. Only the oldest job of each queue in the table is considered, so the jobs
+   of one queue are fetched one after the other in the order they arrived.
+#. Sparse jobs are taken before other jobs.
+#. Jobs of equal rank are taken round robin by table entry, one burst each, so
+   the queues share the bus burst by burst.
+
+A job is sparse when its queue had no other job in the pool or in fetch when
+the pool forwarded it (:doc:`llr_pool`, Look-aside prefetch). Such a job
+usually decides when its queue can dispatch next, while a queue whose
+earlier job already waits in the pool has work to dispatch.
+
+At most 18 bursts are in flight, counted from the choice to the return of the
+last beat. This covers the 16 bursts outstanding on the bus and two waiting in
+the read engine, and it keeps few bursts queued ahead of a new job. A sparse
+job at the head of its queue is passed by at most five bursts of jobs that are
+not sparse, namely those already in the output register, in the read engine's
+two-entry request queue, in its splitter and in its address register. Its data
+still follow the data of every burst issued before it, because all LLR bursts
+use one ARID.
 
 Each returned beat holds 32 signed 8-bit LLRs, LLR i in byte i. Each LLR is
 saturated to -31 to 31 and written to the pool as a 6-bit two's-complement
-value, LLR i at bits 6i+5 to 6i of ``pool_wr_data_o``.
+value, LLR i at bits 6i+5 to 6i of ``pool_wr_data_o``. The beats of one job
+reach the pool in address order, and the beats of different jobs interleave
+at burst boundaries.
 
 .. list-table:: Pool write port
    :header-rows: 1
@@ -159,18 +194,23 @@ value, LLR i at bits 6i+5 to 6i of ``pool_wr_data_o``.
    * - ``pool_wr_valid_o``, ``pool_wr_ready_i``
      - handshake, ready is honoured although the pool holds it high after reset
    * - ``pool_wr_jid_o``
-     - tag of the request
+     - tag of the job
    * - ``pool_wr_gen_o``
      - 0
    * - ``pool_wr_data_o``
      - 32 saturated LLRs
    * - ``pool_wr_count_o``
-     - 32, and E - 32 (beats - 1) on the final beat
+     - 32, and E - 32 (beats - 1) on the final beat of the job
    * - ``pool_wr_last_o``
      - set on the final beat of the job
    * - ``pool_wr_error_o``
-     - the read error flag of the beat, so always set on the final beat of a
-       job whose read failed
+     - set from the first beat of the job answered SLVERR or DECERR to the
+       final beat of the job, so always set on the final beat of a job whose
+       read failed
+
+The LLR fetch never drops a job. A job that the pool has released, by a
+flush or a retirement, is still read to its final beat, and the pool drops
+those beats (:doc:`llr_pool`, Writes).
 
 Write engine
 ------------
@@ -260,6 +300,9 @@ address or resource, and the outcome.
      - order free, both are reads
    * - both read clients on the AR channel
      - alternate burst by burst
+   * - LLR jobs of several queues on read client 1
+     - the oldest job of each queue, sparse jobs first, then round robin
+       burst by burst (see `LLR fetch`_)
    * - both read clients on the R channel
      - data interleave as the slave returns them. A full return buffer of
        either client stops both
@@ -284,7 +327,16 @@ the stability of every stalled address and data beat. Descriptor data and
 saturated LLRs are compared with independent computations, every output and
 completion beat is compared with what was presented, byte by byte with its
 strobes, and every done and response event is checked against the responses
-the model gave. The run includes three resets in mid-traffic, each followed
+the model gave. Every LLR job has a tag that no other job in flight holds and
+reads its own 256 KiB window, so each AR burst names its job. About one job in
+three is sparse. The testbench checks that the bursts of a job follow its
+addresses and end at the end of the job or at a 1 KiB boundary, that the jobs
+of a queue are read one after the other, and that no sparse job at the head of
+its queue is passed by more than five bursts of other jobs. Pool beats are
+compared per job, in order. A directed case posts a sparse job of 660 beats
+600 cycles after a non-sparse job of 4,096 beats of another queue, with every
+ready high, and requires its final beat within the sum of the latency, the jitter, 21
+bursts of 32 beats, its own 660 beats and 64 cycles. The run includes three resets in mid-traffic, each followed
 by requests on every client in the first cycle after release. The rates were
 measured with all ready signals high.
 

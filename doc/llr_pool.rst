@@ -172,6 +172,17 @@ job released before its last beat arrives keeps its chain closed until that
 beat, and a later request for the same job identity waits for it. One request
 is held in the output register.
 
+The forwarded request carries the job's sparse mark in bit 0 of ``addr``,
+which is otherwise zero because the address is 32-byte aligned. The mark is
+set when the queue has no page in use and none reserved in the cycle the
+request is taken, so no other job of the queue is in the pool or in fetch.
+The LLR fetch reads sparse jobs first (:doc:`host_dma`, LLR fetch).
+
+Beats of different jobs may arrive interleaved. Each beat goes to the chain of
+its own job, and the pages of a chain are taken in the order of its own
+beats, so the interleaving changes neither the reservation nor the count of
+any job.
+
 Drops
 -----
 
@@ -272,7 +283,10 @@ before any beat, a one-beat job, and chains at the 64-page limit with the LLR
 count saturated. The look-aside cases forward requests against the share,
 with bus errors and releases in flight, hold a request in the output
 register, drop beats of a job without a request or after its completion, and
-flush a queue with a chain in every state. Nine corner cases run as targets
+flush a queue with a chain in every state. They also check the sparse mark of
+the first job of an idle queue, of a second job behind it and of a job
+forwarded after the queue's pages have all returned, and they write two jobs
+of different queues in interleaved bursts of 1 to 32 beats. Nine corner cases run as targets
 of their own: a release in the cycle the first beat of the slot's next
 generation is taken (``unit-llr_pool-release_reuse``), a request taken with
 the first beat of its job (``unit-llr_pool-fetch_with_beat``), a one-beat job

@@ -397,6 +397,16 @@ while no earlier request waits on ``fetch_req_*``, so at most one request
 leaves in every two cycles. The share check is registered per queue, so a queue
 whose ``pool_share`` is written in a cycle issues no request in that cycle. The inline build issues no requests.
 
+The requests are not read whole. The pool marks a job sparse when its queue
+has no other job in the pool or in fetch (:doc:`llr_pool`, Look-aside
+prefetch), and the LLR fetch reads the oldest job of each queue in bursts of
+at most 32 beats, sparse jobs first and the others round robin
+(:doc:`host_dma`, LLR fetch). The LLRs of a queue that offers no more than its
+share therefore wait for a few bursts of a backlogged queue, not for its whole
+jobs of up to 800 beats. The fetch mark is a simpler proxy than the dispatch
+mark of `Sparse jobs`_. It counts the queue's jobs in the pool and in fetch,
+not its stored jobs and banks.
+
 Measured shares
 ---------------
 

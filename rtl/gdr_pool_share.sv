@@ -52,6 +52,7 @@ module gdr_pool_share
   logic         [      QUEUE_W-1:0] fetch_queue;
   logic                             fetch_take;
   logic                             lf_valid_q;
+  logic         [   NUM_QUEUES-1:0] idle;
   gdr_bus_req_t                     lf_q;
 
   assign fetch_queue = fetch_req_i.tag[JID_W-1-:QUEUE_W];
@@ -100,7 +101,15 @@ module gdr_pool_share
   assign fetch_take   = fetch_req_valid_i && fetch_req_ready_o;
   assign fetch_take_o = fetch_take;
 
-  // one forwarded request in the output register
+  // queues with no page in use and none reserved
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      idle[q] = (used_q[q] == '0) && (resv_q[q] == '0);
+    end
+  end
+
+  // The request address is 32-byte aligned, so its bit 0 carries the sparse mark to the LLR
+  // fetch. The mark is set for a queue that has no other job in the pool or in fetch.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lf_valid_q <= 1'b0;
@@ -109,6 +118,7 @@ module gdr_pool_share
       if (fetch_take) begin
         lf_valid_q <= 1'b1;
         lf_q <= fetch_req_i;
+        lf_q.addr[0] <= idle[fetch_queue];
       end else if (llr_fetch_req_ready_i) begin
         lf_valid_q <= 1'b0;
       end
@@ -179,6 +189,7 @@ module gdr_pool_share
 
   `GDR_ASSERT(alloc_within_share, (alloc_i && INLINE) |-> room_o[beat_queue_i])
   `GDR_ASSERT(fetch_to_free_chain, fetch_take |-> fetch_chain_free_i)
+  `GDR_ASSERT(fetch_aligned, fetch_req_valid_i |-> (fetch_req_i.addr[4:0] == '0))
   `GDR_ASSERT_HOLD(fetch_hold, llr_fetch_req_valid_o, llr_fetch_req_ready_i, llr_fetch_req_o)
 
 endmodule

@@ -27,6 +27,10 @@ constexpr int kIdDesc = 0;
 constexpr int kIdLlr = 1;
 constexpr int kIdOut = 0;
 constexpr int kIdCpl = 1;
+constexpr int kQueues = 16;
+// bursts of other jobs already past the pick when a sparse job arrives: the fetch output
+// register, two in the read engine's request queue, its splitter and its address register
+constexpr int kSparsePasses = 5;
 
 // address regions, far apart so reads never see a write
 constexpr uint64_t kDescRegion = 0x0000001000000000ull;
@@ -34,6 +38,8 @@ constexpr uint64_t kLlrRegion = 0x0000002000000000ull;
 constexpr uint64_t kOutRegion = 0x0000003000000000ull;
 constexpr uint64_t kCplRegion = 0x0000004000000000ull;
 constexpr uint64_t kRegionSpan = 0x0000000100000000ull;
+// each llr job tag reads its own 256 KiB window, so an address names its job
+constexpr int kLlrWindowShift = 18;
 
 using Beat = std::array<uint8_t, kBeatBytes>;
 
@@ -209,6 +215,16 @@ struct ReqHold {
   uint32_t tag = 0;
 };
 
+// an llr job from its request to its final pool beat
+struct LlrJob {
+  uint64_t next_addr = 0;
+  int left = 0;  // beats not yet requested on AR
+  bool sparse = false;
+  int passes = 0;
+  uint64_t accepted = 0;
+  uint64_t finished = 0;
+};
+
 class Bench {
  public:
   Bench(Vgdr_axi_dma_tb* top, uint64_t seed) : top_(top), rng_(seed) {}
@@ -250,7 +266,7 @@ class Bench {
     generating_ = false;
     uint64_t guard = 0;
     while (busy() && guard++ < 400000) step();
-    stats.expect(!busy(), "traffic drains", cycle_, long(desc_expect_.size()), long(pool_expect_.size()));
+    stats.expect(!busy(), "traffic drains", cycle_, long(desc_expect_.size()), long(pool_pending_));
     check_memory();
   }
 
@@ -332,6 +348,38 @@ class Bench {
     return max_cpl_wait_;
   }
 
+  // cycles from the request of a sparse job to its final pool beat, posted a gap after a long
+  // job of another queue, with every ready high
+  uint64_t sparse_wait(int long_llrs, int sparse_llrs, int gap) {
+    Knobs k;
+    k.latency = knobs_.latency;
+    k.jitter = knobs_.jitter;
+    k.p_slave_ready = 1.0;
+    k.p_slave_valid = 1.0;
+    k.p_consumer = 1.0;
+    k.p_desc = 0.0;
+    k.p_llr = 0.0;
+    k.p_out = 0.0;
+    k.p_cpl = 0.0;
+    k.big = false;
+    knobs_ = k;
+    generating_ = true;
+    const uint32_t long_tag = (0u << 5) | 3u;
+    const uint32_t sparse_tag = (1u << 5) | 4u;
+    llr_finished_.clear();
+    post_llr(long_tag, long_llrs, false);
+    for (int i = 0; i < gap; ++i) step();
+    while (llr_req_.valid) step();
+    post_llr(sparse_tag, sparse_llrs, true);
+    drain();
+    auto it = llr_finished_.find(sparse_tag);
+    stats.expect(it != llr_finished_.end() && llr_finished_.count(long_tag) != 0, "both jobs finished", cycle_);
+    return it == llr_finished_.end() ? ~uint64_t(0) : it->second;
+  }
+
+  uint64_t sparse_jobs() const { return sparse_jobs_; }
+  int max_passes() const { return max_passes_; }
+
   void set_knobs(const Knobs& knobs) { knobs_ = knobs; }
   uint64_t cycle() const { return cycle_; }
   uint64_t error_beats() const { return error_beats_; }
@@ -375,7 +423,13 @@ class Bench {
   ReqHold desc_req_;
   ReqHold llr_req_;
   std::deque<DescBeat> desc_expect_;
-  std::deque<PoolBeat> pool_expect_;
+  std::unordered_map<uint32_t, std::deque<PoolBeat>> pool_expect_;
+  uint64_t pool_pending_ = 0;
+  std::unordered_map<uint32_t, LlrJob> llr_jobs_;
+  std::deque<uint32_t> llr_order_[kQueues];
+  std::unordered_map<uint32_t, uint64_t> llr_finished_;
+  uint64_t sparse_jobs_ = 0;
+  int max_passes_ = 0;
   std::deque<OutBeat> out_pending_;
   bool out_show_ = false;
   uint64_t out_cursor_ = kOutRegion;
@@ -411,7 +465,7 @@ class Bench {
   bool in_error(uint64_t addr) const { return knobs_.errors && (mix(addr >> 12) & 15) == 0; }
 
   bool busy() const {
-    return desc_req_.valid || llr_req_.valid || !desc_expect_.empty() || !pool_expect_.empty() ||
+    return desc_req_.valid || llr_req_.valid || !desc_expect_.empty() || pool_pending_ != 0 ||
            !out_pending_.empty() || !out_expect_.empty() || !cpl_expect_.empty() || !cpl_reqs_.empty() ||
            !cpl_data_.empty() || !cpl_tags_.empty() || done_chunk_ != next_chunk_ || !reads_.empty() ||
            !writes_.empty() || !responses_.empty();
@@ -433,6 +487,9 @@ class Bench {
     llr_req_ = ReqHold{};
     desc_expect_.clear();
     pool_expect_.clear();
+    pool_pending_ = 0;
+    llr_jobs_.clear();
+    for (auto& order : llr_order_) order.clear();
     out_pending_.clear();
     out_show_ = false;
     out_expect_.clear();
@@ -486,11 +543,56 @@ class Bench {
     } else {
       llrs = range(1, 4000);
     }
+    // job tags are unique while in flight, as the pool forwards them
+    uint32_t tag = uint32_t(range(0, 511));
+    if (llr_jobs_.count(tag) != 0) return;
+    post_llr(tag, llrs, chance(0.3));
+  }
+
+  void post_llr(uint32_t tag, int llrs, bool sparse) {
+    int beats = (llrs + kLlrsPerBeat - 1) / kLlrsPerBeat;
+    uint64_t offset = uint64_t(range(0, 4095)) << 5;
+    if (chance(0.4)) {
+      offset = uint64_t(kBoundary) * uint64_t(range(1, 31)) - kBeatBytes * uint64_t(range(1, 40));
+    }
     llr_req_.valid = true;
     llr_req_.llrs = llrs;
-    llr_req_.beats = (llrs + kLlrsPerBeat - 1) / kLlrsPerBeat;
-    llr_req_.addr = aligned_addr(kLlrRegion);
-    llr_req_.tag = uint32_t(range(0, 511));
+    llr_req_.beats = beats;
+    llr_req_.addr = kLlrRegion + (uint64_t(tag) << kLlrWindowShift) + offset + (sparse ? 1 : 0);
+    llr_req_.tag = tag;
+  }
+
+  // AR order of llr bursts: address order, 1 KiB pieces, job order per queue, sparse first
+  void on_llr_burst(uint64_t addr, int len) {
+    uint32_t tag = uint32_t((addr - kLlrRegion) >> kLlrWindowShift);
+    auto it = llr_jobs_.find(tag);
+    if (addr < kLlrRegion || it == llr_jobs_.end() || it->second.left == 0) {
+      stats.expect(false, "llr burst of a job in flight", cycle_, long(tag));
+      return;
+    }
+    LlrJob& job = it->second;
+    int room = kMaxBurst - int((addr >> 5) & (kMaxBurst - 1));
+    stats.expect(addr == job.next_addr, "llr bursts in address order", cycle_, long(addr & 0x3ffff),
+                 long(job.next_addr & 0x3ffff));
+    stats.expect(len + 1 == std::min(job.left, room), "llr burst ends at the job end or a 1 KiB boundary",
+                 cycle_, len + 1, std::min(job.left, room));
+    std::deque<uint32_t>& order = llr_order_[tag >> 5];
+    stats.expect(!order.empty() && order.front() == tag, "llr bursts of a queue in job order", cycle_, long(tag),
+                 order.empty() ? -1 : long(order.front()));
+    if (!job.sparse) {
+      for (auto& head : llr_order_) {
+        if (head.empty()) continue;
+        LlrJob& other = llr_jobs_[head.front()];
+        if (!other.sparse) continue;
+        ++other.passes;
+        max_passes_ = std::max(max_passes_, other.passes);
+        stats.expect(other.passes <= kSparsePasses, "sparse job passed by at most five bursts", cycle_,
+                     other.passes, kSparsePasses);
+      }
+    }
+    job.next_addr += uint64_t(len + 1) * kBeatBytes;
+    job.left -= len + 1;
+    if (job.left <= 0 && !order.empty() && order.front() == tag) order.pop_front();
   }
 
   uint32_t random_keep(bool first, bool last) {
@@ -795,6 +897,7 @@ class Bench {
     if (ar) {
       ar_burst.due = cycle_ + uint64_t(knobs_.latency) + uint64_t(knobs_.jitter ? range(0, knobs_.jitter) : 0);
       reads_.push_back(ar_burst);
+      if (ar_burst.id == kIdLlr) on_llr_burst(ar_burst.addr, ar_burst.len);
       ++reads_out_;
       stats.expect(reads_out_ <= kOutstanding, "reads outstanding at most 16", cycle_, reads_out_);
     }
@@ -830,7 +933,16 @@ class Bench {
       }
     }
     if (llr_req) {
-      uint64_t addr = llr_req_.addr;
+      uint64_t addr = llr_req_.addr & ~uint64_t(kBeatBytes - 1);
+      bool sparse = (llr_req_.addr & 1) != 0;
+      LlrJob& job = llr_jobs_[llr_req_.tag];
+      job = LlrJob{};
+      job.next_addr = addr;
+      job.left = llr_req_.beats;
+      job.sparse = sparse;
+      job.accepted = cycle_;
+      llr_order_[llr_req_.tag >> 5].push_back(llr_req_.tag);
+      sparse_jobs_ += sparse;
       bool error = false;
       for (int i = 0; i < llr_req_.beats; ++i, addr += kBeatBytes) {
         error = error || in_error(addr);
@@ -842,23 +954,35 @@ class Bench {
         e.last = last;
         e.error = error;
         e.jid = llr_req_.tag;
-        pool_expect_.push_back(e);
+        pool_expect_[llr_req_.tag].push_back(e);
+        ++pool_pending_;
       }
       llr_req_.valid = false;
     }
     if (pool) {
       ++pool_beats_;
       stats.expect(pool_gen == 0, "pool generation zero", cycle_, pool_gen);
-      if (pool_expect_.empty()) {
-        stats.expect(false, "pool beat expected", cycle_);
+      auto expect = pool_expect_.find(pool_seen.jid);
+      if (expect == pool_expect_.end() || expect->second.empty()) {
+        stats.expect(false, "pool beat of a job in flight", cycle_, long(pool_seen.jid));
       } else {
-        const PoolBeat& e = pool_expect_.front();
+        const PoolBeat& e = expect->second.front();
         stats.expect(pool_seen.llrs == e.llrs, "saturated llrs", cycle_);
         stats.expect(pool_seen.count == e.count, "pool count", cycle_, pool_seen.count, e.count);
         stats.expect(pool_seen.last == e.last, "pool last", cycle_, pool_seen.last, e.last);
         stats.expect(pool_seen.error == e.error, "pool error", cycle_, pool_seen.error, e.error);
         stats.expect(pool_seen.jid == e.jid, "pool jid", cycle_, pool_seen.jid, e.jid);
-        pool_expect_.pop_front();
+        if (e.last) {
+          auto job = llr_jobs_.find(pool_seen.jid);
+          if (job != llr_jobs_.end()) {
+            stats.expect(job->second.left == 0, "final pool beat after every burst", cycle_, job->second.left);
+            llr_finished_[pool_seen.jid] = cycle_ - job->second.accepted;
+            llr_jobs_.erase(job);
+          }
+        }
+        expect->second.pop_front();
+        --pool_pending_;
+        if (expect->second.empty()) pool_expect_.erase(expect);
       }
     }
     if (out) {
@@ -1059,6 +1183,14 @@ int main(int argc, char** argv) {
   }
 
   double llr = bench.llr_rate(20000);
+
+  // a sparse job of 660 beats a while after a job of 4,096 beats of another queue
+  const int sparse_llrs = 21120;
+  uint64_t sparse = bench.sparse_wait(131064, sparse_llrs, 600);
+  uint64_t sparse_bound = uint64_t(latency + base.jitter) + uint64_t(kOutstanding + kSparsePasses) * kMaxBurst +
+                          uint64_t(sparse_llrs / kLlrsPerBeat) + 64;
+  bench.stats.expect(sparse <= sparse_bound, "sparse job not held behind the long job", bench.cycle(), long(sparse),
+                     long(sparse_bound));
   double out = bench.out_rate(20000);
   uint64_t wait = bench.completion_wait(20000);
   uint64_t wait_bound = 4 * uint64_t(latency) + 2000;
@@ -1067,6 +1199,10 @@ int main(int argc, char** argv) {
   std::printf("unit-axi_dma: latency %d: %.3f llr beats and %.3f output beats per cycle, "
               "completion wait at most %llu cycles beside output\n",
               latency, llr, out, (unsigned long long)wait);
+  std::printf("unit-axi_dma: sparse job of 660 beats done %llu cycles after its request (bound %llu), "
+              "%llu sparse jobs passed by at most %d bursts\n",
+              (unsigned long long)sparse, (unsigned long long)sparse_bound, (unsigned long long)bench.sparse_jobs(),
+              bench.max_passes());
   std::printf("unit-axi_dma: %llu error beats, %llu error responses, %llu chunks, %llu completions\n",
               (unsigned long long)bench.error_beats(), (unsigned long long)bench.error_responses(),
               (unsigned long long)bench.done_events(), (unsigned long long)bench.rsp_events());
@@ -1084,6 +1220,7 @@ int main(int argc, char** argv) {
   bench.stats.expect(bench.done_events() > 100, "chunks completed", bench.cycle(), long(bench.done_events()));
   bench.stats.expect(bench.rsp_events() > 100, "completions answered", bench.cycle(), long(bench.rsp_events()));
   bench.stats.expect(bench.interleaved() > 0, "read data interleaved across ids", bench.cycle());
+  bench.stats.expect(bench.sparse_jobs() > 100, "sparse llr jobs requested", bench.cycle(), long(bench.sparse_jobs()));
 
   top->final();
   gdr_write_coverage(top->contextp());

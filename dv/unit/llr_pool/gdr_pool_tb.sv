@@ -48,6 +48,7 @@ module gdr_pool_tb
     input  logic                   llr_fetch_ready_i,
     output logic [      JID_W-1:0] llr_fetch_jid_o,
     output logic [BUS_BEATS_W-1:0] llr_fetch_beats_o,
+    output logic                   llr_fetch_sparse_o,
 
     output logic                   done_valid_o,
     output logic [      JID_W-1:0] done_jid_o,
@@ -176,6 +177,7 @@ module gdr_pool_tb
   assign done_jid_o = done_jid;
   assign llr_fetch_jid_o = llr_fetch_req.tag;
   assign llr_fetch_beats_o = llr_fetch_req.beats;
+  assign llr_fetch_sparse_o = llr_fetch_req.addr[0];
   assign free_pages_o = u_pool.free_pages;
 
 endmodule

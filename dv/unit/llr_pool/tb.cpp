@@ -312,6 +312,7 @@ class Bench {
   void set_llr_fetch_ready(bool ready) { dut_->llr_fetch_ready_i = ready; }
 
   std::deque<std::pair<int, int>> forwarded;
+  std::deque<bool> forwarded_sparse;
 
  private:
   struct ReadBeat {
@@ -392,6 +393,7 @@ class Bench {
     }
     if (dut_->llr_fetch_valid_o && dut_->llr_fetch_ready_i) {
       forwarded.push_back({int(dut_->llr_fetch_jid_o), int(dut_->llr_fetch_beats_o)});
+      forwarded_sparse.push_back(bool(dut_->llr_fetch_sparse_o));
     }
   }
 
@@ -791,6 +793,9 @@ void test_look_aside(Bench& bench) {
   bench.stats.expect(!bench.fetch(c, job_c.beats(), 50), bench.cycle(), "fetch c held by the share");
   bench.drain(5);
   bench.stats.expect(bench.forwarded.size() == 2, bench.cycle(), "forwarded count", long(bench.forwarded.size()), 2);
+  // the first job of an idle queue is sparse, the second is not
+  bench.stats.expect(bench.forwarded_sparse.size() == 2 && bench.forwarded_sparse[0] && !bench.forwarded_sparse[1],
+                     bench.cycle(), "sparse marks of a and b");
   bench.expect_done(job_a);
   send_job(bench, job_a);
   job_b.error = true;
@@ -801,6 +806,9 @@ void test_look_aside(Bench& bench) {
   bench.free_job(b);
   bench.drain(20);
   bench.stats.expect(bench.fetch(c, job_c.beats(), 50), bench.cycle(), "fetch c after pages return");
+  bench.drain(2);
+  bench.stats.expect(bench.forwarded_sparse.size() == 3 && bench.forwarded_sparse[2], bench.cycle(),
+                     "c sparse once a was read and b released");
 
   // released while its beats are still arriving, and released before its first beat
   for (int i = 0; i < 40; ++i) bench.send(bench.next_beat(job_c));
@@ -826,6 +834,9 @@ void test_look_aside(Bench& bench) {
   int e = jid_of(queue, 4);
   Job job_e = bench.make_job(e, 0, 8 * kPageBeats * kBeatLlrs);
   bench.stats.expect(bench.fetch(e, job_e.beats(), 20), bench.cycle(), "fetch of the whole share");
+  bench.drain(2);
+  bench.stats.expect(!bench.forwarded_sparse.empty() && bench.forwarded_sparse.back(), bench.cycle(),
+                     "e sparse with every page back");
   bench.expect_done(job_e);
   send_job(bench, job_e);
   bench.drain(10);
@@ -946,6 +957,31 @@ void test_release_reuse(Bench& bench) {
                      bench.free_pages(), kPages);
 }
 
+// look-aside: beats of jobs of two queues arrive in interleaved bursts of up to 32 beats, as
+// the LLR fetch sends them
+void test_look_aside_interleave(Bench& bench) {
+  int x = jid_of(2, 7);
+  int y = jid_of(3, 9);
+  Job job_x = bench.make_job(x, 0, 150 * kBeatLlrs - 5);
+  Job job_y = bench.make_job(y, 0, 70 * kBeatLlrs);
+  bench.stats.expect(bench.fetch(x, job_x.beats(), 20), bench.cycle(), "fetch x forwarded");
+  bench.stats.expect(bench.fetch(y, job_y.beats(), 20), bench.cycle(), "fetch y forwarded");
+  bench.expect_done(job_x);
+  bench.expect_done(job_y);
+  int piece = 0;
+  while (job_x.beats_sent < job_x.beats() || job_y.beats_sent < job_y.beats()) {
+    Job& job = (piece++ % 2 == 0) ? job_x : job_y;
+    int beats = 1 + (piece * 7) % 32;
+    for (int i = 0; i < beats && job.beats_sent < job.beats(); ++i) bench.send(bench.next_beat(job));
+  }
+  bench.drain(10);
+  bench.read_job(x);
+  bench.read_job(y);
+  bench.check_quiet("look-aside interleave");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after interleave", bench.free_pages(),
+                     kPages);
+}
+
 // look-aside corners: beats without a forwarded request, a late beat, one-beat jobs, a
 // held output register and a flush of every state
 void test_look_aside_corners(Bench& bench) {
@@ -994,6 +1030,7 @@ void test_look_aside_corners(Bench& bench) {
 
   // one request waits in the output register while the fetch engine is not ready
   bench.forwarded.clear();
+  bench.forwarded_sparse.clear();
   bench.set_llr_fetch_ready(false);
   int first = jid_of(queue, 14);
   int second = jid_of(queue, 15);
@@ -1377,6 +1414,7 @@ int main(int argc, char** argv) {
     test_chain_limits(bench);
   } else {
     test_look_aside(bench);
+    test_look_aside_interleave(bench);
     test_look_aside_corners(bench);
   }
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
