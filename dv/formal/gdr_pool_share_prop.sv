@@ -118,10 +118,11 @@ module gdr_pool_share_prop
                                                                         : held_bound);
   end
 
-  // a parsed job has 1 to 4,096 beats, and the inline build issues no requests
+  // a parsed job has 1 to 4,096 beats at a 32-byte aligned address, and the inline build issues
+  // no requests
   always_comb begin
     fetch_req = '0;
-    fetch_req.addr = ADDR_W'(fetch_addr);
+    fetch_req.addr = ADDR_W'(fetch_addr) << 5;
     fetch_req.beats = BUS_BEATS_W'(fetch_beats);
     fetch_req.llrs = E_W'(fetch_llrs);
     fetch_req.tag = fetch_jid;
@@ -228,9 +229,11 @@ module gdr_pool_share_prop
         resv_table_q[fetch_jid] <= CHAIN_PAGES_W'(fetch_pages);
       end
 
+      // the forwarded address carries the sparse mark: no page of the queue in use or reserved
       if (fetch_handshake) begin
         out_valid_q <= 1'b1;
         out_req_q <= fetch_req;
+        out_req_q.addr[0] <= (used_q[fetch_queue] == '0) && (resv_q[fetch_queue] == '0);
       end else if (llr_ready) begin
         out_valid_q <= 1'b0;
       end
@@ -259,6 +262,8 @@ module gdr_pool_share_prop
   `GDR_PROVE(p_forward_progress, !(fetch_valid && chain_free && fetch_fits_now && !out_valid_q) || fetch_ready)
   `GDR_PROVE(p_out_valid, llr_valid == out_valid_q)
   `GDR_PROVE(p_out_req, !out_valid_q || (llr_req == out_req_q))
+  `GDR_PROVE_COVER(c_forward_sparse, out_valid_q && out_req_q.addr[0])
+  `GDR_PROVE_COVER(c_forward_not_sparse, out_valid_q && !out_req_q.addr[0])
   `GDR_PROVE(p_resv_read, !rd_check_q || (resv_rd_pages == rd_expected_q))
 
   `GDR_PROVE_COVER(c_splice_with_alloc, alloc && splice_valid && (splice_queue == beat_queue))
