@@ -168,8 +168,8 @@ rules:
 
 A job is sparse when its queue had no other job in the pool or in fetch when
 the pool forwarded it (:doc:`llr_pool`, Look-aside prefetch). Such a job
-usually decides when its queue can dispatch next, while a queue whose
-earlier job already waits in the pool has work to dispatch.
+usually decides when its queue can dispatch next, while a queue whose earlier
+job already waits in the pool has work to dispatch.
 
 At most 18 bursts are in flight, counted from the choice to the return of the
 last beat. This covers the 16 bursts outstanding on the bus and two waiting in
@@ -211,6 +211,15 @@ at burst boundaries.
 The LLR fetch never drops a job. A job that the pool has released, by a
 flush or a retirement, is still read to its final beat, and the pool drops
 those beats (:doc:`llr_pool`, Writes).
+
+Reading each rank in arrival order instead of round robin was also measured.
+It gave the flood run of ``make top-la-fair`` the same weight-1 latency as
+whole-job requests, and it lowered the look-aside throughput of the
+``retx13`` mixes (weights 4,1,1,1,1,1,1,1 and 255,1) from 1.305 and 1.338 to
+1.271 and 1.232 code blocks per 1,000 cycles (``gdr_harness --throughput
+retx13 --latency 400``). Round robin costs the two-queue ``rate13`` mix 1.676
+against 1.695 code blocks per 1,000 cycles, because each of its jobs becomes
+eligible later.
 
 Write engine
 ------------
@@ -331,14 +340,17 @@ the model gave. Every LLR job has a tag that no other job in flight holds and
 reads its own 256 KiB window, so each AR burst names its job. About one job in
 three is sparse. The testbench checks that the bursts of a job follow its
 addresses and end at the end of the job or at a 1 KiB boundary, that the jobs
-of a queue are read one after the other, and that no sparse job at the head of
-its queue is passed by more than five bursts of other jobs. Pool beats are
+of a queue are read one after the other, and that no sparse job at the head
+of its queue is passed by more than five bursts of other jobs. Pool beats are
 compared per job, in order. A directed case posts a sparse job of 660 beats
 600 cycles after a non-sparse job of 4,096 beats of another queue, with every
-ready high, and requires its final beat within the sum of the latency, the jitter, 21
-bursts of 32 beats, its own 660 beats and 64 cycles. The run includes three resets in mid-traffic, each followed
-by requests on every client in the first cycle after release. The rates were
-measured with all ready signals high.
+ready high, and requires its final beat within the sum of the latency, the
+jitter, 21 bursts of 32 beats, its own 660 beats and 64 cycles. The run
+includes three resets in mid-traffic, each followed by requests on every
+client in the first cycle after release. The rates and the sparse job were
+measured with all ready signals high. Most of the sparse job's time is the
+data of the 18 bursts of the long job already in flight, which return first
+on the same ARID.
 
 .. list-table:: Measured rates (seed 1)
    :header-rows: 1
@@ -346,12 +358,16 @@ measured with all ready signals high.
    * - slave latency (cycles)
      - LLR beats per cycle
      - output beats per cycle
+     - sparse job, request to final beat (cycles)
    * - 0
      - 1.000
      - 1.000
+     - 1,231
    * - 50
      - 1.000
      - 1.000
+     - 1,209
    * - 400
      - 1.000
      - 1.000
+     - 1,215

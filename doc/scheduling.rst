@@ -400,12 +400,61 @@ whose ``pool_share`` is written in a cycle issues no request in that cycle. The 
 The requests are not read whole. The pool marks a job sparse when its queue
 has no other job in the pool or in fetch (:doc:`llr_pool`, Look-aside
 prefetch), and the LLR fetch reads the oldest job of each queue in bursts of
-at most 32 beats, sparse jobs first and the others round robin
+at most 32 beats, sparse jobs first and round robin otherwise
 (:doc:`host_dma`, LLR fetch). The LLRs of a queue that offers no more than its
 share therefore wait for a few bursts of a backlogged queue, not for its whole
 jobs of up to 800 beats. The fetch mark is a simpler proxy than the dispatch
 mark of `Sparse jobs`_. It counts the queue's jobs in the pool and in fetch,
 not its stored jobs and banks.
+
+The descriptor fetch of the queue manager is left as it is. It serves the
+queues round robin and keeps at most one request of up to four descriptors in
+flight per queue, so a queue with no fetched descriptor waits for at most one
+request of each other queue (:doc:`queues`). In the flood run below, traced
+at the queue fetch with a probe that is not part of the repository, every
+descriptor request of a weight-1 queue was picked in the cycle its queue
+became able to fetch, no request of the flooding queue went ahead of one, and
+the descriptors arrived 28 cycles later at the median and 56 at most (the run
+has 20 cycles of bus latency).
+
+The same trace shows where the LLRs of a weight-1 job wait. Every such job was
+sparse. From the forward to the pool's completion the median per queue was
+689 to 693 cycles for the three queues whose arrivals fall apart from the
+others and 1,348 to 2,112 cycles for the four whose arrivals fall close
+together, which share the bus burst by burst. A new sparse job also waits for the data of up
+to 18 bursts already in flight. The rest of the time to eligible lies before
+the doorbell or after the LLRs are complete and was not traced.
+
+The table gives the range over the seven weight-1 queues of p50 / p99 of each
+part of ``make top-la-fair`` (240 blocks, seed 1), in cycles, with whole-job
+LLR requests and with the burst fetch. The parts are those of `Measured
+latency under a flood`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - whole-job requests
+     - bursts, sparse first
+   * - arrival to eligible
+     - 774 to 3,151 / 1,188 to 5,771
+     - 776 to 3,373 / 1,047 to 4,830
+   * - credit wait
+     - 0 / 0 to 943
+     - 0 / 0 to 1,036
+   * - load
+     - 889 to 906 / 1,134 to 1,638
+     - 889 / 889 to 1,587
+   * - loaded to start
+     - 796 to 1,452 / 1,819 to 3,083
+     - 648 to 1,452 / 1,452 to 2,715
+   * - total p99
+     - 6,921 to 10,670 (4,223 alone)
+     - 6,752 to 9,717 (4,225 alone)
+
+Every weight-1 queue was served all of its demand in both runs, and the
+99th-percentile target (the latency alone plus 2,928 cycles) was met by two of
+the seven queues in each run.
 
 Measured shares
 ---------------

@@ -307,10 +307,10 @@ module gdr_llr_fetch
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // A read error is kept with the job, so every later beat and the final beat carry it even
-  // when the failing burst was an earlier one.
   assign job_end = rd_data_i.last && info.final_burst;
 
+  // A read error is kept with the job, so every later beat and the final beat carry it even
+  // when the failing burst was an earlier one.
   always_comb begin
     beat_in.jid   = info.jid;
     beat_in.last  = job_end;
