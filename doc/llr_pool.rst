@@ -286,8 +286,8 @@ register, drop beats of a job without a request or after its completion, and
 flush a queue with a chain in every state. They also check the sparse mark of
 the first job of an idle queue, of a second job behind it and of a job
 forwarded after the queue's pages have all returned, and they write two jobs
-of different queues in interleaved bursts of 1 to 32 beats. Nine corner cases run as targets
-of their own: a release in the cycle the first beat of the slot's next
+of different queues in interleaved bursts of 1 to 32 beats. Nine corner cases
+run as targets of their own: a release in the cycle the first beat of the slot's next
 generation is taken (``unit-llr_pool-release_reuse``), a request taken with
 the first beat of its job (``unit-llr_pool-fetch_with_beat``), a one-beat job
 released before its beat (``unit-llr_pool-zombie_single``), a release in

@@ -421,8 +421,8 @@ The same trace shows where the LLRs of a weight-1 job wait. Every such job was
 sparse. From the forward to the pool's completion the median per queue was
 689 to 693 cycles for the three queues whose arrivals fall apart from the
 others and 1,348 to 2,112 cycles for the four whose arrivals fall close
-together, which share the bus burst by burst. A new sparse job also waits for the data of up
-to 18 bursts already in flight. The rest of the time to eligible lies before
+together, which share the bus burst by burst. A new sparse job also waits for
+the data of up to 18 bursts already in flight. The rest of the time to eligible lies before
 the doorbell or after the LLRs are complete and was not traced.
 
 The table gives the range over the seven weight-1 queues of p50 / p99 of each
