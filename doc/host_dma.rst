@@ -219,7 +219,8 @@ whole-job requests, and it lowered the look-aside throughput of the
 1.271 and 1.232 code blocks per 1,000 cycles (``gdr_harness --throughput
 retx13 --latency 400``). Round robin costs the two-queue ``rate13`` mix 1.676
 against 1.695 code blocks per 1,000 cycles, because each of its jobs becomes
-eligible later.
+eligible later, and the vector run of ``make throughput`` 29,381 against
+29,013 cycles.
 
 Write engine
 ------------
