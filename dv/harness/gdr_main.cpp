@@ -39,7 +39,7 @@ const char* kUsage =
     "                                          retx13 takes one queue per weight)\n"
     "  --flood-queue Q  --offered X  --blocks N  --iterations N  --no-flood   (--fair)\n"
     "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq  --search\n"
-    "  --iterations N  --threads N  --gap-limit DB  --applied-offset LLR   (--bler)\n";
+    "  --iterations N  --threads N  --gap-limit DB  --points FILE          (--bler)\n";
 
 struct Args {
   std::string mode;
@@ -66,7 +66,7 @@ struct Args {
   bool bler_single = false;
   bool bler_search = false;
   double gap_limit = kBlerGap;
-  double applied_offset = 0.0;
+  std::string points;
 };
 
 bool parse(int argc, char** argv, Args& args) {
@@ -149,8 +149,8 @@ bool parse(int argc, char** argv, Args& args) {
       args.threads = std::stoi(value());
     } else if (arg == "--gap-limit") {
       args.gap_limit = std::stod(value());
-    } else if (arg == "--applied-offset") {
-      args.applied_offset = std::stod(value());
+    } else if (arg == "--points") {
+      args.points = value();
     } else if (arg.rfind("+verilator", 0) == 0) {
       continue;
     } else {
@@ -172,15 +172,19 @@ struct BlerRow {
   bool measured = false;
   double fixed = 0.0;
   double reference = 0.0;
+  bool plain_measured = false;
+  double plain = 0.0;
   bool normalized_measured = false;
   double normalized = 0.0;
 };
 
 void print_points(const std::vector<gdr::BlerPoint>& points, const char* kind) {
   for (const gdr::BlerPoint& point : points) {
-    std::printf("%8.2f  %6d  %6d  %6d  %6d  %10.5f  %10.5f  %10.5f  %s\n", point.snr_db,
-                point.blocks, point.fixed_errors, point.float_errors, point.normalized_errors,
-                point.fixed_bler(), point.float_bler(), point.normalized_bler(), kind);
+    std::printf("%8.2f  %6d  %6d  %6d  %6d  %6d  %9.5f  %9.5f  %9.5f  %9.5f  %s%s\n",
+                point.snr_db, point.blocks, point.fixed_errors, point.float_errors,
+                point.plain_errors, point.normalized_errors, point.fixed_bler(),
+                point.float_bler(), point.plain_bler(), point.normalized_bler(), kind,
+                point.recorded ? " recorded" : "");
   }
 }
 
@@ -188,7 +192,8 @@ BlerRow measure(const gdr::BlerConfig& config, const std::string& name, bool sea
                 const gdr::BlerSearch& grid) {
   std::printf("%s, Zc %d, Qm %d, %d iterations, %d blocks per point\n", name.c_str(), config.zc,
               config.qm, config.iterations, config.blocks);
-  std::printf("es/n0_db  blocks   model     oms     nms  model_bler    oms_bler    nms_bler\n");
+  std::printf("es/n0_db  blocks   model     oms     pms     nms  model_bler  oms_bler  "
+              "pms_bler  nms_bler\n");
   std::vector<gdr::BlerPoint> points;
   if (search) {
     const gdr::BlerCurve curve = gdr::bler_search(config, grid);
@@ -203,6 +208,7 @@ BlerRow measure(const gdr::BlerConfig& config, const std::string& name, bool sea
   row.name = name;
   row.measured = gdr::bler_crossing(points, gdr::BlerDecoder::kModel, row.fixed) &&
                  gdr::bler_crossing(points, gdr::BlerDecoder::kReference, row.reference);
+  row.plain_measured = gdr::bler_crossing(points, gdr::BlerDecoder::kPlain, row.plain);
   row.normalized_measured =
       gdr::bler_crossing(points, gdr::BlerDecoder::kNormalized, row.normalized);
   std::fflush(stdout);
@@ -237,8 +243,7 @@ int run_bler(const Args& args) {
   base.blocks = args.blocks > 0 ? args.blocks : 1000;
   base.seed = args.options.seed;
   base.threads = args.threads;
-  const bool diagnosis = args.applied_offset > 0.0;
-  base.applied_offset = args.applied_offset;
+  base.record = args.points;
 
   struct Item {
     int bg;
@@ -271,22 +276,17 @@ int run_bler(const Args& args) {
     std::printf("\n");
   }
 
-  if (diagnosis) {
-    std::printf("reference: float offset min-sum subtracting %.3f, a diagnosis that is not the "
-                "target\n",
-                args.applied_offset);
-  } else {
-    // py3gpp 0.6.0 never reads Offset, so this is plain min-sum
-    std::printf("reference: py3gpp 0.6.0 nrLDPCDecode 'Offset min-sum', Offset %.3f (not applied "
-                "by py3gpp), the same decoder as its 'Layered belief propagation'\n",
-                gdr::kReferenceOffset);
-  }
-  std::printf("information: gap to py3gpp's 'Normalized min-sum' (scaling %.2f), no target\n",
+  std::printf("reference: py3gpp 0.6.0 nrLDPCDecode 'Offset min-sum' with Offset %.3f subtracted "
+              "from both minima, which py3gpp itself omits\n",
+              gdr::kReferenceOffset);
+  std::printf("information, no target: gaps to 'Normalized min-sum' (scaling %.2f) and to plain "
+              "min-sum ('Layered belief propagation', and 'Offset min-sum' as py3gpp 0.6.0 runs "
+              "it)\n",
               base.normalized_scale);
   std::printf("10%% BLER (Es/N0, dB), target: model within %.2f dB of the reference\n", kBlerGap);
   std::printf("%-22s  %8s  %9s  %7s  %-6s  %7s  %7s\n", "configuration", "model", "reference",
-              "gap", "target", "nms_gap", "lbp_gap");
-  const bool judged = !diagnosis && args.gap_limit == kBlerGap;
+              "gap", "target", "nms_gap", "pms_gap");
+  const bool judged = args.gap_limit == kBlerGap;
   bool pass = true;
   for (const BlerRow& row : rows) {
     if (!row.measured) {
@@ -299,15 +299,14 @@ int run_bler(const Args& args) {
     if (row.normalized_measured) {
       std::snprintf(normalized, sizeof(normalized), "%+7.3f", row.fixed - row.normalized);
     }
-    // py3gpp runs 'Layered belief propagation' through the code of 'Offset min-sum'
-    char layered[16] = "-";
-    if (!diagnosis) {
-      std::snprintf(layered, sizeof(layered), "%+7.3f", gap);
+    char plain[16] = "-";
+    if (row.plain_measured) {
+      std::snprintf(plain, sizeof(plain), "%+7.3f", row.fixed - row.plain);
     }
     std::printf("%-22s  %8.3f  %9.3f  %+7.3f  %-6s  %7s  %7s\n", row.name.c_str(), row.fixed,
                 row.reference, gap,
                 judged ? (std::fabs(gap) <= kBlerGap ? "met" : "missed") : "-", normalized,
-                layered);
+                plain);
     pass = pass && std::fabs(gap) <= args.gap_limit;
   }
   if (args.gap_limit != kBlerGap) {

@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <atomic>
 #include <cmath>
+#include <cstdio>
+#include <fstream>
 #include <random>
 #include <sstream>
 #include <stdexcept>
@@ -103,6 +105,7 @@ std::vector<uint8_t> rate_match_bits(const CbGeometry& geom, int rv, int qm,
 struct BlockOutcome {
   bool fixed_error;
   bool float_error;
+  bool plain_error;
   bool normalized_error;
 };
 
@@ -162,28 +165,32 @@ BlockOutcome run_block(const BlerConfig& config, double snr_db,
   const DecodeResult fixed =
       decode_cb(initial_posterior(geom, combined, config.iterations,
                                   config.et_en));
-  const FloatDecodeResult reference =
-      config.applied_offset > 0.0
-          ? float_decode(geom.bg, geom.zc, float_llr, config.iterations, 1.0,
-                         false, config.applied_offset)
-          : py3gpp_decode(geom.bg, geom.zc, float_llr, config.iterations,
-                          Py3gppAlgorithm::kOffsetMinSum);
+  const FloatDecodeResult reference = py3gpp_decode(
+      geom.bg, geom.zc, float_llr, config.iterations,
+      Py3gppAlgorithm::kOffsetMinSum, config.normalized_scale,
+      kReferenceOffset);
+  const FloatDecodeResult plain =
+      py3gpp_decode(geom.bg, geom.zc, float_llr, config.iterations,
+                    Py3gppAlgorithm::kLayeredBeliefPropagation);
   const FloatDecodeResult normalized = py3gpp_decode(
       geom.bg, geom.zc, float_llr, config.iterations,
       Py3gppAlgorithm::kNormalizedMinSum, config.normalized_scale);
 
-  BlockOutcome outcome{false, false, false};
+  BlockOutcome outcome{false, false, false, false};
   for (int i = 0; i < geom.kprime(); i++) {
     outcome.fixed_error |= fixed.hard[i] != info[i];
     outcome.float_error |= reference.hard[i] != info[i];
+    outcome.plain_error |= plain.hard[i] != info[i];
     outcome.normalized_error |= normalized.hard[i] != info[i];
   }
   if (sample) {
-    sample->info.assign(info.begin(), info.begin() + geom.kprime());
+    const int kprime = geom.kprime();
+    sample->info.assign(info.begin(), info.begin() + kprime);
     sample->reference_hard.assign(reference.hard.begin(),
-                                  reference.hard.begin() + geom.kprime());
+                                  reference.hard.begin() + kprime);
+    sample->plain_hard.assign(plain.hard.begin(), plain.hard.begin() + kprime);
     sample->normalized_hard.assign(normalized.hard.begin(),
-                                   normalized.hard.begin() + geom.kprime());
+                                   normalized.hard.begin() + kprime);
     sample->fixed_error = outcome.fixed_error;
     sample->float_error = outcome.float_error;
   }
@@ -201,6 +208,99 @@ int thread_count(const BlerConfig& config) {
     return config.threads;
   }
   return static_cast<int>(std::max(1u, std::thread::hardware_concurrency()));
+}
+
+struct RecordKey {
+  int bg;
+  double rate;
+  int harq;
+  int zc;
+  int qm;
+  int filler;
+  int iterations;
+  unsigned long long seed;
+  int limit;
+  int stop;
+  double snr_db;
+};
+
+RecordKey record_key(const BlerConfig& config, double snr_db, int blocks,
+                     int stop_errors) {
+  RecordKey key;
+  key.bg = config.bg;
+  key.rate = config.rate;
+  key.harq = config.harq ? 1 : 0;
+  key.zc = config.zc;
+  key.qm = config.qm;
+  key.filler = config.filler;
+  key.iterations = config.iterations;
+  key.seed = config.seed;
+  key.limit = blocks;
+  key.stop = stop_errors;
+  key.snr_db = snr_db;
+  return key;
+}
+
+bool same_key(const RecordKey& a, const RecordKey& b) {
+  return a.bg == b.bg && std::fabs(a.rate - b.rate) < 5e-7 &&
+         a.harq == b.harq && a.zc == b.zc && a.qm == b.qm &&
+         a.filler == b.filler && a.iterations == b.iterations &&
+         a.seed == b.seed && a.limit == b.limit && a.stop == b.stop &&
+         std::fabs(a.snr_db - b.snr_db) < 5e-4;
+}
+
+bool find_record(const std::string& path, const RecordKey& key,
+                 BlerPoint& point) {
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') {
+      continue;
+    }
+    std::istringstream fields(line);
+    RecordKey found{};
+    BlerPoint candidate;
+    fields >> found.bg >> found.rate >> found.harq >> found.zc >> found.qm >>
+        found.filler >> found.iterations >> found.seed >> found.limit >>
+        found.stop >> found.snr_db >> candidate.blocks >>
+        candidate.fixed_errors >> candidate.float_errors >>
+        candidate.plain_errors >> candidate.normalized_errors;
+    if (!fields) {
+      throw std::runtime_error("bad line in " + path + ": " + line);
+    }
+    if (same_key(found, key)) {
+      candidate.snr_db = key.snr_db;
+      candidate.recorded = true;
+      point = candidate;
+      return true;
+    }
+  }
+  return false;
+}
+
+void append_record(const std::string& path, const RecordKey& key,
+                   const BlerPoint& point) {
+  const bool fresh = !std::ifstream(path).good();
+  std::FILE* file = std::fopen(path.c_str(), "a");
+  if (!file) {
+    throw std::runtime_error("cannot append to " + path);
+  }
+  if (fresh) {
+    std::fprintf(file,
+                 "# finished BLER points, appended by gdr_harness --bler "
+                 "--points\n"
+                 "# bg rate harq zc qm filler iterations seed limit stop "
+                 "es_n0_db blocks model reference plain normalized\n");
+  }
+  std::fprintf(file,
+               "%d %.6f %d %d %d %d %d %llu %d %d %.3f %d %d %d %d %d\n",
+               key.bg, key.rate, key.harq, key.zc, key.qm, key.filler,
+               key.iterations, key.seed, key.limit, key.stop, key.snr_db,
+               point.blocks, point.fixed_errors, point.float_errors,
+               point.plain_errors, point.normalized_errors);
+  if (std::fclose(file) != 0) {
+    throw std::runtime_error("cannot append to " + path);
+  }
 }
 
 void check_config(const BlerConfig& config) {
@@ -270,6 +370,10 @@ double BlerPoint::float_bler() const {
   return blocks ? static_cast<double>(float_errors) / blocks : 0.0;
 }
 
+double BlerPoint::plain_bler() const {
+  return blocks ? static_cast<double>(plain_errors) / blocks : 0.0;
+}
+
 double BlerPoint::normalized_bler() const {
   return blocks ? static_cast<double>(normalized_errors) / blocks : 0.0;
 }
@@ -282,8 +386,13 @@ int bler_e(const BlerConfig& config) {
 
 BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
                      int stop_errors) {
-  const int threads = thread_count(config);
+  const RecordKey key = record_key(config, snr_db, blocks, stop_errors);
   BlerPoint point;
+  if (!config.record.empty() && find_record(config.record, key, point)) {
+    return point;
+  }
+
+  const int threads = thread_count(config);
   point.snr_db = snr_db;
   while (point.blocks < blocks) {
     const int first = point.blocks;
@@ -291,6 +400,7 @@ BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
     std::atomic<int> next(first);
     std::atomic<int> fixed_errors(0);
     std::atomic<int> float_errors(0);
+    std::atomic<int> plain_errors(0);
     std::atomic<int> normalized_errors(0);
     auto worker = [&]() {
       for (int block = next++; block < last; block = next++) {
@@ -298,6 +408,7 @@ BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
             run_block(config, snr_db, block_seed(config, snr_db, block));
         fixed_errors += outcome.fixed_error ? 1 : 0;
         float_errors += outcome.float_error ? 1 : 0;
+        plain_errors += outcome.plain_error ? 1 : 0;
         normalized_errors += outcome.normalized_error ? 1 : 0;
       }
     };
@@ -311,12 +422,18 @@ BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
     point.blocks = last;
     point.fixed_errors += fixed_errors;
     point.float_errors += float_errors;
+    point.plain_errors += plain_errors;
     point.normalized_errors += normalized_errors;
     if (stop_errors > 0 && point.fixed_errors >= stop_errors &&
         point.float_errors >= stop_errors &&
+        point.plain_errors >= stop_errors &&
         point.normalized_errors >= stop_errors) {
       break;
     }
+  }
+
+  if (!config.record.empty()) {
+    append_record(config.record, key, point);
   }
   return point;
 }
@@ -337,9 +454,8 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
   }
   BlerCurve curve;
   auto snr_at = [&](int i) { return search.first + i * search.step; };
-  auto all_high = [](const BlerPoint& point) {
-    return point.fixed_bler() >= 0.5 && point.float_bler() >= 0.5 &&
-           point.normalized_bler() >= 0.5;
+  auto both_high = [](const BlerPoint& point) {
+    return point.fixed_bler() >= 0.5 && point.float_bler() >= 0.5;
   };
   auto pilot = [&](int i) {
     curve.pilot.push_back(
@@ -347,17 +463,17 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
     return curve.pilot.back();
   };
 
-  // pilot: highest grid point with every decoder at 50% or more
+  // pilot: highest grid point with model and reference at 50% or more
   int low = 0;
-  if (all_high(pilot(0))) {
-    while (low < search.limit && all_high(pilot(low + 1))) {
+  if (both_high(pilot(0))) {
+    while (low < search.limit && both_high(pilot(low + 1))) {
       low++;
     }
   } else {
     bool found = false;
     while (!found && -low < search.limit) {
       low--;
-      found = all_high(pilot(low));
+      found = both_high(pilot(low));
     }
     if (!found) {
       return curve;
@@ -368,18 +484,16 @@ BlerCurve bler_search(const BlerConfig& config, const BlerSearch& search) {
               return a.snr_db < b.snr_db;
             });
 
-  // full points until every decoder is below 10%
+  // full points until model and reference are below 10%
   for (int i = low; i < low + search.limit; i++) {
     curve.points.push_back(
         bler_point(config, snr_at(i), config.blocks, search.stop_errors));
     const BlerPoint& point = curve.points.back();
-    if (point.fixed_bler() < 0.1 && point.float_bler() < 0.1 &&
-        point.normalized_bler() < 0.1) {
+    if (point.fixed_bler() < 0.1 && point.float_bler() < 0.1) {
       double snr = 0.0;
       curve.bracketed =
           bler_crossing(curve.points, BlerDecoder::kModel, snr) &&
-          bler_crossing(curve.points, BlerDecoder::kReference, snr) &&
-          bler_crossing(curve.points, BlerDecoder::kNormalized, snr);
+          bler_crossing(curve.points, BlerDecoder::kReference, snr);
       break;
     }
   }
@@ -394,6 +508,8 @@ bool bler_crossing(const std::vector<BlerPoint>& points, BlerDecoder decoder,
         return point.fixed_bler();
       case BlerDecoder::kReference:
         return point.float_bler();
+      case BlerDecoder::kPlain:
+        return point.plain_bler();
       default:
         return point.normalized_bler();
     }

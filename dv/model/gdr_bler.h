@@ -14,7 +14,8 @@ namespace gdr {
 constexpr double kInputLlrScale = 2.0;
 
 // The model's min-sum offset in natural-log LLR units, the Offset handed to
-// py3gpp's nrLDPCDecode with 'Offset min-sum'.
+// py3gpp's nrLDPCDecode with 'Offset min-sum'. It equals 0.5, the default of
+// that argument.
 constexpr double kReferenceOffset = kMinSumOffset / kInputLlrScale;
 
 int8_t quantize_llr(double llr, double scale = kInputLlrScale);
@@ -36,30 +37,32 @@ struct BlerConfig {
   bool et_en = true;        // fixed-point model only, see below
   double llr_scale = kInputLlrScale;
   double normalized_scale = 0.75;  // py3gpp 'Normalized min-sum', information
-  // Nonzero replaces the reference with a float offset min-sum that does
-  // subtract this offset, which py3gpp 0.6.0 never does. It only explains a gap.
-  double applied_offset = 0.0;
   std::vector<double> snr_db;
   int blocks = 1000;
   uint64_t seed = 1;
   int threads = 0;          // 0 asks the hardware
+  std::string record;       // file of finished points, empty for none
 };
 
-// float_errors count the reference, py3gpp's 'Offset min-sum' (the same
-// computation as its 'Layered belief propagation'), and normalized_errors
-// its 'Normalized min-sum'.
+// float_errors count the reference, py3gpp's 'Offset min-sum' with its offset
+// applied. plain_errors count plain min-sum, which is what py3gpp 0.6.0 runs
+// for 'Offset min-sum' and 'Layered belief propagation', and
+// normalized_errors its 'Normalized min-sum'. Both are information.
 struct BlerPoint {
   double snr_db = 0.0;
   int blocks = 0;
   int fixed_errors = 0;
   int float_errors = 0;
+  int plain_errors = 0;
   int normalized_errors = 0;
+  bool recorded = false;  // read from the record, not decoded in this run
   double fixed_bler() const;
   double float_bler() const;
+  double plain_bler() const;
   double normalized_bler() const;
 };
 
-enum class BlerDecoder { kModel, kReference, kNormalized };
+enum class BlerDecoder { kModel, kReference, kPlain, kNormalized };
 
 int bler_e(const BlerConfig& config);
 
@@ -72,14 +75,20 @@ std::vector<BlerPoint> bler_sweep(const BlerConfig& config);
 // One point of blocks decoded in chunks of kBlerChunk, stopping after the
 // first chunk at which every decoder has counted stop_errors block errors
 // (0 never stops early). The result does not depend on the thread count.
+// With config.record set, a point already in that file is taken from it and
+// a new one is appended when it is finished, so an interrupted run resumes.
+// The record is keyed by configuration, seed, snr_db, blocks and
+// stop_errors, and must be emptied when a decoder changes.
 constexpr int kBlerChunk = 1000;
 BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
                      int stop_errors);
 
 // Search along the grid first + i step, for any whole i. A pilot of
-// pilot_blocks finds the highest point where every decoder is at or above
-// 50% BLER. From there, points of config.blocks (or stop_errors) run upward
-// until every decoder is below 10%. limit bounds the points in each search.
+// pilot_blocks finds the highest point where the model and the reference are
+// both at or above 50% BLER. From there, points of config.blocks (or
+// stop_errors) run upward until both are below 10%. The information decoders
+// do not steer the search, because plain min-sum would add up to five points
+// of full length at low rates. limit bounds the points in each search.
 struct BlerSearch {
   double first = 0.5;
   double step = 0.25;
@@ -109,13 +118,14 @@ inline bool bler_crossing(const std::vector<BlerPoint>& points, bool fixed,
 
 // One block as the float decoders see it, for the comparison with py3gpp:
 // the channel LLRs of every transmission in transmission order and the K'
-// hard decisions of the reference and of the normalized min-sum.
+// hard decisions of each float decoder.
 struct BlerSample {
   std::vector<int> rvs;
   int e = 0;
   std::vector<std::vector<double>> llrs;
   std::vector<uint8_t> info;
   std::vector<uint8_t> reference_hard;
+  std::vector<uint8_t> plain_hard;
   std::vector<uint8_t> normalized_hard;
   bool fixed_error = false;
   bool float_error = false;

@@ -119,10 +119,15 @@ FloatDecodeResult float_decode(int bg, int zc, const std::vector<double>& llr,
 
 FloatDecodeResult py3gpp_decode(int bg, int zc, const std::vector<double>& llr,
                                 int iterations, Py3gppAlgorithm algorithm,
-                                double scaling_factor) {
-  const double scale =
-      algorithm == Py3gppAlgorithm::kNormalizedMinSum ? scaling_factor : 1.0;
-  return float_decode(bg, zc, llr, iterations, scale);
+                                double scaling_factor, double offset) {
+  switch (algorithm) {
+    case Py3gppAlgorithm::kNormalizedMinSum:
+      return float_decode(bg, zc, llr, iterations, scaling_factor);
+    case Py3gppAlgorithm::kOffsetMinSum:
+      return float_decode(bg, zc, llr, iterations, 1.0, false, offset);
+    default:
+      return float_decode(bg, zc, llr, iterations, 1.0);
+  }
 }
 
 std::vector<double> float_rate_recover(int bg, int zc, int filler, int rv,

@@ -31,14 +31,16 @@ enum class Py3gppAlgorithm {
   kOffsetMinSum,
 };
 
-// The decoder of py3gpp 0.6.0 nrLDPCDecode for each Algorithm. Only
-// 'Normalized min-sum' touches the minima (times scaling_factor). That
-// release never reads its Offset argument, so 'Offset min-sum' and the
-// default 'Layered belief propagation' both run plain min-sum, and no offset
-// is taken here either.
+// The decoder of py3gpp 0.6.0 nrLDPCDecode for each Algorithm, with its
+// offset fault worked around. 'Normalized min-sum' multiplies both minima by
+// scaling_factor. 'Offset min-sum' subtracts offset from both minima and
+// clamps them at zero, which that release never does because it ignores its
+// Offset argument and runs plain min-sum. 'Layered belief propagation' is
+// plain min-sum.
 FloatDecodeResult py3gpp_decode(int bg, int zc, const std::vector<double>& llr,
                                 int iterations, Py3gppAlgorithm algorithm,
-                                double scaling_factor = 0.75);
+                                double scaling_factor = 0.75,
+                                double offset = 0.5);
 
 // Full-buffer rate recovery as py3gpp's nrRateRecoverLDPC does it: copies
 // are summed in double precision and filler positions are +infinity.

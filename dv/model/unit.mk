@@ -38,24 +38,24 @@ unit-model: $(MODEL_SELFTEST) $(MODEL_CASES)/done
 	$(MODEL_SELFTEST) --cases $(MODEL_CASES) --layer-doc doc/layer_order.rst
 
 # BLER of the model against the float reference for every configuration of
-# the target, outside CI (about 13 hours at 20,000 blocks per point on three
-# threads of a shared machine)
+# the target, outside CI. Finished points are kept in BLER_POINTS, so an
+# interrupted run picks up where it stopped.
 BLER_BLOCKS ?= 20000
 BLER_THREADS ?= 2
+BLER_POINTS ?= doc/bler_points_$(BLER_BLOCKS).txt
 BLER_SAMPLES := $(MODEL_BUILD)/gdr_bler_samples
 
 .PHONY: bler bler-smoke bler-reference
 
 bler: build/la/gdr_harness
 	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks $(BLER_BLOCKS) \
-	  --threads $(BLER_THREADS)
+	  --threads $(BLER_THREADS) --points $(BLER_POINTS)
 
-# the same search at Zc 64 and 100 blocks per point. The 2 dB bound only
-# catches a broken decoder or search. It is this wide because the reference,
-# plain min-sum as py3gpp runs it, needs up to 1.3 dB more SNR than the model.
+# the same search at Zc 64 and 100 blocks per point. The 1 dB bound only
+# catches a broken decoder or search.
 bler-smoke: build/la/gdr_harness
 	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks 100 --zc 64 \
-	  --threads 2 --gap-limit 2.0
+	  --threads 2 --gap-limit 1.0
 
 # the float decoders against py3gpp's nrRateRecoverLDPC and nrLDPCDecode
 $(BLER_SAMPLES): $(MODEL_DIR)/selftest/gdr_bler_samples.cpp $(MODEL_LIB) $(MODEL_HDRS)

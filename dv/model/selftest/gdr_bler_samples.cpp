@@ -18,10 +18,10 @@ int main(int argc, char** argv) {
     bool harq;
     double snr_db;
   };
-  const std::vector<Item> items = {{1, 1.0 / 3.0, false, 0.25}, {1, 3.0 / 4.0, false, 4.75},
-                                   {2, 1.0 / 3.0, false, 0.1},   {2, 3.0 / 4.0, false, 4.5},
-                                   {1, 3.0 / 4.0, true, 0.55},   {2, 3.0 / 4.0, true, 0.25},
-                                   {1, 1.0 / 2.0, false, 2.35}};
+  const std::vector<Item> items = {{1, 1.0 / 3.0, false, -0.8}, {1, 3.0 / 4.0, false, 4.35},
+                                   {2, 1.0 / 3.0, false, -0.7},  {2, 3.0 / 4.0, false, 4.4},
+                                   {1, 3.0 / 4.0, true, -0.2},   {2, 3.0 / 4.0, true, -0.05},
+                                   {1, 1.0 / 2.0, false, 1.45}};
   const int blocks = std::atoi(argv[2]);
   std::FILE* out = std::fopen(argv[1], "w");
   if (!out || blocks < 1) {
@@ -51,7 +51,8 @@ int main(int argc, char** argv) {
         std::fputc('0' + sample.info[i], out);
       }
       std::fprintf(out, "\n");
-      for (const std::vector<uint8_t>* hard : {&sample.reference_hard, &sample.normalized_hard}) {
+      for (const std::vector<uint8_t>* hard :
+           {&sample.reference_hard, &sample.plain_hard, &sample.normalized_hard}) {
         for (uint8_t bit : *hard) {
           std::fputc('0' + bit, out);
         }

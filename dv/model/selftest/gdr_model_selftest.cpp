@@ -493,7 +493,7 @@ void test_layer_order(const std::string& doc) {
 
 // bler sweep runs both decoders and reaches zero errors at high snr
 
-void test_bler() {
+void test_bler(const std::string& dir) {
   gdr::BlerConfig config;
   config.bg = 2;
   config.zc = 16;
@@ -540,6 +540,28 @@ void test_bler() {
             curve.points.back().float_bler() < 0.1 &&
             curve.points.front().snr_db < grid.first,
         "bler search brackets 10% below its first grid point");
+
+  // finished points come back from the record
+  config.record = dir + "/bler_record.txt";
+  std::remove(config.record.c_str());
+  const gdr::BlerPoint decoded = gdr::bler_point(config, 4.0, 20, 0);
+  const gdr::BlerPoint again = gdr::bler_point(config, 4.0, 20, 0);
+  check(!decoded.recorded && again.recorded && again.blocks == decoded.blocks &&
+            again.fixed_errors == decoded.fixed_errors &&
+            again.float_errors == decoded.float_errors &&
+            again.plain_errors == decoded.plain_errors &&
+            again.normalized_errors == decoded.normalized_errors,
+        "bler record returns a finished point");
+  check(!gdr::bler_point(config, 4.0, 30, 0).recorded,
+        "bler record keys on the block limit");
+  {
+    std::ofstream record(config.record, std::ios::app);
+    record << "2 0.500000 0 16 2 8 10 1 20 0 9.000 20 7 3 5 6\n";
+  }
+  const gdr::BlerPoint planted = gdr::bler_point(config, 9.0, 20, 0);
+  check(planted.recorded && planted.fixed_errors == 7 && planted.float_errors == 3 &&
+            planted.plain_errors == 5 && planted.normalized_errors == 6,
+        "bler record is read, not decoded again");
 
   const std::vector<double> range = gdr::parse_snr_range("0.5:0.25:3.0");
   check(range.size() == 11 && std::fabs(range.back() - 3.0) < 1e-9,
@@ -922,7 +944,7 @@ int main(int argc, char** argv) {
       {"harq", [&] { test_harq(cases); }},
       {"float decoder", [&] { test_float_decoder(cases); }},
       {"layer order", [&] { test_layer_order(layer_doc); }},
-      {"bler", [&] { test_bler(); }},
+      {"bler", [&] { test_bler(cases); }},
       {"parser", [&] { test_parser(); }},
       {"queue rules", [&] { test_queue_rules(); }},
       {"vectors", [&] { test_vectors(cases); }},
