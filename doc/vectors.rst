@@ -156,3 +156,12 @@ a limited buffer itself. py3gpp's encoder chooses a wrong set index for BG2
 blocks of 640 bits or fewer, so those blocks go through its row-by-row
 encoder with the set index of Zc. Every codeword is checked against the
 parity-check matrix before it is written.
+
+py3gpp's ``nrLDPCDecode`` takes an ``Offset`` argument (0.5 by default) but
+never reads it, so its ``'Offset min-sum'`` runs plain min-sum. The vectors
+do not use the decoder. The BLER reference applies the offset itself, so the
+two minima of each row are reduced by 0.5 and clamped at zero before the
+signs are applied. The C++ reference does this, and the check of that
+reference against py3gpp does the same to a copy of ``nrLDPCDecode`` that it
+patches at run time, leaving the installed package unchanged
+(:doc:`verification`, BLER).

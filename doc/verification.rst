@@ -1113,16 +1113,19 @@ information bits.
    * - reference
      - unquantized LLRs, rate recovery as py3gpp's ``nrRateRecoverLDPC``
        (copies summed, fillers at infinity), rv0 and rv2 summed
-     - py3gpp's ``'Offset min-sum'`` as computed by ``py3gpp_decode``, every
-       row of the base graph in row order, no early termination
+     - py3gpp's ``'Offset min-sum'`` with ``Offset`` 0.5 applied, as computed
+       by ``py3gpp_decode``, every row of the base graph in row order, no
+       early termination
+   * - plain min-sum, for information
+     - as the reference
+     - what py3gpp 0.6.0 runs for ``'Offset min-sum'`` and for ``'Layered
+       belief propagation'``
    * - normalized min-sum, for information
      - as the reference
      - py3gpp's ``'Normalized min-sum'`` with ``ScalingFactor`` 0.75
 
-The target compares the model with the reference. The reference is the
-decoder that py3gpp 0.6.0 ``nrLDPCDecode`` runs with ``Algorithm`` set to
-``'Offset min-sum'`` and ``Offset`` set to the model's offset in the
-reference's LLR units. The two LLR scales relate as follows.
+The target compares the model with the reference. The two LLR scales relate
+as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1137,37 +1140,78 @@ reference's LLR units. The two LLR scales relate as follows.
      - 1 LSB (``kMinSumOffset``)
      - ``Offset`` 0.5 (``kReferenceOffset``)
 
-In py3gpp 0.6.0 the ``Offset`` argument is never read. ``nrLDPCDecode`` maps
-the three algorithm names to a number, and only the branch of
-``'Normalized min-sum'`` changes the two minima, by multiplying them with
-``ScalingFactor``. ``'Offset min-sum'`` and the default ``'Layered belief
-propagation'`` fall through that branch and both run plain layered min-sum.
-The reference does what py3gpp does, so it subtracts no offset and is plain
-min-sum. For the same reason the gap to ``'Layered belief propagation'`` that
-the run prints next to the target equals the gap to the reference. The gap to
-``'Normalized min-sum'`` is printed as well. Neither has a target.
+The gaps to plain min-sum and to the normalized min-sum are printed next to
+the target's gap. Neither has a target.
 
-The C++ decoders depart from py3gpp at one point. py3gpp drops the message
-of an edge whose table value is exactly Zc + 1, and the C++ decoders pass it.
-No table value equals 385, so at Zc 384 both make the same decisions.
+Offset of the reference
+~~~~~~~~~~~~~~~~~~~~~~~
+
+py3gpp 0.6.0 ``nrLDPCDecode`` takes an ``Offset`` argument, 0.5 by default,
+but never reads it. The function maps the algorithm name to a number, and only
+the branch of ``'Normalized min-sum'`` changes the first and second minimum of
+a row, by multiplying both with ``ScalingFactor``. ``'Offset min-sum'`` falls
+through that branch and runs plain layered min-sum, the same computation as
+the default ``'Layered belief propagation'``.
+
+The reference restores the offset at that point. After the two minima of a
+row are found, ``Offset`` is subtracted from each and the result is clamped at
+zero, before the signs are applied. The rest of py3gpp's decoder is unchanged.
+The offset is 0.5, the default of py3gpp's argument, which is also the
+model's offset of one LSB at the input scale. ``py3gpp_decode`` in
+``dv/model/gdr_float_ldpc.cpp`` applies it for ``'Offset min-sum'``, and the
+check against py3gpp below applies it to a copy of py3gpp's own function made
+at run time. The installed package is not edited.
+
+The C++ decoders depart from py3gpp at one more point. py3gpp drops the
+message of an edge whose table value is exactly Zc + 1, and the C++ decoders
+pass it. No table value equals 385, so at Zc 384 both make the same decisions.
+
+Check against py3gpp
+~~~~~~~~~~~~~~~~~~~~
 
 ``make bler-reference`` checks the C++ decoders against py3gpp on sampled
-blocks. It writes two blocks of each of the seven configurations of the
-results table, near the SNR where the reference fails about half of them
-(``dv/model/selftest/gdr_bler_samples.cpp``), with the offset of the mapping
-above. ``dv/model/selftest/check_reference.py`` decodes their channel LLRs
-with py3gpp's own ``nrRateRecoverLDPC`` and with ``nrLDPCDecode`` three times:
-``'Offset min-sum'`` with that ``Offset``, ``'Layered belief propagation'``,
-and ``'Normalized min-sum'`` with scaling 0.75. The first two must give
-exactly the reference's K' decisions and the third exactly the normalized
-decoder's. No differing decision is allowed, because the C++ decoders repeat
-py3gpp's double-precision operations in its order and break ties the same
-way (the first edge of a row wins an equal minimum, and zero counts as a
-positive sign), so a tie cannot split them. A run decoded 14 blocks, 7 of
-them with bit errors under ``'Offset min-sum'``, and every decision of the
-three algorithms agreed. The model self-test also checks ``float_decode``
-against ``'Normalized min-sum'`` on six small blocks with py3gpp's Zc + 1
-behaviour switched on.
+blocks. ``dv/model/selftest/gdr_bler_samples.cpp`` writes two blocks of each
+of the seven configurations of the results table, near the SNR where the
+reference fails about half of its blocks, with the offset of the mapping
+above. ``dv/model/selftest/check_reference.py`` recovers their channel LLRs
+with py3gpp's own ``nrRateRecoverLDPC`` and decodes them four times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``Algorithm``
+     - function
+     - compared with
+   * - ``'Offset min-sum'``, ``Offset`` 0.5
+     - copy of ``nrLDPCDecode`` with the offset applied
+     - reference
+   * - ``'Offset min-sum'``, ``Offset`` 0.5
+     - ``nrLDPCDecode`` as installed
+     - plain min-sum
+   * - ``'Layered belief propagation'``
+     - ``nrLDPCDecode`` as installed
+     - plain min-sum
+   * - ``'Normalized min-sum'``, ``ScalingFactor`` 0.75
+     - ``nrLDPCDecode`` as installed
+     - normalized min-sum
+
+The script makes the copy from the source of the installed function. After
+each of its two scaling branches (the scalar and the vectorized check-node
+update) it inserts a branch for ``'Offset min-sum'`` that subtracts ``Offset``
+from both minima and clamps them at zero, and compiles the result in the
+namespace of py3gpp's module. It stops with an error unless it finds exactly
+two scaling branches, so another py3gpp release cannot pass unpatched.
+
+Every K' decision must equal the C++ decoder's. No differing decision is
+allowed, because the C++ decoders repeat py3gpp's double-precision operations
+in its order and break ties the same way (the first edge of a row wins an
+equal minimum, and zero counts as a positive sign), so a tie cannot split
+them. The check also fails when the offset changes no decision of any block,
+because the patched path would then go untested. The last run decoded 14
+blocks, 6 of them with bit errors in the reference and 13 with a decision
+changed by the offset, and every decision of the four runs agreed. The model
+self-test also checks ``float_decode`` against ``'Normalized min-sum'`` on
+six small blocks with py3gpp's Zc + 1 behaviour switched on.
 
 Search
 ~~~~~~
@@ -1179,11 +1223,21 @@ table and searches for each along the grid of ``--snr`` (its first point and
 its step, extended in either direction):
 
 1. A pilot of one twentieth of ``--blocks`` per point (at most 200) finds the
-   highest grid point at which all three decoders are at or above 50% BLER.
+   highest grid point at which the model and the reference are both at or
+   above 50% BLER.
 2. From there upward, each point runs ``--blocks`` blocks in chunks of 1,000
-   and stops early once every decoder has counted a tenth of ``--blocks``
-   block errors. The search ends after the first point at which all three
-   decoders are below 10%.
+   and stops early once the model and the reference have both counted a
+   tenth of ``--blocks`` block errors. The search ends after the first point at which the model and
+   the reference are both below 10%.
+
+The information decoders do not steer the search, because plain min-sum
+reaches 10% up to 1.3 dB later than the model and would add several points
+of full length. Their gap is printed only when the points run bracket their
+own 10% point, and is shown as ``-`` otherwise. ``--target-only`` leaves them
+out, which saves two of the three floating-point decodes of every block. The
+counts of the model and the reference do not change, because every block
+draws its noise from its own seed and the information decoders neither stop
+a point nor steer the search.
 
 The SNR at 10% BLER is interpolated on a log scale between the two points
 around it, and a point without errors counts as half an error. The gap is the
@@ -1193,10 +1247,7 @@ cross 10% or the gap exceeds 0.25 dB in either direction. One configuration
 chosen with ``--bg``, ``--rate``, ``--qm`` or ``--harq`` runs every point of
 ``--snr`` instead, unless ``--search`` asks for the same search as the full
 run. With the seed unchanged, such a run repeats the full run's row of that
-configuration. ``--applied-offset X`` replaces the reference with a
-floating-point offset min-sum that does subtract X (without scaling), which
-py3gpp 0.6.0 does not do. It serves to explain a gap and does not measure the
-target.
+configuration.
 
 .. list-table::
    :header-rows: 1
@@ -1206,7 +1257,10 @@ target.
      - in CI
    * - ``make bler``
      - the customer's command, ``--snr 0.5:0.25:3.0`` with ``BLER_BLOCKS``
-       blocks per point (20,000 by default) on ``BLER_THREADS`` threads (2)
+       blocks per point (20,000 by default) on ``BLER_THREADS`` threads (2),
+       keeping its points in ``BLER_POINTS``
+       (``doc/bler_points_<blocks>.txt``), with any further options in
+       ``BLER_OPTIONS``
      - no
    * - ``make bler-smoke``
      - the same search at Zc 64 with 100 blocks per point. Every configuration
@@ -1217,14 +1271,44 @@ target.
      - the comparison with py3gpp above, 14 blocks
      - yes
 
+Point record
+~~~~~~~~~~~~
+
+With ``--points FILE`` every finished point is appended to the file as one
+line, and a point that the file already holds is read back instead of
+decoded. The output marks such a point ``recorded``. A point is keyed by its
+configuration, seed, Es/N0, block limit and error stop, and the noise of a
+block depends only on the seed, the Es/N0 and the block number, so a point
+read back has the counts that decoding it again would give. Because of this,
+a run that was stopped is resumed by starting it again with the same file.
+The record must be emptied when a decoder changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - contents
+   * - ``bg``, ``rate``, ``harq``, ``zc``, ``qm``, ``filler``,
+       ``iterations``, ``seed``
+     - configuration (``harq`` 1 for rv0+rv2)
+   * - ``limit``, ``stop``
+     - block limit of the point and the error count that ends it early (0
+       for none), so pilot points have the pilot's limit and a stop of 0
+   * - ``es_n0_db``
+     - Es/N0 of the point
+   * - ``blocks``
+     - blocks decoded
+   * - ``model``, ``reference``, ``plain``, ``normalized``
+     - block errors of each decoder, -1 for an information decoder left out
+       with ``--target-only``
+
 Results
 ~~~~~~~
 
 ``make bler BLER_BLOCKS=1000 BLER_THREADS=3`` ran the seven configurations
-at 1,000 blocks per point in 39 minutes on three threads of the shared
-machine. The default of 20,000 blocks per point would have taken about
-13 hours there and was not run. Each block draws its noise from a seed of its
-own, so the thread count does not change the result.
+at 1,000 blocks per point in about 11 minutes on three threads of the shared
+machine. Its points are in ``doc/bler_points_1000.txt``. Each block draws its
+noise from a seed of its own, so the thread count does not change the result.
 
 .. list-table::
    :header-rows: 1
@@ -1235,108 +1319,128 @@ own, so the thread count does not change the result.
      - gap (dB)
      - target 0.25 dB
      - gap to normalized min-sum (dB)
-     - gap to layered belief propagation (dB)
+     - gap to plain min-sum (dB)
    * - BG1 rate 1/3 rv0
      - -0.771
-     - 0.505
-     - -1.276
-     - missed
-     - -0.319
-     - -1.276
+     - -0.707
+     - -0.064
+     - met
+     - -
+     - -
    * - BG1 rate 3/4 rv0
      - 4.408
-     - 4.871
-     - -0.463
-     - missed
-     - -0.111
-     - -0.463
+     - 4.453
+     - -0.046
+     - met
+     - -
+     - -
    * - BG2 rate 1/3 rv0
      - -0.610
-     - 0.325
-     - -0.935
-     - missed
-     - -0.237
-     - -0.935
+     - -0.563
+     - -0.047
+     - met
+     - -
+     - -
    * - BG2 rate 3/4 rv0
      - 4.558
-     - 4.690
-     - -0.131
+     - 4.548
+     - +0.010
      - met
      - -0.058
      - -0.131
    * - BG1 rate 3/4 rv0+rv2
      - -0.207
-     - 0.691
-     - -0.898
-     - missed
-     - -0.234
-     - -0.898
+     - -0.139
+     - -0.068
+     - met
+     - -
+     - -
    * - BG2 rate 3/4 rv0+rv2
      - 0.064
-     - 0.394
-     - -0.330
-     - missed
+     - 0.107
+     - -0.043
+     - met
      - -0.091
-     - -0.330
+     - -
    * - BG1 rate 1/2 rv0
      - 1.503
-     - 2.428
-     - -0.926
-     - missed
-     - -0.249
-     - -0.926
+     - 1.565
+     - -0.063
+     - met
+     - -
+     - -
 
-The two configurations closest to the limit were run again at the default
-of 20,000 blocks per point, one per process with ``--bg 2 --rate 0.75
---search`` and the same with ``--harq``, which repeats the full run's search
-and seed for one configuration. The other five were not.
+Near 10% the model's BLER falls by a factor of about 10 or more per step of
+0.25 dB, so each 10% point rests on the two grid points around it. The model
+reaches 10% slightly earlier than the reference in six of seven
+configurations. At the grid point nearest the model's 10% point, plain
+min-sum, which is what py3gpp 0.6.0 runs for ``'Offset min-sum'``, fails 97%
+to 100% of the blocks in every configuration but BG2 rate 3/4 rv0 (56%).
+
+The customer's command at the default of 20,000 blocks per point was run
+one configuration after another on three threads of the shared machine. The
+first full point (BG1 rate 1/3 at -1.0 dB) was decoded by ``make bler
+BLER_THREADS=3`` with all four decoders. The run was then restarted as
+``make bler BLER_THREADS=3 BLER_OPTIONS=--target-only``, which read that
+point back and decoded the rest with the model and the reference only. A
+configuration is finished when its search has ended. The record of this run,
+``doc/bler_points_20000.txt``, holds every finished point, including those of
+configurations whose search had not ended, and is included below.
 
 .. list-table::
    :header-rows: 1
 
    * - configuration
-     - model (dB)
+     - finished full points (Es/N0, dB)
+     - model, Es/N0 at 10% (dB)
      - reference (dB)
      - gap (dB)
      - target 0.25 dB
-     - gap to normalized min-sum (dB)
+   * - BG1 rate 1/3 rv0
+     - -1.00
+     - -
+     - -
+     - -
+     - search not finished
+   * - BG1 rate 3/4 rv0
+     - none
+     - -
+     - -
+     - -
+     - not started
+   * - BG2 rate 1/3 rv0
+     - none
+     - -
+     - -
+     - -
+     - not started
    * - BG2 rate 3/4 rv0
-     - 4.564
-     - 4.712
-     - -0.148
-     - met
-     - -0.065
+     - none
+     - -
+     - -
+     - -
+     - not started
+   * - BG1 rate 3/4 rv0+rv2
+     - none
+     - -
+     - -
+     - -
+     - not started
    * - BG2 rate 3/4 rv0+rv2
-     - 0.067
-     - 0.391
-     - -0.324
-     - missed
-     - -0.086
+     - none
+     - -
+     - -
+     - -
+     - not started
+   * - BG1 rate 1/2 rv0
+     - none
+     - -
+     - -
+     - -
+     - not started
 
-Before the reference was set to ``'Offset min-sum'`` it was ``'Normalized
-min-sum'``. Against it the best earlier runs at 20,000 blocks per point gave
--0.317 dB for BG1 rate 1/3 and -0.262 dB for BG1 rate 1/2, and the other five
-configurations were within 0.25 dB.
-
-Every gap is negative, so the model reaches 10% BLER at a lower SNR than
-each of py3gpp's decoders. The target is met for BG2 rate 3/4 only. The six
-misses come from the algorithm of the reference, which applies no offset,
-while the model subtracts one LSB (0.5) from both minima. Plain min-sum
-overstates the reliability of its messages, and its loss grows as the rate
-falls and is larger for BG1 than for BG2 at equal rate, from 0.13 dB at BG2
-rate 3/4 to 1.28 dB at BG1 rate 1/3. With the reference replaced by a
-floating-point offset min-sum that does subtract 0.5, the gap is -0.064 dB
-for BG1 rate 1/3 and -0.063 dB for BG1 rate 1/2 (commands below, 1,000
-blocks per point), so quantization and the layer order cost the model little.
-At 1,000 blocks per point the interpolated 10% points carry an error of a few
-hundredths of a dB, well inside every margin of the table.
-
-.. code-block:: text
-
-   gdr_harness --bler --model-only --bg 1 --rate 0.3333333333333333 \
-     --snr -1.0:0.25:-0.25 --blocks 1000 --threads 1 --applied-offset 0.5
-   gdr_harness --bler --model-only --bg 1 --rate 0.5 \
-     --snr 1.25:0.25:2.0 --blocks 1000 --threads 1 --applied-offset 0.5
+.. literalinclude:: bler_points_20000.txt
+   :language: text
 
 Gate-level simulation
 ---------------------

@@ -39,7 +39,7 @@ const char* kUsage =
     "                                          retx13 takes one queue per weight)\n"
     "  --flood-queue Q  --offered X  --blocks N  --iterations N  --no-flood   (--fair)\n"
     "  --snr FIRST:STEP:LAST  --blocks N  --bg B  --zc Z  --rate R  --qm Q  --harq  --search\n"
-    "  --iterations N  --threads N  --gap-limit DB  --points FILE          (--bler)\n";
+    "  --iterations N  --threads N  --gap-limit DB  --points FILE  --target-only   (--bler)\n";
 
 struct Args {
   std::string mode;
@@ -67,6 +67,7 @@ struct Args {
   bool bler_search = false;
   double gap_limit = kBlerGap;
   std::string points;
+  bool target_only = false;
 };
 
 bool parse(int argc, char** argv, Args& args) {
@@ -151,6 +152,8 @@ bool parse(int argc, char** argv, Args& args) {
       args.gap_limit = std::stod(value());
     } else if (arg == "--points") {
       args.points = value();
+    } else if (arg == "--target-only") {
+      args.target_only = true;
     } else if (arg.rfind("+verilator", 0) == 0) {
       continue;
     } else {
@@ -244,6 +247,7 @@ int run_bler(const Args& args) {
   base.seed = args.options.seed;
   base.threads = args.threads;
   base.record = args.points;
+  base.information = !args.target_only;
 
   struct Item {
     int bg;
@@ -279,10 +283,14 @@ int run_bler(const Args& args) {
   std::printf("reference: py3gpp 0.6.0 nrLDPCDecode 'Offset min-sum' with Offset %.3f subtracted "
               "from both minima, which py3gpp itself omits\n",
               gdr::kReferenceOffset);
-  std::printf("information, no target: gaps to 'Normalized min-sum' (scaling %.2f) and to plain "
-              "min-sum ('Layered belief propagation', and 'Offset min-sum' as py3gpp 0.6.0 runs "
-              "it)\n",
-              base.normalized_scale);
+  if (args.target_only) {
+    std::printf("information: plain and normalized min-sum not decoded (--target-only)\n");
+  } else {
+    std::printf("information, no target: gaps to 'Normalized min-sum' (scaling %.2f) and to "
+                "plain min-sum ('Layered belief propagation', and 'Offset min-sum' as py3gpp "
+                "0.6.0 runs it)\n",
+                base.normalized_scale);
+  }
   std::printf("10%% BLER (Es/N0, dB), target: model within %.2f dB of the reference\n", kBlerGap);
   std::printf("%-22s  %8s  %9s  %7s  %-6s  %7s  %7s\n", "configuration", "model", "reference",
               "gap", "target", "nms_gap", "pms_gap");

@@ -169,28 +169,38 @@ BlockOutcome run_block(const BlerConfig& config, double snr_db,
       geom.bg, geom.zc, float_llr, config.iterations,
       Py3gppAlgorithm::kOffsetMinSum, config.normalized_scale,
       kReferenceOffset);
-  const FloatDecodeResult plain =
-      py3gpp_decode(geom.bg, geom.zc, float_llr, config.iterations,
-                    Py3gppAlgorithm::kLayeredBeliefPropagation);
-  const FloatDecodeResult normalized = py3gpp_decode(
-      geom.bg, geom.zc, float_llr, config.iterations,
-      Py3gppAlgorithm::kNormalizedMinSum, config.normalized_scale);
-
   BlockOutcome outcome{false, false, false, false};
-  for (int i = 0; i < geom.kprime(); i++) {
+  const int kprime = geom.kprime();
+  for (int i = 0; i < kprime; i++) {
     outcome.fixed_error |= fixed.hard[i] != info[i];
     outcome.float_error |= reference.hard[i] != info[i];
-    outcome.plain_error |= plain.hard[i] != info[i];
-    outcome.normalized_error |= normalized.hard[i] != info[i];
   }
   if (sample) {
-    const int kprime = geom.kprime();
     sample->info.assign(info.begin(), info.begin() + kprime);
     sample->reference_hard.assign(reference.hard.begin(),
                                   reference.hard.begin() + kprime);
-    sample->plain_hard.assign(plain.hard.begin(), plain.hard.begin() + kprime);
-    sample->normalized_hard.assign(normalized.hard.begin(),
-                                   normalized.hard.begin() + kprime);
+  }
+
+  // information decoders
+  if (config.information) {
+    const FloatDecodeResult plain =
+        py3gpp_decode(geom.bg, geom.zc, float_llr, config.iterations,
+                      Py3gppAlgorithm::kLayeredBeliefPropagation);
+    const FloatDecodeResult normalized = py3gpp_decode(
+        geom.bg, geom.zc, float_llr, config.iterations,
+        Py3gppAlgorithm::kNormalizedMinSum, config.normalized_scale);
+    for (int i = 0; i < kprime; i++) {
+      outcome.plain_error |= plain.hard[i] != info[i];
+      outcome.normalized_error |= normalized.hard[i] != info[i];
+    }
+    if (sample) {
+      sample->plain_hard.assign(plain.hard.begin(),
+                                plain.hard.begin() + kprime);
+      sample->normalized_hard.assign(normalized.hard.begin(),
+                                     normalized.hard.begin() + kprime);
+    }
+  }
+  if (sample) {
     sample->fixed_error = outcome.fixed_error;
     sample->float_error = outcome.float_error;
   }
@@ -378,6 +388,10 @@ double BlerPoint::normalized_bler() const {
   return blocks ? static_cast<double>(normalized_errors) / blocks : 0.0;
 }
 
+bool BlerPoint::has_information() const {
+  return plain_errors >= 0 && normalized_errors >= 0;
+}
+
 int bler_e(const BlerConfig& config) {
   const int k = graph_kb(config.bg) * config.zc;
   const double target = (k - config.filler) / config.rate;
@@ -425,11 +439,13 @@ BlerPoint bler_point(const BlerConfig& config, double snr_db, int blocks,
     point.plain_errors += plain_errors;
     point.normalized_errors += normalized_errors;
     if (stop_errors > 0 && point.fixed_errors >= stop_errors &&
-        point.float_errors >= stop_errors &&
-        point.plain_errors >= stop_errors &&
-        point.normalized_errors >= stop_errors) {
+        point.float_errors >= stop_errors) {
       break;
     }
+  }
+  if (!config.information) {
+    point.plain_errors = -1;
+    point.normalized_errors = -1;
   }
 
   if (!config.record.empty()) {
@@ -514,7 +530,13 @@ bool bler_crossing(const std::vector<BlerPoint>& points, BlerDecoder decoder,
         return point.normalized_bler();
     }
   };
+  const bool information =
+      decoder == BlerDecoder::kPlain || decoder == BlerDecoder::kNormalized;
   for (size_t i = 1; i < points.size(); i++) {
+    if (information && (!points[i - 1].has_information() ||
+                        !points[i].has_information())) {
+      continue;
+    }
     const double a = bler(points[i - 1]);
     double b = bler(points[i]);
     if (a >= 0.1 && b < 0.1) {

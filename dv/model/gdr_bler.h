@@ -37,6 +37,7 @@ struct BlerConfig {
   bool et_en = true;        // fixed-point model only, see below
   double llr_scale = kInputLlrScale;
   double normalized_scale = 0.75;  // py3gpp 'Normalized min-sum', information
+  bool information = true;  // also decode plain and normalized min-sum
   std::vector<double> snr_db;
   int blocks = 1000;
   uint64_t seed = 1;
@@ -47,7 +48,8 @@ struct BlerConfig {
 // float_errors count the reference, py3gpp's 'Offset min-sum' with its offset
 // applied. plain_errors count plain min-sum, which is what py3gpp 0.6.0 runs
 // for 'Offset min-sum' and 'Layered belief propagation', and
-// normalized_errors its 'Normalized min-sum'. Both are information.
+// normalized_errors its 'Normalized min-sum'. Both are information, and -1
+// when they were not decoded.
 struct BlerPoint {
   double snr_db = 0.0;
   int blocks = 0;
@@ -60,6 +62,7 @@ struct BlerPoint {
   double float_bler() const;
   double plain_bler() const;
   double normalized_bler() const;
+  bool has_information() const;
 };
 
 enum class BlerDecoder { kModel, kReference, kPlain, kNormalized };
@@ -73,8 +76,9 @@ int bler_e(const BlerConfig& config);
 std::vector<BlerPoint> bler_sweep(const BlerConfig& config);
 
 // One point of blocks decoded in chunks of kBlerChunk, stopping after the
-// first chunk at which every decoder has counted stop_errors block errors
-// (0 never stops early). The result does not depend on the thread count.
+// first chunk at which the model and the reference have both counted
+// stop_errors block errors (0 never stops early). The result does not depend
+// on the thread count, nor do the counts of those two on config.information.
 // With config.record set, a point already in that file is taken from it and
 // a new one is appended when it is finished, so an interrupted run resumes.
 // The record is keyed by configuration, seed, snr_db, blocks and

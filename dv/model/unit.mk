@@ -43,13 +43,14 @@ unit-model: $(MODEL_SELFTEST) $(MODEL_CASES)/done
 BLER_BLOCKS ?= 20000
 BLER_THREADS ?= 2
 BLER_POINTS ?= doc/bler_points_$(BLER_BLOCKS).txt
+BLER_OPTIONS ?=
 BLER_SAMPLES := $(MODEL_BUILD)/gdr_bler_samples
 
 .PHONY: bler bler-smoke bler-reference
 
 bler: build/la/gdr_harness
 	build/la/gdr_harness --bler --model-only --snr 0.5:0.25:3.0 --blocks $(BLER_BLOCKS) \
-	  --threads $(BLER_THREADS) --points $(BLER_POINTS)
+	  --threads $(BLER_THREADS) --points $(BLER_POINTS) $(BLER_OPTIONS)
 
 # the same search at Zc 64 and 100 blocks per point. The 1 dB bound only
 # catches a broken decoder or search.

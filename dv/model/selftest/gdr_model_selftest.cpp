@@ -563,6 +563,22 @@ void test_bler(const std::string& dir) {
             planted.plain_errors == 5 && planted.normalized_errors == 6,
         "bler record is read, not decoded again");
 
+  // the information decoders leave the target's counts alone
+  config.record.clear();
+  gdr::BlerConfig target_only = config;
+  target_only.information = false;
+  bool same = true;
+  int errors = 0;
+  for (double snr : {0.0, 1.0, 2.0}) {
+    const gdr::BlerPoint full = gdr::bler_point(config, snr, 40, 0);
+    const gdr::BlerPoint bare = gdr::bler_point(target_only, snr, 40, 0);
+    same = same && full.has_information() && !bare.has_information() &&
+           bare.blocks == full.blocks && bare.fixed_errors == full.fixed_errors &&
+           bare.float_errors == full.float_errors;
+    errors += full.fixed_errors + full.float_errors;
+  }
+  check(same && errors > 0, "bler counts of model and reference without information decoders");
+
   const std::vector<double> range = gdr::parse_snr_range("0.5:0.25:3.0");
   check(range.size() == 11 && std::fabs(range.back() - 3.0) < 1e-9,
         "snr range parse");

@@ -91,7 +91,7 @@ make cycles                  # engine cycles per iteration against 1.15 times th
 make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
 make throughput              # LA against IN at 400 cycles of latency, five job mixes
-make bler                    # BLER of the model against the float reference, every target configuration (about 13 hours at 20,000 blocks per point)
+make bler                    # BLER of the model against the float reference, every target configuration, resumed from doc/bler_points_<blocks>.txt
 make gatesim                 # unit netlists for ASAP7 under their unit tests
 make gatesim-top             # both tops at two lanes: reset from X in Icarus, one harness test on LA
 make pnr                     # layout of every unit by the OpenROAD flow ($FLOW_HOME), outside CI
@@ -157,9 +157,9 @@ Every figure below names the command that produced it. Runs are on a
 | same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,921 to 10,670 in LA against 7,151 | same commands |
 | same run, soft bits of other queues lost | none ever lost | none; all 2,021 completions of each build matched the model. Every completion of the 240-block runs on this RTL was `OK` and matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
-| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' (Offset 0.5, the model's one LSB, which py3gpp 0.6.0 does not apply): BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met for BG2 rate 3/4 (-0.131 dB); missed in six, the model being better: BG1 rate 1/3 -1.276 dB, BG1 rate 3/4 -0.463, BG2 rate 1/3 -0.935, BG1 rate 3/4 rv0+rv2 -0.898, BG2 rate 3/4 rv0+rv2 -0.330, BG1 rate 1/2 -0.926; gaps to the normalized min-sum -0.058 to -0.319 dB (information) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` |
-| the same at 20,000 blocks per point | the same | BG2 rate 3/4 -0.148 dB (met), BG2 rate 3/4 rv0+rv2 -0.324 dB (missed); the other five not run at this size (about 13 hours) | `./build/la/gdr_harness --bler --model-only --bg 2 --rate 0.75 [--harq] --search --snr 0.5:0.25:3.0 --blocks 20000` |
-| float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum', 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 7 with errors under 'Offset min-sum' | `make bler-reference` |
+| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, the normalized min-sum is 0.058 dB (BG2 rate 3/4) and 0.091 dB (BG2 rv0+rv2) behind the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 dB (BG2 rate 3/4). The search does not bracket their other 10% points (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` (points in `doc/bler_points_1000.txt`) |
+| the same at 20,000 blocks per point | the same | not finished: no configuration has ended its search, and the first point of BG1 rate 1/3 is in the record (`doc/verification.rst`, BLER) | `make bler BLER_THREADS=3 BLER_OPTIONS=--target-only` (the customer's command with the point record and without the information decoders; points in `doc/bler_points_20000.txt`) |
+| float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum' with the offset patched in at run time and as installed, 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 6 with errors in the reference and 13 with a decision changed by the offset | `make bler-reference` |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: `retx89` 3.181 / 3.179 / 0.05%, `rate13` -0.2%, `mixed` 1.0%, `retx13-w4` 1.344 / 1.317 / 2.0%. Missed in `retx13-w255` (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command (27,307 / 29,276 cycles, 7.2% longer on LA). Every retransmission of the weighted mixes combined (160 of 160) (known issue 6, `doc/verification.rst`, Throughput) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
@@ -205,10 +205,11 @@ which the test runner reads so they do not fail CI.
    that ended last, so a long head can be placed as if short, and a short
    block of `top-*-head_stuck` (which passes) waited 9,118 cycles behind it
    (`doc/scheduling.rst`, Measured shares).
-4. `make bler` misses the 0.25 dB target in six of seven configurations,
-   with the model reaching 10% BLER 0.33 to 1.28 dB earlier, because py3gpp
-   0.6.0's 'Offset min-sum' never applies its offset and so runs plain
-   min-sum (`doc/verification.rst`, BLER).
+4. The 20,000-block BLER matrix of `make bler` is not finished, because it
+   takes many hours on three threads of the shared machine. Its finished
+   points are kept in `doc/bler_points_20000.txt`, and `make bler` resumes
+   from them. At 1,000 blocks per point every configuration meets the target
+   (`doc/verification.rst`, BLER).
 5. The two prefetch slots of the front end set the rate of the rate-8/9
    retransmission mix of `make throughput` (each engine decodes 72% of the
    time), because the soft bits of job n+2 wait for the write-back of job n.
@@ -273,10 +274,13 @@ which the test runner reads so they do not fail CI.
     `gdr_out_slots` are registered checks instead of the assertion macro,
     because Verilator 5.052 shares `$past` state across generate iterations
     (`doc/verification.rst`, Harness).
-17. The vector generator and the floating-point reference work around two
-    faults of py3gpp 0.6.0, the set index of BG2 blocks of 640 bits or fewer
-    and edges whose table value equals Zc + 1 (`doc/vectors.rst`, Files, and
-    `doc/verification.rst`, BLER).
+17. The vector generator and the floating-point reference work around three
+    faults of py3gpp 0.6.0: the set index of BG2 blocks of 640 bits or fewer,
+    edges whose table value equals Zc + 1, and the `Offset` of 'Offset
+    min-sum', which `nrLDPCDecode` never applies. The BLER reference and its
+    check against py3gpp subtract the offset of 0.5 from both minima of a row
+    themselves, the check by patching a copy of `nrLDPCDecode` at run time
+    (`doc/vectors.rst`, Files, and `doc/verification.rst`, BLER).
 18. The statistics counters are read across their 16-bit carries only at the
     queue manager (`unit-queue_mgr-stats_carry`), not through the register
     file, and the event counters are never taken to their wrap at 2^32,
