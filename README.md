@@ -144,7 +144,7 @@ Every figure below names the command that produced it. Runs are on a
 | decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch. Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
 | every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
 | no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,558,963 to 4,719,026 checks per size and no mismatch, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
-| rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,315 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
+| rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,319 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
 | corner case: rv3 with E above Ncb and filler positions inside the window | passes against the model | passes on both builds (seed 1): Ncb of 27 Zc (BG1) and 12.5 Zc (BG2), rv3 with E of 1.5 and 2.5 times the transmitted span and fillers inside the window (`doc/verification.rst`, Top-level tests) | `make top-la-limited_buffer top-in-limited_buffer` |
 | corner case: a retransmission with a different Qm or E than the first | passes against the model | passes on both builds (seed 1): rv0, rv2 and rv3 of one process with Qm 6, 2 and 8 and three values of E | `make top-la-retx_qm_e top-in-retx_qm_e` |
 | corner case: a queue flushed while its blocks are in both engines and one HARQ prefetch is pending | passes against the model | passes on both builds (seed 1). The flush took effect with both engines on queue 0 and a prefetch pending (ahead of dispatch in LA), and 8 (LA) and 6 (IN) of queue 0's 18 completions were `FLUSHED`, and every descriptor that reached the parser completed once | `make top-la-flush_busy top-in-flush_busy` |
