@@ -1397,17 +1397,17 @@ configurations whose search had not ended, and is included below.
      - gap (dB)
      - target 0.25 dB
    * - BG1 rate 1/3 rv0
-     - -1.00
+     - -1.00, -0.75, -0.50
+     - -0.769
+     - -0.699
+     - -0.070
+     - met
+   * - BG1 rate 3/4 rv0
+     - 4.25
      - -
      - -
      - -
      - search not finished
-   * - BG1 rate 3/4 rv0
-     - none
-     - -
-     - -
-     - -
-     - not started
    * - BG2 rate 1/3 rv0
      - none
      - -
