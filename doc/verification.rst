@@ -1403,29 +1403,29 @@ configurations whose search had not ended, and is included below.
      - -0.070
      - met
    * - BG1 rate 3/4 rv0
-     - 4.25
+     - 4.25, 4.50
+     - 4.409
+     - 4.462
+     - -0.052
+     - met
+   * - BG2 rate 1/3 rv0
+     - -1.00, -0.75, -0.50
+     - -0.614
+     - -0.543
+     - -0.071
+     - met
+   * - BG2 rate 3/4 rv0
+     - 4.25, 4.50, 4.75
+     - 4.564
+     - 4.550
+     - +0.014
+     - met
+   * - BG1 rate 3/4 rv0+rv2
+     - -0.50, -0.25
      - -
      - -
      - -
      - search not finished
-   * - BG2 rate 1/3 rv0
-     - none
-     - -
-     - -
-     - -
-     - not started
-   * - BG2 rate 3/4 rv0
-     - none
-     - -
-     - -
-     - -
-     - not started
-   * - BG1 rate 3/4 rv0+rv2
-     - none
-     - -
-     - -
-     - -
-     - not started
    * - BG2 rate 3/4 rv0+rv2
      - none
      - -
