@@ -1378,20 +1378,20 @@ min-sum, which is what py3gpp 0.6.0 runs for ``'Offset min-sum'``, fails 97%
 to 100% of the blocks in every configuration but BG2 rate 3/4 rv0 (56%).
 
 The customer's command at the default of 20,000 blocks per point was run
-one configuration after another on three threads of the shared machine. The
+on three threads of the shared machine, one configuration after another. The
 first full point (BG1 rate 1/3 at -1.0 dB) was decoded by ``make bler
 BLER_THREADS=3`` with all four decoders. The run was then restarted as
 ``make bler BLER_THREADS=3 BLER_OPTIONS=--target-only``, which read that
-point back and decoded the rest with the model and the reference only. A
-configuration is finished when its search has ended. The record of this run,
-``doc/bler_points_20000.txt``, holds every finished point, including those of
-configurations whose search had not ended, and is included below.
+point back and decoded the rest with the model and the reference only, in
+37 minutes. Every configuration finished its search and meets the target,
+with gaps of -0.077 to +0.014 dB. The record of the run,
+``doc/bler_points_20000.txt``, holds every point and is included below.
 
 .. list-table::
    :header-rows: 1
 
    * - configuration
-     - finished full points (Es/N0, dB)
+     - full points (Es/N0, dB)
      - model, Es/N0 at 10% (dB)
      - reference (dB)
      - gap (dB)
@@ -1421,23 +1421,23 @@ configurations whose search had not ended, and is included below.
      - +0.014
      - met
    * - BG1 rate 3/4 rv0+rv2
-     - -0.50, -0.25
-     - -
-     - -
-     - -
-     - search not finished
+     - -0.50, -0.25, 0.00
+     - -0.206
+     - -0.139
+     - -0.067
+     - met
    * - BG2 rate 3/4 rv0+rv2
-     - none
-     - -
-     - -
-     - -
-     - not started
+     - -0.25, 0.00, 0.25
+     - 0.067
+     - 0.110
+     - -0.043
+     - met
    * - BG1 rate 1/2 rv0
-     - none
-     - -
-     - -
-     - -
-     - not started
+     - 1.25, 1.50, 1.75
+     - 1.488
+     - 1.565
+     - -0.077
+     - met
 
 .. literalinclude:: bler_points_20000.txt
    :language: text
