@@ -1373,9 +1373,60 @@ noise from a seed of its own, so the thread count does not change the result.
 Near 10% the model's BLER falls by a factor of about 10 or more per step of
 0.25 dB, so each 10% point rests on the two grid points around it. The model
 reaches 10% slightly earlier than the reference in six of seven
-configurations. At the grid point nearest the model's 10% point, plain
-min-sum, which is what py3gpp 0.6.0 runs for ``'Offset min-sum'``, fails 97%
-to 100% of the blocks in every configuration but BG2 rate 3/4 rv0 (56%).
+configurations.
+
+The search leaves most 10% points of the information decoders outside its
+points. To measure them, each configuration was also run over a fixed range
+of Es/N0 at 1,000 blocks per point with all four decoders, by the commands
+below, which keep their points in ``doc/bler_points_1000.txt`` as well. These
+runs gave the same model and reference figures as the table above, because
+the points around those 10% points hold the same blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - Es/N0 range (dB)
+     - gap to normalized min-sum (dB)
+     - gap to plain min-sum (dB)
+   * - BG1 rate 1/3 rv0
+     - -1.0 to 0.75
+     - -0.319
+     - -1.276
+   * - BG1 rate 3/4 rv0
+     - 4.25 to 5.0
+     - -0.111
+     - -0.463
+   * - BG2 rate 1/3 rv0
+     - -1.0 to 0.5
+     - -0.237
+     - -0.935
+   * - BG2 rate 3/4 rv0
+     - 4.25 to 4.75
+     - -0.058
+     - -0.131
+   * - BG1 rate 3/4 rv0+rv2
+     - -0.5 to 0.75
+     - -0.234
+     - -0.898
+   * - BG2 rate 3/4 rv0+rv2
+     - -0.25 to 0.5
+     - -0.091
+     - -0.330
+   * - BG1 rate 1/2 rv0
+     - 1.25 to 2.75
+     - -0.249
+     - -0.926
+
+.. code-block:: text
+
+   gdr_harness --bler --model-only --bg B --rate R [--harq] --snr FIRST:0.25:LAST \
+     --blocks 1000 --threads 3 --points doc/bler_points_1000.txt
+
+Plain min-sum, which is what py3gpp 0.6.0 runs for ``'Offset min-sum'``,
+needs 0.13 to 1.28 dB more than the model. Against it the target would be
+missed in six of seven configurations, and this was the comparison before the
+offset was applied to the reference.
 
 The customer's command at the default of 20,000 blocks per point was run
 on three threads of the shared machine, one configuration after another. The
@@ -1384,8 +1435,9 @@ BLER_THREADS=3`` with all four decoders. The run was then restarted as
 ``make bler BLER_THREADS=3 BLER_OPTIONS=--target-only``, which read that
 point back and decoded the rest with the model and the reference only, in
 37 minutes. Every configuration finished its search and meets the target,
-with gaps of -0.077 to +0.014 dB. The record of the run,
-``doc/bler_points_20000.txt``, holds every point and is included below.
+with gaps of -0.077 to +0.014 dB. Starting the same command again read every
+point back from the record and printed the same figures in under a second.
+The record, ``doc/bler_points_20000.txt``, is included below.
 
 .. list-table::
    :header-rows: 1

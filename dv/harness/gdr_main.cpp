@@ -183,11 +183,15 @@ struct BlerRow {
 
 void print_points(const std::vector<gdr::BlerPoint>& points, const char* kind) {
   for (const gdr::BlerPoint& point : points) {
-    std::printf("%8.2f  %6d  %6d  %6d  %6d  %6d  %9.5f  %9.5f  %9.5f  %9.5f  %s%s\n",
-                point.snr_db, point.blocks, point.fixed_errors, point.float_errors,
-                point.plain_errors, point.normalized_errors, point.fixed_bler(),
-                point.float_bler(), point.plain_bler(), point.normalized_bler(), kind,
-                point.recorded ? " recorded" : "");
+    char information[48] = "     -       -          -          -";
+    if (point.has_information()) {
+      std::snprintf(information, sizeof(information), "%6d  %6d  %9.5f  %9.5f",
+                    point.plain_errors, point.normalized_errors, point.plain_bler(),
+                    point.normalized_bler());
+    }
+    std::printf("%8.2f  %6d  %6d  %6d  %9.5f  %9.5f  %s  %s%s\n", point.snr_db, point.blocks,
+                point.fixed_errors, point.float_errors, point.fixed_bler(), point.float_bler(),
+                information, kind, point.recorded ? " recorded" : "");
   }
 }
 
@@ -195,8 +199,8 @@ BlerRow measure(const gdr::BlerConfig& config, const std::string& name, bool sea
                 const gdr::BlerSearch& grid) {
   std::printf("%s, Zc %d, Qm %d, %d iterations, %d blocks per point\n", name.c_str(), config.zc,
               config.qm, config.iterations, config.blocks);
-  std::printf("es/n0_db  blocks   model     oms     pms     nms  model_bler  oms_bler  "
-              "pms_bler  nms_bler\n");
+  std::printf("es/n0_db  blocks   model     oms model_bler   oms_bler     pms     nms   "
+              "pms_bler   nms_bler\n");
   std::vector<gdr::BlerPoint> points;
   if (search) {
     const gdr::BlerCurve curve = gdr::bler_search(config, grid);

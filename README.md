@@ -157,7 +157,7 @@ Every figure below names the command that produced it. Runs are on a
 | same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,921 to 10,670 in LA against 7,151 | same commands |
 | same run, soft bits of other queues lost | none ever lost | none; all 2,021 completions of each build matched the model. Every completion of the 240-block runs on this RTL was `OK` and matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
-| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, the normalized min-sum is 0.058 dB (BG2 rate 3/4) and 0.091 dB (BG2 rv0+rv2) behind the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 dB (BG2 rate 3/4). The search does not bracket their other 10% points (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` (points in `doc/bler_points_1000.txt`) |
+| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, over fixed Es/N0 ranges the normalized min-sum needs 0.058 to 0.319 dB more than the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 to 1.276 dB more (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3`, and for the information gaps `./build/la/gdr_harness --bler --model-only --bg B --rate R [--harq] --snr FIRST:0.25:LAST --blocks 1000 --threads 3 --points doc/bler_points_1000.txt` (points in `doc/bler_points_1000.txt`) |
 | the same at 20,000 blocks per point | the same | met in all seven: BG1 rate 1/3 -0.070 dB, BG1 rate 3/4 -0.052 dB, BG2 rate 1/3 -0.071 dB, BG2 rate 3/4 +0.014 dB, BG1 rate 3/4 rv0+rv2 -0.067 dB, BG2 rate 3/4 rv0+rv2 -0.043 dB, BG1 rate 1/2 -0.077 dB (`doc/verification.rst`, BLER) | `make bler BLER_THREADS=3 BLER_OPTIONS=--target-only` (the customer's command with the point record and without the information decoders; points in `doc/bler_points_20000.txt`) |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum' with the offset patched in at run time and as installed, 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 6 with errors in the reference and 13 with a decision changed by the offset | `make bler-reference` |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: `retx89` 3.181 / 3.179 / 0.05%, `rate13` -0.2%, `mixed` 1.0%, `retx13-w4` 1.344 / 1.317 / 2.0%. Missed in `retx13-w255` (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command (27,307 / 29,276 cycles, 7.2% longer on LA). Every retransmission of the weighted mixes combined (160 of 160) (known issue 6, `doc/verification.rst`, Throughput) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
@@ -206,10 +206,9 @@ which the test runner reads so they do not fail CI.
    block of `top-*-head_stuck` (which passes) waited 9,118 cycles behind it
    (`doc/scheduling.rst`, Measured shares).
 4. The plain and normalized min-sum, kept in the BLER run for information,
-   were left out of the 20,000-block matrix (`--target-only`), and the
-   1,000-block search brackets their 10% points in only two configurations,
-   because the search ends once the model and the reference are below 10%
-   (`doc/verification.rst`, BLER).
+   were left out of the 20,000-block matrix (`--target-only`) to save two of
+   its three floating-point decodes per block, so their gaps are measured at
+   1,000 blocks per point only (`doc/verification.rst`, BLER).
 5. The two prefetch slots of the front end set the rate of the rate-8/9
    retransmission mix of `make throughput` (each engine decodes 72% of the
    time), because the soft bits of job n+2 wait for the write-back of job n.
