@@ -1227,8 +1227,8 @@ its step, extended in either direction):
    above 50% BLER.
 2. From there upward, each point runs ``--blocks`` blocks in chunks of 1,000
    and stops early once the model and the reference have both counted a
-   tenth of ``--blocks`` block errors. The search ends after the first point at which the model and
-   the reference are both below 10%.
+   tenth of ``--blocks`` block errors. The search ends after the first point
+   at which the model and the reference are both below 10%.
 
 The information decoders do not steer the search, because plain min-sum
 reaches 10% up to 1.3 dB later than the model and would add several points
