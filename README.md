@@ -91,7 +91,7 @@ make cycles                  # engine cycles per iteration against 1.15 times th
 make schedule                # layer-order report of the cycle model
 make mutants                 # deliberate one-line RTL faults against their unit tests
 make throughput              # LA against IN at 400 cycles of latency, five job mixes
-make bler                    # BLER of the model against the float reference, every target configuration (about 13 hours at 20,000 blocks per point)
+make bler                    # BLER of the model against the float reference, every target configuration, resumed from doc/bler_points_<blocks>.txt
 make gatesim                 # unit netlists for ASAP7 under their unit tests
 make gatesim-top             # both tops at two lanes: reset from X in Icarus, one harness test on LA
 make pnr                     # layout of every unit by the OpenROAD flow ($FLOW_HOME), outside CI
@@ -144,7 +144,7 @@ Every figure below names the command that produced it. Runs are on a
 | decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch. Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
 | every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
 | no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,668,404 to 4,728,836 checks per size and no mismatch, and at `HARQ_MGR_SEED` 1 to 12, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
-| rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,315 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
+| rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,319 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
 | corner case: rv3 with E above Ncb and filler positions inside the window | passes against the model | passes on both builds (seed 1): Ncb of 27 Zc (BG1) and 12.5 Zc (BG2), rv3 with E of 1.5 and 2.5 times the transmitted span and fillers inside the window (`doc/verification.rst`, Top-level tests) | `make top-la-limited_buffer top-in-limited_buffer` |
 | corner case: a retransmission with a different Qm or E than the first | passes against the model | passes on both builds (seed 1): rv0, rv2 and rv3 of one process with Qm 6, 2 and 8 and three values of E | `make top-la-retx_qm_e top-in-retx_qm_e` |
 | corner case: a queue flushed while its blocks are in both engines and one HARQ prefetch is pending | passes against the model | passes on both builds (seed 1). The flush took effect with both engines on queue 0 and a prefetch pending (ahead of dispatch in LA), and 8 (LA) and 6 (IN) of queue 0's 18 completions were `FLUSHED`, and every descriptor that reached the parser completed once | `make top-la-flush_busy top-in-flush_busy` |
@@ -157,9 +157,9 @@ Every figure below names the command that produced it. Runs are on a
 | same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,921 to 10,670 in LA against 7,151 | same commands |
 | same run, soft bits of other queues lost | none ever lost | none; all 2,021 completions of each build matched the model. Every completion of the 240-block runs on this RTL was `OK` and matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
-| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' (Offset 0.5, the model's one LSB, which py3gpp 0.6.0 does not apply): BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met for BG2 rate 3/4 (-0.131 dB); missed in six, the model being better: BG1 rate 1/3 -1.276 dB, BG1 rate 3/4 -0.463, BG2 rate 1/3 -0.935, BG1 rate 3/4 rv0+rv2 -0.898, BG2 rate 3/4 rv0+rv2 -0.330, BG1 rate 1/2 -0.926; gaps to the normalized min-sum -0.058 to -0.319 dB (information) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3` |
-| the same at 20,000 blocks per point | the same | BG2 rate 3/4 -0.148 dB (met), BG2 rate 3/4 rv0+rv2 -0.324 dB (missed); the other five not run at this size (about 13 hours) | `./build/la/gdr_harness --bler --model-only --bg 2 --rate 0.75 [--harq] --search --snr 0.5:0.25:3.0 --blocks 20000` |
-| float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum', 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 7 with errors under 'Offset min-sum' | `make bler-reference` |
+| BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, over fixed Es/N0 ranges the normalized min-sum needs 0.058 to 0.319 dB more than the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 to 1.276 dB more (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3`, and for the information gaps `./build/la/gdr_harness --bler --model-only --bg B --rate R [--harq] --snr FIRST:0.25:LAST --blocks 1000 --threads 3 --points doc/bler_points_1000.txt` (points in `doc/bler_points_1000.txt`) |
+| the same at 20,000 blocks per point | the same | met in all seven: BG1 rate 1/3 -0.070 dB, BG1 rate 3/4 -0.052 dB, BG2 rate 1/3 -0.071 dB, BG2 rate 3/4 +0.014 dB, BG1 rate 3/4 rv0+rv2 -0.067 dB, BG2 rate 3/4 rv0+rv2 -0.043 dB, BG1 rate 1/2 -0.077 dB (`doc/verification.rst`, BLER) | `make bler BLER_THREADS=3 BLER_OPTIONS=--target-only` (the customer's command with the point record and without the information decoders; points in `doc/bler_points_20000.txt`) |
+| float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum' with the offset patched in at run time and as installed, 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 6 with errors in the reference and 13 with a decision changed by the offset | `make bler-reference` |
 | LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: `retx89` 3.181 / 3.179 / 0.05%, `rate13` -0.2%, `mixed` 1.0%, `retx13-w4` 1.344 / 1.317 / 2.0%. Missed in `retx13-w255` (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command (27,307 / 29,276 cycles, 7.2% longer on LA). Every retransmission of the weighted mixes combined (160 of 160) (known issue 6, `doc/verification.rst`, Throughput) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
@@ -207,10 +207,10 @@ which the test runner reads so they do not fail CI.
    that ended last, so a long head can be placed as if short, and a short
    block of `top-*-head_stuck` (which passes) waited 9,118 cycles behind it
    (`doc/scheduling.rst`, Measured shares).
-4. `make bler` misses the 0.25 dB target in six of seven configurations,
-   with the model reaching 10% BLER 0.33 to 1.28 dB earlier, because py3gpp
-   0.6.0's 'Offset min-sum' never applies its offset and so runs plain
-   min-sum (`doc/verification.rst`, BLER).
+4. The plain and normalized min-sum, kept in the BLER run for information,
+   were left out of the 20,000-block matrix (`--target-only`) to save two of
+   its three floating-point decodes per block, so their gaps are measured at
+   1,000 blocks per point only (`doc/verification.rst`, BLER).
 5. The two prefetch slots of the front end set the rate of the rate-8/9
    retransmission mix of `make throughput` (each engine decodes 72% of the
    time), because the soft bits of job n+2 wait for the write-back of job n.
@@ -275,10 +275,13 @@ which the test runner reads so they do not fail CI.
     `gdr_out_slots` are registered checks instead of the assertion macro,
     because Verilator 5.052 shares `$past` state across generate iterations
     (`doc/verification.rst`, Harness).
-17. The vector generator and the floating-point reference work around two
-    faults of py3gpp 0.6.0, the set index of BG2 blocks of 640 bits or fewer
-    and edges whose table value equals Zc + 1 (`doc/vectors.rst`, Files, and
-    `doc/verification.rst`, BLER).
+17. The vector generator and the floating-point reference work around three
+    faults of py3gpp 0.6.0: the set index of BG2 blocks of 640 bits or fewer,
+    edges whose table value equals Zc + 1, and the `Offset` of 'Offset
+    min-sum', which `nrLDPCDecode` never applies. The BLER reference and its
+    check against py3gpp subtract the offset of 0.5 from both minima of a row
+    themselves, the check by patching a copy of `nrLDPCDecode` at run time
+    (`doc/vectors.rst`, Files, and `doc/verification.rst`, BLER).
 18. The statistics counters are read across their 16-bit carries only at the
     queue manager (`unit-queue_mgr-stats_carry`), not through the register
     file, and the event counters are never taken to their wrap at 2^32,
