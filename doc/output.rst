@@ -221,12 +221,13 @@ block whose first code block was released.
 Errors and flush
 ----------------
 
-A block that writes no output abandons its transport block. The later blocks
-of that transport block write no output and report ``tb_crc_ok`` zero. They
-are still read and checked, so ``cb_crc_ok`` is valid for them. A new
-transport block starts at code-block index 0. A block whose index does not
-follow the previous block of its queue also writes no output and sends no
-``harq_tb``.
+A block that writes no output abandons its transport block. A malformed block,
+``ST_ERR_CB_SEQ`` included, writes no output and so abandons the transport
+block in progress on its queue. The later blocks of that transport block write
+no output and report ``tb_crc_ok`` zero. They are still read and checked, so
+``cb_crc_ok`` is valid for them. A new transport block starts at code-block
+index 0. A block whose index does not follow the previous block of its queue
+also writes no output and sends no ``harq_tb``.
 
 .. list-table::
    :header-rows: 1

@@ -95,7 +95,7 @@ index k the queue expects k + 1, and after index C - 1 no transport block is
 in progress.
 
 The state advances on every fitting descriptor, whatever the other checks
-say, so one malformed block does not break the rest of its transport block. A
+say, so the later blocks of the transport block still fit the sequence. A
 descriptor that does not fit leaves the state unchanged. A descriptor with a
 bus error neither fits nor changes the state. While ``flush_active_i[q]`` is
 high, the state of queue q is cleared and descriptors of q do not change it.
