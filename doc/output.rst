@@ -254,9 +254,9 @@ also writes no output and sends no ``harq_tb``.
      - ``ST_OK``
      - written, flags clear
 
-When a flushed job also reports a HARQ error, ``ST_FLUSHED`` is reported. An
-output bus error does not abandon the transport block, because it is known
-only after later blocks may have been released.
+The first row that applies gives the outcome. An output bus error does not
+abandon the transport block, because it is known only after later blocks may
+have been released.
 
 Reset
 -----

@@ -142,11 +142,13 @@ starts a flush:
    posted descriptors that were not fetched, including those of doorbells
    during the flush, are dropped without a completion.
 3. Jobs already fetched complete through the normal path. A job that the
-   output packer releases while ``flush_active_o[q]`` is high completes with
-   status ``FLUSHED`` and writes no output (:doc:`output`, Errors and flush).
-   A job released before the flush keeps its own status. A HARQ write-back
-   whose first beat was accepted before ``flush_active_o[q]`` rose finishes,
-   and later ones are suppressed (:doc:`interface`, HARQ-stored flag).
+   output packer releases while ``flush_active_o[q]`` is high writes no output
+   and completes with status ``FLUSHED``, unless it was retired without
+   dispatch, which keeps the status it was retired with (:doc:`output`, Errors
+   and flush). A job released before the flush keeps its own status. A HARQ
+   write-back whose first beat was accepted before ``flush_active_o[q]`` rose
+   finishes, and later ones are suppressed (:doc:`interface`, HARQ-stored
+   flag).
 4. Once no job of the queue is outstanding and ``harq_idle_i[q]`` is high,
    ``flush_free_o[q]`` pulses for one cycle while ``flush_active_o[q]`` is
    still high.
