@@ -37,8 +37,8 @@ sampled when the descriptor is accepted.
      - Qm is 1, 2, 4, 6 or 8
      - ``ERR_QM``
    * - 4
-     - A is a positive multiple of 8 and the transport block needs more than
-       255 code blocks on the graph
+     - A is not a positive multiple of 8, or the transport block needs at
+       most 255 code blocks on the graph
      - ``ERR_BG``
    * - 5
      - A, C, Zc and F agree with the segmentation rules below
