@@ -346,9 +346,11 @@ The unit testbench (``make unit-ldpc_core``) compares decoded bits, iteration
 count and the converged flag of every case with the C++ reference model, on a
 384-lane and a 96-lane build. ``make cycles-engine`` runs every graph and
 active-layer count at Zc 384 with early termination off and reports the cycles
-of one iteration against 1.15 times the circulants of the active layers. With
-the layer order of :doc:`layer_order` every count met the target. The largest ratios to the circulant count
-were 1.077 for BG1 (39 layers) and 1.081 for BG2 (42 layers).
+of one iteration against 1.15 times the circulants of the active layers. The
+cycles of one iteration are the difference between decodes of six and two
+iterations, divided by four. With the layer order of :doc:`layer_order` every
+count met the target. The largest ratios to the circulant count were 1.077 for
+BG1 (39 layers) and 1.081 for BG2 (42 layers).
 
 The scheduler measures the hazard distance in simulation. It records the
 read select of the last edge of every layer, and for every read of a column

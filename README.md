@@ -151,7 +151,7 @@ Every figure below names the command that produced it. Runs are on a
 | corner case: a transport block finishing in reverse order whose last block fails its CRC | passes against the model | passes on both builds (seed 1). The last code block of each transport block finished first, on the other engine (BG1 blocks in the order 1, 2, 0, BG2 in the order 1, 0), and its CRC24B and the transport block's CRC24A failed as the model gives | `make top-la-tb_reverse top-in-tb_reverse` |
 | corner case: a retransmission that needs more pages than remain in its quota | passes against the model | passes on both builds (seed 1): a two-block transport block whose quota holds one block, and its retransmission, with the second block refused as the model gives | `make top-la-harq_quota top-in-harq_quota` |
 | reset (one clock, one reset `rst_ni`) | the reset tested alone, in mid-traffic, and with an access in the first cycle after it ends. No port accepts a transfer while the logic behind it is in reset | met on both builds: `reset_traffic` passes at seed 1 and with backpressure (`_s2`). A register write started in the first cycle after release was accepted and read back, and in IN a beat sent in that cycle was taken and counted as dropped. The bus models of every test fail any valid or ready during reset and in the two cycles after it (`doc/verification.rst`, Bus models). In the seed sweep `reset_traffic` passed at seeds 3 to 12 with two option sets per build (`doc/verification.rst`, Seed sweep) | `make top-la-reset_traffic top-in-reset_traffic`, `make top-la-reset_traffic_s2 top-in-reset_traffic_s2` |
-| engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | with early termination off, at most 1.15 times the nonzero circulants of the active layers, counted from the base-graph table | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers). The top-level test `iteration_cycles` gives 1.013 to 1.074 at its four points (both builds). `make cycles` on this RTL gave the same 82 points and worst ratios in 90 s | `make cycles` |
+| engine cycles per iteration (the difference between decodes of six and two iterations, divided by four), ET off, Zc 384, every graph and active-layer count | with early termination off, at most 1.15 times the nonzero circulants of the active layers, counted from the base-graph table | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers). The top-level test `iteration_cycles` gives 1.013 to 1.074 at its four points (both builds). `make cycles` on this RTL gave the same 82 points and worst ratios in 90 s | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | fairness, queue 0 at four times its share, seven weight-1 queues | over 2,000 code blocks, each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated. A run of `make top-la-fair top-in-fair` on this RTL again served every weight-1 queue all of its demand | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
 | same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,921 to 10,670 in LA against 7,151 | same commands |
