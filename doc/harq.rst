@@ -744,8 +744,8 @@ AXI back end
 ``gdr_harq_axi`` maps word address a to byte address ``harq_base_i`` + 32 a,
 and ``harq_base_i`` must be a multiple of 32. The back end keeps its own
 copy of the base, so a new base applies to requests taken from the cycle after
-it reaches ``harq_base_i``. Software changes the base only while no HARQ job
-is in flight. Every burst is INCR with size 5
+it reaches ``harq_base_i``. Software changes the base only while no HARQ page
+is in use. Every burst is INCR with size 5
 (32 bytes), ID 0, cache attribute 0000, at most 32 beats, and never crosses a
 4 KiB boundary. A write burst also ends at the end of its page. At most 16 read
 bursts and 16 write bursts are outstanding. W data of a burst is sent only
