@@ -273,7 +273,9 @@ response. W beats follow the order of the addresses, one whole burst at a
 time, and a burst's first W beat is presented only after its address
 handshake. ``WLAST`` is set on beat ``AWLEN`` of each burst. A completion
 burst whose data have not yet arrived holds the W channel, and output bursts
-issued after it wait behind it. ``BREADY`` is high in every cycle after reset.
+issued after it wait behind it. ``BREADY`` is high from the cycle after the
+first cycle in which the ready outputs of the top may be high
+(:doc:`interface`, Clock and reset).
 
 Reset
 -----

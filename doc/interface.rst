@@ -53,7 +53,9 @@ an access in it is accepted. Reset returns every queue, index, deficit,
 statistic, pool chain and HARQ process to its initial state. RAM contents are
 not cleared. The AXI slaves and interconnect attached to the masters must be
 reset together with the block, so no response of a transaction issued before
-the reset arrives after it.
+the reset arrives after it. The register-bus master and the stream source and
+sink must also be reset with the block. A transfer in progress at the reset is
+lost.
 
 Look-aside build ports
 ----------------------
