@@ -160,7 +160,7 @@ Every figure below names the command that produced it. Runs are on a
 | BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, over fixed Es/N0 ranges the normalized min-sum needs 0.058 to 0.319 dB more than the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 to 1.276 dB more (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3`, and for the information gaps `./build/la/gdr_harness --bler --model-only --bg B --rate R [--harq] --snr FIRST:0.25:LAST --blocks 1000 --threads 3 --points doc/bler_points_1000.txt` (points in `doc/bler_points_1000.txt`) |
 | the same at 20,000 blocks per point | the same | met in all seven: BG1 rate 1/3 -0.070 dB, BG1 rate 3/4 -0.052 dB, BG2 rate 1/3 -0.071 dB, BG2 rate 3/4 +0.014 dB, BG1 rate 3/4 rv0+rv2 -0.067 dB, BG2 rate 3/4 rv0+rv2 -0.043 dB, BG1 rate 1/2 -0.077 dB (`doc/verification.rst`, BLER) | `make bler BLER_THREADS=3 BLER_OPTIONS=--target-only` (the customer's command with the point record and without the information decoders; points in `doc/bler_points_20000.txt`) |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum' with the offset patched in at run time and as installed, 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 6 with errors in the reference and 13 with a decision changed by the offset | `make bler-reference` |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in four mixes: `retx89` 3.181 / 3.179 / 0.05%, `rate13` -0.2%, `mixed` 1.0%, `retx13-w4` 1.344 / 1.317 / 2.0%. Missed in `retx13-w255` (1.344 / 1.274 / 5.2%) and for the customer's `--vectors` command (27,307 / 29,276 cycles, 7.2% longer on LA). Every retransmission of the weighted mixes combined (160 of 160) (known issue 6, `doc/verification.rst`, Throughput) | `make throughput` (the weighted mixes measured with binaries built by hand, the target itself not run as a whole) |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in five mixes: `retx89` 3.181 / 3.179 / 0.1%, `rate13` 1.706 / 1.713 / -0.4%, `mixed` 1.597 / 1.575 / 1.3%, `retx13-w4` 1.343 / 1.297 / 3.4%, `retx89-w255` 3.181 / 3.181 / 0.0%. Missed in `retx13-w255` (1.346 / 1.259 / 6.5%) and `retx89-w4` (3.237 / 2.435 / 24.8%). The customer's `--vectors` command takes 3.8% longer on LA (27,939 / 29,011 cycles). Every retransmission of the four weighted mixes combined (160 of 160 in each) (known issues 5 and 6, `doc/verification.rst`, Throughput) | `make throughput` (outside CI) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
 | HARQ write-back | one word per cycle | not measured on its own. The front end sends at most one word per cycle (`doc/frontend.rst`, Write-back) | none |
@@ -169,7 +169,7 @@ Every figure below names the command that produced it. Runs are on a
 | output | 256 bits per cycle | not measured. The release stream reads one slot column per cycle, so it reaches 256 bits per cycle only for Zc of 256 and above (known issue 13) | none |
 | storage of the plan | posterior banks 3 x 68 x 384 x 8 bits per engine, staging buffer 2 x 25,344 x 6 bits, LLR pool 8,192 x 192 bits, output slots 32 x 8,448 bits | built as planned for the posterior banks (three of 68 words of LANES x 8 bits) and the output slots (32 of 22 columns of LANES bits). The LLR pool has 512 pages of 64 beats (32,768 x 192 bits), and the staging buffer keeps exact 11-bit sums (`doc/llr_pool.rst`, Storage, `doc/frontend.rst`, Phase A) | none (sizes of the specification) |
 | fixed point | channel and HARQ LLRs of 6 bits, posterior LLRs of 8 bits, check messages stored compressed as min1, min2, index and signs | built so: 6-bit channel and HARQ LLRs and 8-bit posteriors (`doc/datapath.rst`, Fixed point), and a check-memory word per lane of two 5-bit magnitudes, the position of min1 and 19 signs (`doc/engine.rst`, Check memory and Q buffer). The model uses the same formats, and every top-level test compares with it | none (formats of the specification) |
-| IN input stream of 32 8-bit LLRs per 256-bit beat | well above what two engines consume at rate 8/9 | not measured. The ingress is ready in every cycle outside reset, since the stream source of the inline tests fails the test otherwise (`doc/verification.rst`, Bus models), so it takes 32 LLRs per cycle. No run reports the LLR rate that two engines consume at rate 8/9 | none |
+| IN input stream of 32 8-bit LLRs per 256-bit beat | well above what two engines consume at rate 8/9 | missed: in the inline `retx89` run (rate 8/9, 4 iterations, early termination off) two engines consume 37.7 LLRs per cycle, above the stream's 32, and 35.4 with each load added to its decode. Only 4 iterations were measured. The ingress is ready in every cycle outside reset, since the stream source of the inline tests fails the test otherwise (`doc/verification.rst`, Bus models), so it takes 32 LLRs per cycle (known issue 5, `doc/verification.rst`, Throughput) | `make throughput` (outside CI) |
 | IN HARQ storage | 2 MiB of on-chip SRAM in 16 banks | built so: `HARQ_BYTES` is 2,097,152 by default (`doc/interface.rst`, Parameters), held in 16 banks of one-port RAM (`doc/harq.rst`, SRAM back end). `unit-harq_sram` passes at 128 and 1,024 pages (2 MiB) on this RTL, with 246,145 and 245,770 checks and no mismatch. The whole-top synthesis and the layout use 256 KiB, and 2 MiB was not synthesized (known issue 21) | `make unit-harq_sram` |
 | full-size design (384 lanes, 2 MiB of HARQ storage) synthesized and timed | synthesized and timed at 533 MHz (1,876 ps) by `make synth` | not run: `make synth` runs the units at reduced sizes (`doc/timing.rst`, Results) and was not run again as a whole. The tops were synthesized at the layout configuration (96 lanes, 256 KiB) and the engine alone at 384 lanes (rows below, known issue 21) | `make synth` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
@@ -185,7 +185,7 @@ Every figure below names the command that produced it. Runs are on a
 | whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the RTL before the front end's timing change, with the version 1.0 `ID`: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (575,551 cells) under one top-level test (`retx_qm_e`) | passes | met on the RTL before the LLR-pool release fix: three transport blocks compared with the model, no error, 6,892 cycles (1,217 s of synthesis, 486 s of Verilator, 36 minutes in all, 5.0 GB at the peak) | `make gatesim-top-la-test` (outside CI) |
 | deliverable | one IP repository with `rtl/` and its `.f` file lists, `dv/`, `doc/` in reStructuredText with `doc/interface.rst`, `syn/`, a register header, a Makefile and a README with block diagram, features and measured results | present: `rtl/gdr_la.f` and `rtl/gdr_in.f`, `dv/` with the project's own test inputs in `dv/tests/cases/`, `doc/interface.rst`, `syn/`, `sw/gdr_regs.h`, `Makefile` and this README. There is no `dv/tests/fixtures/`, because no test input is taken from elsewhere | none (repository contents) |
-| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Three are open (R3-10, R4-3 and R6-1), three are fixed in part or not verified in full (R3-1, R3-2 and R3-7), and the covering run of R6-8 has not been made since its change | none (document) |
+| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Two are open (R4-3 and R6-1), four are fixed in part or not verified in full (R3-1, R3-2, R3-7 and R3-10), and the covering run of R6-8 has not been made since its change | none (document) |
 
 ## Known issues
 
@@ -211,14 +211,18 @@ which the test runner reads so they do not fail CI.
    were left out of the 20,000-block matrix (`--target-only`) to save two of
    its three floating-point decodes per block, so their gaps are measured at
    1,000 blocks per point only (`doc/verification.rst`, BLER).
-5. The two prefetch slots of the front end set the rate of the rate-8/9
-   retransmission mix of `make throughput` (each engine decodes 72% of the
-   time), because the soft bits of job n+2 wait for the write-back of job n.
-   The target is met there (`doc/verification.rst`, Throughput).
-6. LA is 5.2% short of IN in the `retx13-w255` mix of `make throughput`,
+5. In the rate-8/9 mixes of `make throughput`, LA is 24.8% short of IN in
+   `retx89-w4`, and the cause has not been analysed. In the inline `retx89`
+   run at 4 iterations two engines consume 37.7 LLRs per cycle, above the
+   inline stream's 32, because a decode of the 8,720 LLRs of a job takes 463
+   cycles. In `retx89` the two prefetch slots of the front end set the rate
+   (each engine decodes 72% of the time), because the soft bits of job n+2
+   wait for the write-back of job n, and LA meets the target there
+   (`doc/verification.rst`, Throughput).
+6. LA is 6.5% short of IN in the `retx13-w255` mix of `make throughput`,
    because combining jobs that the prefetch buffer does not serve wait for
    card memory in the front end. The customer's `--vectors` command takes
-   7.2% longer on LA, because it posts each rv2 only after its rv0 has
+   3.8% longer on LA, because it posts each rv2 only after its rv0 has
    completed (`doc/verification.rst`, Throughput).
 7. `make pnr` does not pass. 13 of the 34 modules are routed and met,
    `gdr_pool_share` and `gdr_sched_dwrr_pick` are routed with two DRC
@@ -321,13 +325,11 @@ which the test runner reads so they do not fail CI.
     write comes from its modelled write stage but not that the stage offers
     it at once (`doc/verification.rst`, Top-level tests and Queue manager
     unit test).
-25. Three targets of the requirements are not measured: rate recovery
-    against py3gpp for a limited buffer, because py3gpp 0.6.0 recovers only
-    at Ncb = N; the LLR rate two engines consume at rate 8/9 against the
-    inline stream's 32 LLRs per cycle, because no run reports it; and the
-    house-style rules beyond format, lint and elaboration, because no tool
-    of the flow checks them.
-26. Three findings of the design review are open (R3-10, no lower limit on
-    `QUANTUM` and `FE_QUANTUM`; R4-3, the LLR-pool share against the sizing
-    table; R6-1, rounds held at a queue's own slot limit) and three are
-    fixed in part (`doc/design_review.rst`).
+25. Two targets of the requirements are not measured: rate recovery against
+    py3gpp for a limited buffer, because py3gpp 0.6.0 recovers only at
+    Ncb = N, and the house-style rules beyond format, lint and elaboration,
+    because no tool of the flow checks them.
+26. Two findings of the design review are open (R4-3, the LLR-pool share
+    against the sizing table, and R6-1, rounds held at a queue's own slot
+    limit) and four are fixed in part or not verified in full
+    (`doc/design_review.rst`).
