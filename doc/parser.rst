@@ -37,8 +37,8 @@ sampled when the descriptor is accepted.
      - Qm is 1, 2, 4, 6 or 8
      - ``ERR_QM``
    * - 4
-     - A is a positive multiple of 8 and the transport block needs more than
-       255 code blocks on the graph
+     - A is not a positive multiple of 8, or the transport block needs at
+       most 255 code blocks on the graph
      - ``ERR_BG``
    * - 5
      - A, C, Zc and F agree with the segmentation rules below
@@ -95,7 +95,7 @@ index k the queue expects k + 1, and after index C - 1 no transport block is
 in progress.
 
 The state advances on every fitting descriptor, whatever the other checks
-say, so one malformed block does not break the rest of its transport block. A
+say, so the later blocks of the transport block still fit the sequence. A
 descriptor that does not fit leaves the state unchanged. A descriptor with a
 bus error neither fits nor changes the state. While ``flush_active_i[q]`` is
 high, the state of queue q is cleared and descriptors of q do not change it.
