@@ -88,7 +88,8 @@ that test has run on the design as it stands and what it showed.
      - LLRs of parsed jobs are fetched into the pool ahead of dispatch.
      - LA-versus-IN throughput run at 400 cycles of latency (``make
        throughput``)
-     - met in all three mixes, shortfall -0.2% to 0.8%
+     - met in five of the seven mixes of the last whole run (shortfall -0.4%
+       to 3.4%), missed in ``retx13-w255`` (6.5%) and ``retx89-w4`` (24.8%)
    * - DR-8
      - BG2 core rows at a hazard distance of 7 take 1.22 times the circulants
        per iteration.
@@ -366,10 +367,9 @@ that test has run on the design as it stands and what it showed.
        weights 4,1,1,1,1,1,1,1
      - fix built, not verified in full: picks follow the expected dispatch
        order and the weight share is gone (see R4-3). The 8-queue
-       ``--vectors`` command at latency 400 still takes 7.2% longer on LA
-       than on IN. The throughput run with weights 4 and 1 on these jobs
-       cannot be made in the project, because ``--throughput`` takes no
-       weights
+       ``--vectors`` command at latency 400 still takes 3.8% longer on LA
+       than on IN, and in the ``retx89-w4`` mix of ``make throughput``
+       (weights 4 and 1 on these jobs) LA is 24.8% short of IN
    * - R3-8
      - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
        reported on ``ahead_*``, and only a job without ``harq_en`` is
