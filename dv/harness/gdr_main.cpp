@@ -421,8 +421,23 @@ int main(int argc, char** argv) {
     status = 1;
     reason = std::string("harness error: ") + error.what();
   }
-  if (env && env->sim().failures() != 0) {
+  std::string missed;
+  if (env) {
+    for (const std::string& check : env->sim().missed_checks()) {
+      missed += (missed.empty() ? "" : ",") + check;
+    }
+  }
+  if (env && (env->sim().failures() != 0 || !missed.empty())) {
     status = 1;
+  }
+  // a run that only missed measured figures names them, so the test runner can
+  // hold them against its known failures
+  if (reason.empty() && env && env->sim().failures() != 0) {
+    reason = std::to_string(env->sim().failures()) + " failures";
+  } else if (reason.empty() && !missed.empty()) {
+    reason = "missed " + missed;
+  } else if (reason.empty() && status != 0) {
+    reason = "failed without a named check";
   }
   if (env) {
     for (int q = 0; q < kQueues; q++) {

@@ -1,5 +1,6 @@
 #include "gdr_sim.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 
@@ -98,6 +99,14 @@ void Sim::fail(const std::string& what) {
                static_cast<unsigned long long>(cycle_), what.c_str());
   if (!keep_going_) {
     throw TestFailure(what);
+  }
+}
+
+void Sim::miss(const std::string& check, const std::string& figure) {
+  std::printf("MISS %s: %s\n", check.c_str(), figure.c_str());
+  std::fflush(stdout);
+  if (std::find(missed_checks_.begin(), missed_checks_.end(), check) == missed_checks_.end()) {
+    missed_checks_.push_back(check);
   }
 }
 

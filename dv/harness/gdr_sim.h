@@ -86,8 +86,12 @@ class Sim {
 
   // Failure bookkeeping
   void fail(const std::string& what);
+  // A measured figure outside its target. The run goes on and ends failed,
+  // and the check name lets a known miss be told apart from any other failure.
+  void miss(const std::string& check, const std::string& figure);
   void note(const std::string& what);
   int failures() const { return failures_; }
+  const std::vector<std::string>& missed_checks() const { return missed_checks_; }
   int assertion_failures() const { return assertion_failures_; }
   void set_keep_going(bool keep) { keep_going_ = keep; }
 
@@ -107,6 +111,7 @@ class Sim {
   uint64_t edges_in_reset_ = 0;
   uint64_t watchdog_ = 0;
   int failures_ = 0;
+  std::vector<std::string> missed_checks_;
   int assertion_failures_ = 0;
   int seen_errors_ = 0;
   bool keep_going_ = false;

@@ -124,9 +124,9 @@ std::vector<Decode> run_backlog(TestBench& bench, std::vector<Feed>& feeds, uint
   return decodes;
 }
 
-// engine cycles of every queue inside the window; returns the queues below
-// 95% of their weighted share of the cycles both engines decoded
-std::string short_queues(const std::vector<Feed>& feeds, const std::vector<Decode>& decodes,
+// engine cycles of every queue inside the window; returns a figure for each
+// queue below 95% of its weighted share of the cycles both engines decoded
+std::vector<std::string> short_queues(const std::vector<Feed>& feeds, const std::vector<Decode>& decodes,
                          const Window& window) {
   std::vector<double> used(feeds.size(), 0.0);
   double total = 0.0;
@@ -151,7 +151,7 @@ std::string short_queues(const std::vector<Feed>& feeds, const std::vector<Decod
   std::printf("window %llu to %llu, engines busy %.3f\n", static_cast<unsigned long long>(window.first),
               static_cast<unsigned long long>(window.last), total / (2.0 * span));
   std::printf("queue weight jobs engine_cycles share weighted_share fraction\n");
-  std::string missed;
+  std::vector<std::string> missed;
   for (size_t index = 0; index < feeds.size(); index++) {
     const Feed& feed = feeds[index];
     const double share = total > 0.0 ? used[index] / total : 0.0;
@@ -159,15 +159,19 @@ std::string short_queues(const std::vector<Feed>& feeds, const std::vector<Decod
     std::printf("%5d %6d %4zu %13.0f %5.3f %14.3f %8.3f\n", feed.queue, feed.weight, feed.ids.size(),
                 used[index], share, owed, share / owed);
     if (share < 0.95 * owed) {
-      missed += " " + std::to_string(feed.queue);
+      char figure[120];
+      std::snprintf(figure, sizeof(figure), "queue %d got %.1f%% of the engine cycles against at least %.1f%%",
+                    feed.queue, 100.0 * share, 95.0 * owed);
+      missed.push_back(figure);
     }
   }
   return missed;
 }
 
-void require_shares(TestBench& bench, const std::string& missed) {
-  require(bench, missed.empty(),
-          "queues" + missed + " got less than 95% of their weighted share of the engine cycles");
+void report_shares(TestBench& bench, const std::vector<std::string>& missed) {
+  for (const std::string& figure : missed) {
+    bench.env.sim().miss("share", figure);
+  }
 }
 
 // two weight-1 queues, one of short and one of long decodes, both backlogged
@@ -222,7 +226,7 @@ void run_short_long(TestBench& bench, bool cells_in_turn) {
     std::printf("queue %d: %zu jobs, %.0f decode cycles each\n", feed.queue, feed.ids.size(),
                 static_cast<double>(cycles) / static_cast<double>(feed.ids.size()));
   }
-  require_shares(bench, short_queues(feeds, decodes, window));
+  report_shares(bench, short_queues(feeds, decodes, window));
 }
 
 void test_sched_short_long(TestBench& bench) { run_short_long(bench, true); }
@@ -270,11 +274,13 @@ void test_sched_scale_swing(TestBench& bench) {
     capped += cpl.iterations == 31;
   }
   std::printf("queue 0: %d blocks terminated early, %d ran to the cap\n", early, capped);
-  const std::string missed = short_queues(feeds, decodes, window);
+  const std::vector<std::string> missed = short_queues(feeds, decodes, window);
 
   // both queues stay backlogged, so an engine may run empty only for a job
   // the placement margin held back, and then for at most that job's own load
   int over_total = 0;
+  uint64_t over_shortest = 0;
+  uint64_t over_longest = 0;
   for (int engine = 0; engine < 2; engine++) {
     std::vector<Decode> list;
     for (const Decode& decode : decodes) {
@@ -298,6 +304,8 @@ void test_sched_scale_swing(TestBench& bench) {
       worst = std::max(worst, gap);
       if (gap > static_cast<uint64_t>(after.fe)) {
         over++;
+        over_shortest = over_total + over == 1 ? gap : std::min(over_shortest, gap);
+        over_longest = std::max(over_longest, gap);
         std::printf("engine %d empty for %llu cycles before a job of queue %d with a load of %d\n",
                     engine, static_cast<unsigned long long>(gap), after.queue, after.fe);
       }
@@ -307,10 +315,13 @@ void test_sched_scale_swing(TestBench& bench) {
     over_total += over;
   }
   require(bench, early > 4 && capped > 4, "queue 0 did not alternate between early termination and the cap");
-  require_shares(bench, missed);
-  require(bench, over_total == 0,
-          "an engine ran empty " + std::to_string(over_total) +
-              " times for longer than the load of the job that started next");
+  report_shares(bench, missed);
+  if (over_total != 0) {
+    env.sim().miss("engine_gap", "an engine ran empty " + std::to_string(over_total) +
+                                     " times for longer than the load of the job that started next (" +
+                                     std::to_string(over_shortest) + " to " + std::to_string(over_longest) +
+                                     " cycles)");
+  }
 }
 
 }  // namespace

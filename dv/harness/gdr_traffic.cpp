@@ -433,11 +433,13 @@ int run_fair(Env& env, const FairRun& run) {
   print_latency_split(title, split_queues, split_parts);
   print_front_split(title, split_queues, split_front);
   std::printf("queue weight offered blocks  share  served  p50_latency  p99_latency\n");
-  int failures = 0;
+  Sim& sim = env.sim();
+  std::vector<std::string> faults;
   if (unsplit != 0) {
-    std::printf("  %d jobs have no complete set of scheduling events\n", unsplit);
-    failures++;
+    faults.push_back(std::to_string(unsplit) + " jobs have no complete set of scheduling events");
   }
+  bool missed = false;
+  char figure[160];
   for (int q = 0; q < queues; q++) {
     const FairQueue& entry = fair[static_cast<size_t>(q)];
     double served = 0.0;
@@ -473,28 +475,34 @@ int run_fair(Env& env, const FairRun& run) {
       continue;
     }
     if (fraction < 0.95) {
-      std::printf("  queue %d got %.1f%% of its weighted engine cycles, below 95%%\n", q, 100.0 * fraction);
-      failures++;
+      std::snprintf(figure, sizeof(figure), "queue %d got %.1f%% of its weighted engine cycles, below 95%%", q,
+                    100.0 * fraction);
+      sim.miss("share", figure);
+      missed = true;
     }
     if (p99 > alone_p99 + max_decode) {
-      std::printf("  queue %d p99 latency %.0f is above %.0f alone plus one maximum decode (%d)\n", q, p99,
-                  alone_p99, max_decode);
-      failures++;
+      std::snprintf(figure, sizeof(figure),
+                    "queue %d p99 latency %.0f cycles is above %.0f alone plus one maximum decode (%d)", q, p99,
+                    alone_p99, max_decode);
+      sim.miss("p99_latency", figure);
+      missed = true;
     }
     if (not_ok != 0 || not_stored != 0) {
-      std::printf("  queue %d: %d jobs failed and %d lost their soft bits\n", q, not_ok, not_stored);
-      failures++;
+      faults.push_back("queue " + std::to_string(q) + ": " + std::to_string(not_ok) + " jobs failed and " +
+                       std::to_string(not_stored) + " lost their soft bits");
     }
   }
   if (inline_build) {
     const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT);
     if (drops != 0) {
-      std::printf("  %u input beats were dropped\n", drops);
-      failures++;
+      faults.push_back(std::to_string(drops) + " input beats were dropped");
     }
   }
-  std::printf("fairness targets: %s\n", failures == 0 ? "met" : "missed");
-  return failures == 0 && env.sim().failures() == 0 ? 0 : 1;
+  std::printf("fairness targets: %s\n", missed ? "missed" : "met");
+  for (const std::string& fault : faults) {
+    sim.fail(fault);
+  }
+  return sim.failures() == 0 && !missed ? 0 : 1;
 }
 
 }  // namespace gdr_tb
