@@ -6,7 +6,9 @@ the 32 of the inline stream.
 
 The look-aside build runs with 400 cycles of latency on both AXI masters, and
 the inline stream offers one beat per cycle. A run that fails or prints no
-figure fails the comparison. The customer's vector command is timed on both
+figure fails the comparison. Each missed target prints a MISS line with its
+check name (shortfall-MIX, llr_rate), and the last line is PASS or FAIL with
+the missed checks or the runs that gave no figure. The customer's vector command is timed on both
 builds as well and reported beside the mixes.
 """
 import argparse
@@ -109,16 +111,20 @@ def main():
     print('code blocks per 1,000 cycles, LA target within 5% of IN')
     print('mix          IN      LA      shortfall        cycles IN, LA  combined IN, LA  LA buffer hits'
           '  engines busy IN, LA')
-    failed = False
+    unmeasured = []
+    missed = []
     for name in args.mixes:
         inline, look_aside = figures[('in', name)], figures[('la', name)]
         if inline is None or look_aside is None:
             print(f'{name:12} not measured')
-            failed = True
+            unmeasured.append(name)
             continue
         shortfall = 1.0 - look_aside['rate'] / inline['rate']
         verdict = 'met' if shortfall <= TARGET else 'missed'
-        failed = failed or shortfall > TARGET
+        if shortfall > TARGET:
+            missed.append((f'shortfall-{name}', f'LA {100.0 * shortfall:.1f}% short of IN in {name} '
+                           f'({look_aside["rate"]:.3f} against {inline["rate"]:.3f} code blocks per 1,000 cycles), '
+                           f'target {100.0 * TARGET:.0f}%'))
         print(f'{name:12} {inline["rate"]:6.3f}  {look_aside["rate"]:6.3f}  {100.0 * shortfall:6.1f}% {verdict:6}  '
               f'{inline["cycles"]:7d}, {look_aside["cycles"]:7d}  {inline["combined"]:>7}, {look_aside["combined"]:>7}'
               f'  {look_aside["hits"]:>14}  {inline["busy"]}, {look_aside["busy"]}')
@@ -128,11 +134,13 @@ def main():
         inline = figures[('in', 'retx89')]
         if inline is None:
             print('LLR rate at rate 8/9: not measured')
-            failed = True
+            unmeasured.append('llr_rate')
         else:
             llrs, decode, load, decodes, consume, serial, delivered = inline['llr']
             verdict = 'below' if consume < STREAM_LLRS else 'not below'
-            failed = failed or consume >= STREAM_LLRS
+            if consume >= STREAM_LLRS:
+                missed.append(('llr_rate', f'two engines consume {consume:.1f} LLRs per cycle in IN retx89, '
+                               f'not below the inline stream\'s {STREAM_LLRS}'))
             print(f'LLR rate at rate 8/9 (IN retx89, {llrs:.0f} LLRs per job, {decode:.1f} decode and {load:.1f} load '
                   f'cycles per job over {decodes:.0f} decodes): two engines consume {consume:.1f} LLRs per cycle '
                   f'({serial:.1f} with each load added to its decode), {verdict} the inline stream\'s '
@@ -143,12 +151,21 @@ def main():
         print(f'customer vectors: gdr_harness {" ".join(VECTORS)}, LA with --latency {LATENCY}')
         if inline is None or look_aside is None:
             print('  not measured')
-            failed = True
+            unmeasured.append('vectors')
         else:
             longer = look_aside / inline - 1.0
             print(f'  IN {inline} cycles, LA {look_aside} cycles, LA {100.0 * longer:.1f}% longer')
             print(f'  gap: {VECTORS_GAP}')
-    return 1 if failed else 0
+
+    for check, figure in missed:
+        print(f'MISS {check}: {figure}')
+    if unmeasured:
+        print('FAIL throughput: no figure for ' + ', '.join(unmeasured))
+    elif missed:
+        print('FAIL throughput: missed ' + ','.join(check for check, _ in missed))
+    else:
+        print('PASS throughput')
+    return 1 if unmeasured or missed else 0
 
 
 if __name__ == '__main__':
