@@ -5,7 +5,9 @@ A point counts as hit when any instance of its module hit it in any test, so
 the figures are per source file. Lines and branches are held against the 90%
 target of the requirements, and every cover point of the job space must be
 hit. With --exclusions the run fails when a unit or cover point falls short
-and is not named, with a reason, in the Exclusions table of that document.
+and is not named, with a reason, in the Exclusions table of that document. A
+unit below the target is excused only while its missed line and branch points
+number no more than the points listed for it.
 """
 import argparse
 import collections
@@ -38,8 +40,8 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Units named in the first cell of the table under the heading 'Exclusions'
-    whose last cell gives a reason."""
+    """Listed points and reason of each unit or cover point named in the first
+    cell of the table under the heading 'Exclusions'."""
     with open(path, encoding='utf-8') as handle:
         lines = handle.read().splitlines()
     start = None
@@ -63,12 +65,15 @@ def read_exclusions(path):
             rows[-1].append(cell.group(1))
         elif rows and line.strip():
             rows[-1][-1] += ' ' + line.strip()
+    if not rows or [cell.strip() for cell in rows[0]] != ['unit', 'points', 'reason']:
+        raise ValueError(f'the Exclusions table of {path} does not have the columns unit, points and reason')
     units = {}
     for row in rows[1:]:
-        reason = row[-1].strip() if len(row) > 1 else ''
-        for unit in re.findall(r'``(gdr_\w+|[\w\[\].]*c_\w+)``', row[0]):
-            if reason:
-                units[unit] = reason
+        names = re.findall(r'``(gdr_\w+|[\w\[\].]*c_\w+)``', row[0])
+        count = row[1].strip().replace(',', '') if len(row) == 3 else ''
+        if len(names) != 1 or not count.isdigit() or not row[2].strip():
+            raise ValueError(f'an Exclusions row of {path} does not give one unit, its points and a reason: {row}')
+        units[names[0]] = (int(count), row[2].strip())
     if not units:
         raise ValueError(f'the Exclusions table of {path} names no unit with a reason')
     return units
@@ -85,7 +90,11 @@ def main():
     parser.add_argument('--exclusions', help='fail unless every unit below the target is listed here')
     args = parser.parse_args()
 
-    excluded = read_exclusions(args.exclusions) if args.exclusions else {}
+    try:
+        excluded = read_exclusions(args.exclusions) if args.exclusions else {}
+    except (OSError, ValueError) as error:
+        print(error)
+        return 1
 
     points = read_points(args.data)
     if not points:
@@ -119,9 +128,13 @@ def main():
             cells.append(f'{hit}/{points_total} {percent(hit, points_total):5.1f}%' if points_total else '-')
         met = all(percent(count[k + '_hit'], count[k + '_total']) >= TARGET for k in ('v_line', 'v_branch'))
         unit = path[len('rtl/'):].rsplit('.', 1)[0]
-        verdict = 'met' if met else 'missed, listed' if unit in excluded else 'missed'
-        if not met and unit not in excluded:
+        short = sum(count[k + '_total'] - count[k + '_hit'] for k in ('v_line', 'v_branch'))
+        listed = excluded.get(unit, (0, ''))[0]
+        verdict = 'met' if met else 'missed, listed' if short <= listed else 'missed'
+        if verdict == 'missed':
             unlisted.append(unit)
+            if unit in excluded:
+                verdict += f', {short} points against {listed} listed'
         print(f'{unit:28} {cells[0]:>15} {cells[1]:>15} {cells[2]:>17}  {verdict}')
     cells = []
     for kind in ('v_line', 'v_branch', 'v_toggle'):
@@ -146,9 +159,13 @@ def main():
     if args.exclusions:
         print()
         for name in unlisted:
-            what = f'below the {TARGET:.0f}% target' if name.startswith('gdr_') else 'a cover point never hit'
-            print(f'{name} is {what} and not listed in {args.exclusions}')
-        print(f'{len(unlisted)} units or cover points short of the target without a listed reason')
+            if not name.startswith('gdr_'):
+                print(f'{name} is a cover point never hit and not listed in {args.exclusions}')
+            elif name in excluded:
+                print(f'{name} is below the {TARGET:.0f}% target by more points than {args.exclusions} lists')
+            else:
+                print(f'{name} is below the {TARGET:.0f}% target and not listed in {args.exclusions}')
+        print(f'{len(unlisted)} units or cover points short of the target beyond their listed points')
     return 1 if unlisted else 0
 
 
