@@ -25,7 +25,8 @@ Harness
    * - file
      - contents
    * - ``gdr_sim``
-     - clock, reset, agents, watchdog, design assertion counting
+     - clock, reset, agents, watchdog, design assertion counting, failures
+       and named misses
    * - ``gdr_dut_la``, ``gdr_dut_in``
      - wrappers that copy port structures to and from the Verilator model
    * - ``gdr_axi_mem``
@@ -198,7 +199,9 @@ cycles, 20 by default), ``--backpressure`` (0 to below 1), ``--watchdog``,
 ``--verbose`` (one line per job and completion) and ``--keep-going`` (report
 every failure instead of stopping at the first). A run prints one PASS or
 FAIL line and a line per queue with its completions and the transport
-blocks compared, and exits with 1 on any failure.
+blocks compared, and exits with 1 on any failure. A measured figure outside
+its target is printed as a named miss and does not stop the run (see Known
+failures).
 
 
 Flood run
@@ -216,12 +219,15 @@ latency. Latency runs from a block's arrival in software to its completion.
 For each queue the run prints its share of engine cycles over the arrival
 window, the fraction of its demand served within the window, its p50 and
 p99 latency and its latency split (see Latency split). In the inline build
-the LLR source serves the queues in turn, one beat each. It fails unless every weight-1 queue gets at least 95% of its
-demand or of its weighted share of engine cycles (whichever is smaller),
-counted over the jobs that arrived at least one latency budget before the
-end of the window, has a p99 latency within one maximum BG1 decode of the
-alone p99, and completes every job ``OK`` with its soft bits stored, and
-unless no input beat was dropped (inline build).
+the LLR source serves the queues in turn, one beat each. The run misses
+``share`` when a weight-1 queue gets less than 95% of its demand or of its
+weighted share of engine cycles (whichever is smaller), counted over the jobs
+that arrived at least one latency budget before the end of the window, and
+misses ``p99_latency`` when a weight-1 queue's p99 latency is more than one
+maximum BG1 decode above the alone p99. It fails when a job of a weight-1
+queue does not complete ``OK`` with its soft bits stored, when an input beat
+was dropped (inline build) or when a job has no complete set of scheduling
+events.
 
 Latency split
 ~~~~~~~~~~~~~
@@ -855,6 +861,118 @@ expected the values the present register block stores, in place of the
 minimum, passed on the look-aside build, so the test fails on the minimum
 alone.
 
+Known failures
+--------------
+
+A check that holds a measured figure against a target of the requirements
+has a name. When the figure is outside its target, the harness prints
+``MISS <check>: <figure>`` and the run goes on, so the checks after it still
+run, and the run ends with exit status 1 and the line ``FAIL <test> on
+<build>, seed N: ...: missed <check>,...``. ``scripts/throughput.py`` prints
+the same MISS lines and ends with ``FAIL throughput: missed <check>,...``.
+Every other check has no name and fails the run through ``Sim::fail``. These
+include the scoreboard, completion order, HARQ quota and refusals, failed
+jobs, lost soft bits, dropped beats, missing scheduling events, design
+assertions, the watchdog and every time-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - runs
+     - missed when
+   * - ``share``
+     - ``fair``, ``sched_short_long``, ``sched_short_long_ordered``,
+       ``sched_scale_swing``
+     - a weight-1 queue gets less than 95% of its weighted share of the
+       engine cycles (in ``fair``, of its demand or weighted share, whichever
+       is smaller)
+   * - ``p99_latency``
+     - ``fair``
+     - the p99 latency of a weight-1 queue is more than one maximum BG1
+       decode above its p99 alone
+   * - ``engine_gap``
+     - ``sched_scale_swing``
+     - an engine runs empty for longer than the load of the job that starts
+       next
+   * - ``shortfall-MIX``
+     - ``make throughput``
+     - LA is more than 5% below IN in the mix MIX
+   * - ``llr_rate``
+     - ``make throughput``
+     - two engines consume 32 LLRs per cycle or more in the inline ``retx89``
+       run
+
+Each line of ``dv/known_failures.txt`` gives a target, the checks it is known
+to miss (comma-separated) and the reason. ``scripts/run_suite.py`` counts a
+failing listed target as a known failure only when all of the following hold:
+
+* Make reports exit status 1 of the recipe, so the tool neither crashed nor
+  was stopped by a signal.
+* The output has exactly one summary line ending in ``missed`` and the check
+  names, and a MISS line for each of them and for no other check.
+* Every missed check is listed for the target.
+* No line reports a failure of another kind (``FAIL at cycle``, a design
+  assertion, ``%Error``, a harness error, a time-out of the runner or a
+  throughput run without a figure).
+
+Any other outcome fails the run, and the runner prints which condition did
+not hold beside the tail of the output. A known failure is printed with its
+listed reason and the MISS lines of the run. A listed check that was met is
+named, and a listed target that passes is reported, and neither fails the
+run. An entry without a target, checks and reason fails the whole run.
+
+The listed targets were run through the runner at seed 1 (``python3
+scripts/run_suite.py top-in-sched_short_long_ordered top-in-sched_scale_swing
+top-in-fair`` and ``python3 scripts/run_suite.py top-la-sched_scale_swing
+top-la-fair``). Each was reported as a known failure, with these misses and
+no other failure. Every completion of these runs was ``OK`` and matched the
+model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - check
+     - figure of the run
+   * - ``top-la-fair``
+     - ``p99_latency``
+     - queues 2, 3, 4, 6 and 7 at 7,260 to 9,717 cycles against 7,153
+       (4,225 alone plus 2,928), queues 1 and 5 within at 6,752 and 6,796,
+       every weight-1 queue served all of its demand
+   * - ``top-in-fair``
+     - ``p99_latency``
+     - queues 1, 3, 4, 5 and 7 at 7,449 to 10,125 cycles against 7,146
+       (4,218 alone plus 2,928), queues 2 and 6 within at 6,801 and 6,761,
+       every weight-1 queue served all of its demand
+   * - ``top-in-sched_short_long_ordered``
+     - ``share``
+     - queue 0 at 10.3% of the engine cycles against at least 47.5%
+   * - ``top-la-sched_scale_swing``
+     - ``engine_gap``
+     - 4 gaps of 988 to 1,729 cycles before jobs with a load of 792, shares
+       met at 49.7% and 50.3%
+   * - ``top-in-sched_scale_swing``
+     - ``engine_gap``
+     - 6 gaps of 887 to 1,729 cycles before jobs with a load of 792, shares
+       met at 50.1% and 49.9%
+
+A scoreboard mismatch in a listed target fails CI. To show it, a deliberate
+test bug was planted in a copy of the tree. One line added to the
+output-stream check of ``dv/harness/gdr_env.cpp`` flipped the lowest bit of
+the last byte of every output chunk of queue 3, as a design that corrupts
+the data of a weight-1 queue under the flood would. ``python3
+scripts/run_suite.py top-in-fair`` in the copy reported ``FAIL (listed for
+p99_latency)`` and "0 passed, 1 failed". The run stopped at cycle 100,426,
+when the transport block of job 26 (queue 3) differed from the model from
+byte 965, so no summary line named a missed check and a ``FAIL at cycle``
+line was present. The runner as it was before this rule, run in the same
+copy with its own list, reported the same run as the known latency failure
+("0 passed, 0 failed"). In a first run of the three inline targets, made
+before py3gpp was installed, every harness stopped with a harness error
+(base-graph tables not found), and the runner failed all three although
+they are listed.
+
 Seed sweep
 ----------
 
@@ -976,28 +1094,28 @@ throughput`` on both builds as they stand.
      - met
    * - ``rate13``
      - 1.706
-     - 1.713
-     - -0.4%
+     - 1.676
+     - 1.8%
      - met
    * - ``mixed``
      - 1.597
-     - 1.575
-     - 1.3%
+     - 1.583
+     - 0.9%
      - met
    * - ``retx13-w4``
      - 1.343
-     - 1.297
-     - 3.4%
+     - 1.305
+     - 2.8%
      - met
    * - ``retx13-w255``
      - 1.346
-     - 1.259
-     - 6.5%
-     - missed
+     - 1.338
+     - 0.6%
+     - met
    * - ``retx89-w4``
      - 3.237
-     - 2.435
-     - 24.8%
+     - 2.352
+     - 27.3%
      - missed
    * - ``retx89-w255``
      - 3.181
@@ -1006,7 +1124,7 @@ throughput`` on both builds as they stand.
      - met
 
 Every retransmission of the four weighted mixes combined (160 of 160 in each).
-The customer's vector command takes 27,939 cycles on IN and 29,011 on LA, 3.8%
+The customer's vector command takes 27,939 cycles on IN and 29,381 on LA, 5.2%
 longer.
 
 The inline run of ``retx89`` also gives the LLR rate that two engines consume
@@ -1046,18 +1164,20 @@ the front end set the rate there, because the soft bits of job n + 2 wait for
 the write-back of job n. A third slot, about 152 kbit more slot RAM, would
 move the limit to phase A.
 
-In ``retx13-w255`` 56 of the 160 combining jobs are served from the
-look-aside prefetch buffer. The others read card memory when they reach the
-front end, where the two prefetch slots leave too little time to hide 400
-cycles of latency. The shortfall was 5.9% before entries still issuing their
-reads were bound at reservation. Picking a queue for the prefetch only while
-its spare banks are not taken did not change this mix and raised the
-shortfall of ``retx13-w4`` to 7.0%, so it was not kept.
+In ``retx13-w255`` 22 of the 160 combining jobs are served from the
+look-aside prefetch buffer, and LA is 0.6% short of IN.
 
-The cause of the 24.8% shortfall of ``retx89-w4`` has not been analysed. In
-that run 121 of the 160 combining jobs were served from the prefetch buffer,
-and the engines of LA decoded 57% and 52% of the time against 74% and 70% on
+The cause of the 27.3% shortfall of ``retx89-w4`` has not been analysed. In
+that run 117 of the 160 combining jobs were served from the prefetch buffer,
+and the engines of LA decoded 54% and 50% of the time against 74% and 70% on
 IN.
+
+``python3 scripts/run_suite.py --timeout 3000 throughput`` ran the whole of
+``make throughput`` in 153 s and reported it as the known failure of
+``shortfall-retx89-w4`` and ``llr_rate``, with the figures above. With a
+list that named only ``llr_rate`` for it, a 40-block run of ``retx89``,
+``retx13-w255`` and ``retx89-w4`` through the runner failed on the two
+shortfalls that list does not name.
 
 Not in CI
 ~~~~~~~~~
@@ -2293,9 +2413,12 @@ it in any test. ``build/coverage/annotated`` holds the annotated sources and
 ``build/coverage/uncovered.txt`` the missed line and branch points.
 
 The target is 90% of the lines and of the branches of every unit, and every
-cover point of the job space must be hit. The report fails when a unit below
-the target, or a cover point of the job space that was never hit, is not
-named with its reason in the Exclusions table below.
+cover point of the job space must be hit. The report fails when a cover
+point of the job space that was never hit is not named with its reason in
+the Exclusions table below, and when a unit below the target misses more
+line and branch points together than the table lists for it. Such a unit is
+reported as "missed" with both counts, and a unit within its listed points as
+"missed, listed".
 
 ``make coverage-ci`` makes the same check with line, branch and cover points
 only, in ``build/coverage-ci``. It runs the unit tests and proof wrappers
@@ -2824,13 +2947,24 @@ targets without the flood runs about 1,330 s when run one after another.
 Since the builds alone exceed the 20 minutes that CI can spare, neither
 ``make coverage`` nor ``make coverage-ci`` is part of ``make ci``.
 
+The rule that a unit is excused only for its listed points has not been
+through a whole ``make coverage`` run. It was checked on the data of one
+coverage build of ``unit-crc`` alone (``VERILATOR="verilator --coverage-line
+--coverage-toggle --coverage-user -Wno-UNOPTFLAT"``, ``GDR_COVERAGE_DIR``
+set). There ``gdr_crc`` misses 4 line and 2 branch points, the 6 listed, and
+was reported "missed, listed" and passed. In a copy of this document with 5
+points in its row the report gave "missed, 6 points against 5 listed" and
+failed, and with a word in place of the number it failed on the row.
+
 
 Exclusions
 ~~~~~~~~~~
 
 A unit below the target, or a cover point of the job space that is not
-hit, is listed here with the reason for each missed point. The report reads
-the first column of this table.
+hit, is listed here with the number of its missed line and branch points and
+the reason for each. The report reads the unit and the points of every row
+and fails on a row that does not give one unit, a number of points and a
+reason.
 
 .. list-table::
    :header-rows: 1

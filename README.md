@@ -133,15 +133,15 @@ Every figure below names the command that produced it. Runs are on a
 | Yosys elaboration of both builds | no unintended latch, combinational loop, undriven or multiply driven net | met: no latch cell, and `check -assert` after flattening reports 0 problems in both builds. The slang front end warns 107 times (LA) and 101 times (IN), each time for a variable declared inside an `always_ff` block ("asynchronous load value missing") | `make elab` (3 min 54 s, two jobs) |
 | RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
 | RTL rules and house style | one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs, clock gates and synchronizers behind wrappers, concurrent assertions on handshakes, FIFOs and invariants, no loop that searches a RAM and no divide operator on signals. Prefix `gdr_`, `_i`/`_o` ports, `_d`/`_q` registers, packed structs and enums from packages, active-low asynchronous reset, assertion macros in each module | not measured. Only the Verible format, lint and elaboration rows above are checked by a target, because no standard tool checks the other rules and home-made lint tools are out of scope | none |
-| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` | 182 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 27 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 59 top-level tests on LA and 58 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures (`top-la-fair`, `top-in-fair`, `top-in-sched_short_long_ordered`, `top-la-sched_scale_swing`, `top-in-sched_scale_swing`, known issues 1, 2 and 19). The last local `.ci/run` on a clean clone with an empty `HOME` passed the other 177 and the nine builds that come first, and the five known failures failed as listed ("186 passed, 0 failed"). The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
+| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` with the checks it misses | 182 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 27 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 59 top-level tests on LA and 58 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures, each for one measured check (`top-la-fair` and `top-in-fair` for `p99_latency`, `top-in-sched_short_long_ordered` for `share`, `top-la-sched_scale_swing` and `top-in-sched_scale_swing` for `engine_gap`, known issues 1, 2 and 19). The test runner fails a listed target on any other failure, and a scoreboard mismatch planted in a copy failed `top-in-fair` (`doc/verification.rst`, Known failures). All five were reported as known failures with only their listed misses on this RTL. The last local `.ci/run` on a clean clone with an empty `HOME`, made before the runner held known failures to their checks, passed the other 177 and the nine builds that come first ("186 passed, 0 failed"). The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: the last local `.ci/run` on a clean clone took 2,668 s, of which `make mutants` took 2,233 s (two rows at a time through a compiler cache, beside the rest of the suite and a layout run), and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 15 s and 147 s per build in that run | `.ci/run` |
 | deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 2,214 s alone with these verdicts, two rows at a time through a compiler cache, and passed in 2,233 s in the last local `.ci/run` (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (41 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | every property also written as concurrent SVA and run in Verilator, no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
-| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of the RTL's lines and branches, every exclusion with a reason | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by points listed with their reasons; all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
+| line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of the RTL's lines and branches, every exclusion with a reason | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by the points listed for each with their reasons (the report fails a unit that misses more line and branch points than its row lists); all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
 | cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit in that run, and hit 56 and 9 times at seed 1 once the wrapper's stimulus was shaped (`doc/verification.rst`, Coverage results) | same |
-| decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch. Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
+| decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch, because the test runner excuses a listed target only when it missed its named measured checks and failed no data check (`doc/verification.rst`, Known failures). Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
 | every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
 | no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,668,404 to 4,728,836 checks per size and no mismatch, and at `HARQ_MGR_SEED` 1 to 12, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
 | rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,319 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
@@ -154,7 +154,7 @@ Every figure below names the command that produced it. Runs are on a
 | engine cycles per iteration, ET off, Zc 384, every graph and active-layer count | with early termination off, at most 1.15 times the nonzero circulants of the active layers, counted from the base-graph table | met at all 82 points; worst 1.081 (BG2, 42 layers) and 1.077 (BG1, 39 layers). The top-level test `iteration_cycles` gives 1.013 to 1.074 at its four points (both builds). `make cycles` on this RTL gave the same 82 points and worst ratios in 90 s | `make cycles` |
 | engine hazard distance | at most 5 cycles | 4 cycles | `make unit-ldpc_core` (instrumented run), `doc/engine.rst` |
 | fairness, queue 0 at four times its share, seven weight-1 queues | over 2,000 code blocks, each weight-1 queue at least 95% of its weighted engine cycles | met in the 240-block runs with the held-round rules (every weight-1 queue served all of its demand, both builds); the 2,000-block run met it under the rules before and was not repeated. A run of `make top-la-fair top-in-fair` on this RTL again served every weight-1 queue all of its demand | `make top-in-fair top-la-fair`, `./build/in/gdr_harness --fair --flood-queue 0 --offered 4.0 --blocks 2000` (and `build/la`) |
-| same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,921 to 10,670 in LA against 7,151 | same commands |
+| same runs, 99th-percentile latency of the weight-1 queues | within one maximum BG1 decode (2,928 cycles at 8 iterations) of its latency when running alone | missed: 6,750 to 10,111 cycles in IN against 7,133 and 6,917 to 10,670 in LA against 7,150 (240 blocks, held-round rules); 6,886 to 9,171 (IN) and 6,773 to 10,693 (LA) in the 2,000-block runs under the rules before; the runs print the split per part (known issue 2). The same runs on this RTL gave 6,761 to 10,125 cycles in IN against 7,146 and 6,752 to 9,717 in LA against 7,153 | same commands |
 | same run, soft bits of other queues lost | none ever lost | none; all 2,021 completions of each build matched the model. Every completion of the 240-block runs on this RTL was `OK` and matched the model | same command |
 | one queue flooding BG2 jobs with E of 16 times N (1,652 front-end cycles, one iteration), seven weight-1 queues at their engine share | each weight-1 queue at least 95% of its engine and of its front-end cycles | met: 100% of the demand of every weight-1 queue on both builds; the flooding queue took 52% to 56% of the front end | `make top-la-fe_flood top-in-fe_flood` |
 | BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, over fixed Es/N0 ranges the normalized min-sum needs 0.058 to 0.319 dB more than the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 to 1.276 dB more (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3`, and for the information gaps `./build/la/gdr_harness --bler --model-only --bg B --rate R [--harq] --snr FIRST:0.25:LAST --blocks 1000 --threads 3 --points doc/bler_points_1000.txt` (points in `doc/bler_points_1000.txt`) |
@@ -189,8 +189,10 @@ Every figure below names the command that produced it. Runs are on a
 
 ## Known issues
 
-Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
-which the test runner reads so they do not fail CI.
+Failing tests stay in the suite and are listed in `dv/known_failures.txt`
+with the checks they miss and the reason. The test runner does not fail CI
+on a listed target that missed only those checks, and fails it on any other
+failure.
 
 1. `top-in-sched_short_long_ordered` gives the short queue 10.3% of the
    engine cycles against at least 47.5%. With the LLRs of whole jobs in
@@ -199,8 +201,8 @@ which the test runner reads so they do not fail CI.
    are not charged, while the short queue holds credit at its slot limit
    (`doc/verification.rst`, Latency split).
 2. `top-la-fair`, `top-in-fair` and the last 2,000-block flood run miss the
-   99th-percentile latency target (weight-1 queues up to 10,111 cycles in IN
-   against 7,133 and up to 10,670 in LA against 7,150), because jobs wait long
+   99th-percentile latency target (weight-1 queues up to 10,125 cycles in IN
+   against 7,146 and up to 9,717 in LA against 7,153), because jobs wait long
    to become eligible and from load to start (`doc/scheduling.rst`, Measured
    latency under a flood).
 3. A queue that mixes block lengths takes its estimate scale from the block
@@ -288,7 +290,7 @@ which the test runner reads so they do not fail CI.
     because a top-level test would need 65,536 completions per crossing
     (`doc/queues.rst`, Statistics).
 19. `top-la-sched_scale_swing` and `top-in-sched_scale_swing` meet their
-    shares but leave an engine empty for up to 1,986 cycles against a
+    shares but leave an engine empty for up to 1,729 cycles against a
     792-cycle load, because after an early termination the dispatch into an
     engine short of work waits while the running decode's remaining estimate
     is above the load time (`doc/scheduling.rst`, Measured shares).
