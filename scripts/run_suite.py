@@ -11,7 +11,9 @@ makes the targets after it wait for every target before it.
 """
 import argparse
 import concurrent.futures
+import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -88,14 +90,16 @@ def main():
     def run_one(target):
         start = time.time()
         command = ['make', '--no-print-directory', target] + args.make_args.split()
+        # a session of its own, so a time-out stops the test binaries under make as well
+        process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
         try:
-            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, timeout=args.timeout)
-            output, code = result.stdout, result.returncode
-        except subprocess.TimeoutExpired as error:
-            output = error.stdout.decode(errors='replace') if isinstance(error.stdout, bytes) \
-                else (error.stdout or '')
-            output += f'\ntime-out after {args.timeout} s\n'
+            output, _ = process.communicate(timeout=args.timeout)
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            output = (output or '') + f'\ntime-out after {args.timeout} s\n'
             code = -1
         return target, code, output, time.time() - start
 
