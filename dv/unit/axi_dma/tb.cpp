@@ -9,6 +9,7 @@
 #include <random>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "Vgdr_axi_dma_tb.h"
@@ -377,6 +378,37 @@ class Bench {
     return it == llr_finished_.end() ? ~uint64_t(0) : it->second;
   }
 
+  // One failing beat at the start of a descriptor request of four descriptors, and one in the
+  // middle of an llr burst. Returns the descriptor and pool beats seen with the error flag.
+  std::pair<uint64_t, uint64_t> single_beat_errors() {
+    Knobs k;
+    k.latency = knobs_.latency;
+    k.jitter = knobs_.jitter;
+    k.p_desc = 0.0;
+    k.p_llr = 0.0;
+    k.p_out = 0.0;
+    k.p_cpl = 0.0;
+    k.big = false;
+    knobs_ = k;
+    generating_ = true;
+    uint64_t desc_before = desc_error_beats_;
+    uint64_t pool_before = pool_error_beats_;
+
+    const uint64_t desc_addr = kDescRegion + 0x5000;
+    failing_beats_.insert(desc_addr);
+    desc_req_ = ReqHold{true, desc_addr, 8, 0, (3u << 5) | 0u};
+    drain();
+
+    const uint32_t tag = (2u << 5) | 7u;
+    post_llr(tag, 100 * kLlrsPerBeat, false);
+    uint64_t llr_addr = llr_req_.addr & ~uint64_t(kBeatBytes - 1);
+    failing_beats_.insert(llr_addr + 5 * kBeatBytes);
+    drain();
+
+    failing_beats_.clear();
+    return {desc_error_beats_ - desc_before, pool_error_beats_ - pool_before};
+  }
+
   uint64_t sparse_jobs() const { return sparse_jobs_; }
   int max_passes() const { return max_passes_; }
 
@@ -399,6 +431,8 @@ class Bench {
 
   Memory mem_;
   Memory shadow_;
+  // beats answered SLVERR whatever the error phase
+  std::unordered_set<uint64_t> failing_beats_;
 
   // slave state
   std::deque<ReadBurst> reads_;
@@ -452,6 +486,8 @@ class Bench {
 
   uint64_t pool_beats_ = 0;
   uint64_t out_beats_ = 0;
+  uint64_t desc_error_beats_ = 0;
+  uint64_t pool_error_beats_ = 0;
   uint64_t error_beats_ = 0;
   uint64_t error_responses_ = 0;
   uint64_t done_events_ = 0;
@@ -462,7 +498,9 @@ class Bench {
   int range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   bool chance(double p) { return uniform() < p; }
 
-  bool in_error(uint64_t addr) const { return knobs_.errors && (mix(addr >> 12) & 15) == 0; }
+  bool in_error(uint64_t addr) const {
+    return failing_beats_.count(addr) != 0 || (knobs_.errors && (mix(addr >> 12) & 15) == 0);
+  }
 
   bool busy() const {
     return desc_req_.valid || llr_req_.valid || !desc_expect_.empty() || pool_pending_ != 0 ||
@@ -911,11 +949,10 @@ class Bench {
     if (b) on_response();
 
     if (desc_req) {
+      // the descriptor client sees the response of each beat
       uint64_t addr = desc_req_.addr;
-      bool error = false;
       for (int i = 0; i < desc_req_.beats; ++i, addr += kBeatBytes) {
-        error = error || in_error(addr);
-        desc_expect_.push_back(DescBeat{pattern(addr), i == desc_req_.beats - 1, error, desc_req_.tag});
+        desc_expect_.push_back(DescBeat{pattern(addr), i == desc_req_.beats - 1, in_error(addr), desc_req_.tag});
       }
       desc_req_.valid = false;
     }
@@ -927,6 +964,7 @@ class Bench {
         stats.expect(desc_seen.data == e.data, "descriptor data", cycle_);
         stats.expect(desc_seen.last == e.last, "descriptor last", cycle_, desc_seen.last, e.last);
         stats.expect(desc_seen.error == e.error, "descriptor error", cycle_, desc_seen.error, e.error);
+        desc_error_beats_ += desc_seen.error;
         stats.expect(desc_seen.tag == e.tag, "descriptor tag", cycle_, desc_seen.tag, e.tag);
         if (e.error) ++error_beats_;
         desc_expect_.pop_front();
@@ -971,6 +1009,7 @@ class Bench {
         stats.expect(pool_seen.count == e.count, "pool count", cycle_, pool_seen.count, e.count);
         stats.expect(pool_seen.last == e.last, "pool last", cycle_, pool_seen.last, e.last);
         stats.expect(pool_seen.error == e.error, "pool error", cycle_, pool_seen.error, e.error);
+        pool_error_beats_ += pool_seen.error;
         stats.expect(pool_seen.jid == e.jid, "pool jid", cycle_, pool_seen.jid, e.jid);
         if (e.last) {
           auto job = llr_jobs_.find(pool_seen.jid);
@@ -1172,6 +1211,13 @@ int main(int argc, char** argv) {
   errors.errors = true;
   bench.run(40000, errors);
   bench.drain();
+
+  // a failing beat marks its own descriptor beat only, and an llr job from that beat to its end
+  auto single = bench.single_beat_errors();
+  bench.stats.expect(single.first == 1, "one descriptor beat flagged for one failing beat", bench.cycle(),
+                     long(single.first));
+  bench.stats.expect(single.second == 95, "llr job flagged from its failing beat to its end", bench.cycle(),
+                     long(single.second));
 
   // reset with traffic in flight, then requests from the first cycle after it
   for (int round = 0; round < 3; ++round) {
