@@ -838,6 +838,12 @@ void Bench::tick() {
       stats_.expect(r.addr % 32 == 0, "completion write aligned");
       stats_.expect(d.second == 0xffffu || d.second == 0xffff0000u, "completion strobes");
       int half = d.second == 0xffffu ? 0 : 1;
+      {
+        const Queue& s = q_[r.tag >> 5];
+        uint64_t offset = r.addr + 16ull * half - s.cpl_base;
+        stats_.expect(offset < (16ull << s.cpl_log2),
+                      "completion write of queue " + std::to_string(r.tag >> 5) + " inside its ring");
+      }
       std::array<uint8_t, 16> entry{};
       for (int b = 0; b < 16; b++) entry[b] = (d.first[half * 4 + b / 4] >> (8 * (b % 4))) & 0xff;
       if (!error) host_cpl_[r.addr + 16 * half] = entry;
@@ -998,6 +1004,8 @@ int Bench::run() {
   }
   q_[3].irq_count = 0;
   q_[3].irq_timer = 50;
+  // a completion ring of one entry, so every entry shares position 0
+  if (!kInline) q_[1].cpl_log2 = 0;
 
   auto ring_cap = [&](int q) { return kInline ? 32 : std::min(32, 1 << q_[q].desc_log2); };
   auto post_some = [&](int q, int most) {
