@@ -177,6 +177,8 @@ class Bench {
   int decode_divisor = 8;
   bool paired_done = false;  // a finished decode waits for the other engine so both end in one cycle
   bool model_checks = false;
+  // off while the limits change: deficits are then checked against the limits alone
+  bool deficit_rules = true;
   bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
   size_t llr_hold = 0;  // jobs every queue stores before the pool completes any LLRs
   uint64_t model_starts = 0;
@@ -190,6 +192,24 @@ class Bench {
   int idle_limit = 96;
   long deficit(int q) const { return de_[q]; }
   long fe_deficit(int q) const { return df_[q]; }
+
+  // New quanta from the next cycle. The limits follow within three cycles and the deficits one
+  // cycle later, so from the fifth cycle on both deficits lie within the new limits.
+  void change_quanta(long engine, long front_end) {
+    for (int q = 0; q < kQueues; ++q) {
+      settle_cap_[q] = std::max(cap(q), long(std::max(1, weight[q])) * engine + kBalanceMargin);
+      settle_fe_cap_[q] = std::max(fe_cap(q), long(std::max(1, weight[q])) * front_end + kBalanceMargin);
+    }
+    quantum = engine;
+    fe_quantum = front_end;
+    limits_from_ = cycle_ + 5;
+  }
+
+  // the HARQ response of queue q is pending and not yet presented
+  bool harq_waiting(int q) const { return harq_pending_ && harq_jid_ / kSlots == q && harq_at_ >= cycle_; }
+  int harq_job() const { return harq_jid_; }
+  // present the pending HARQ response this many cycles from now
+  void harq_after(int cycles) { harq_at_ = cycle_ + uint64_t(cycles); }
 
   // where the engine deficit of each queue went, as explained on deficit_o
   struct Ledger {
@@ -774,13 +794,17 @@ class Bench {
       if (std::find(event.values.begin(), event.values.end(), value) == event.values.end())
         event.values.push_back(value);
     }
+    if (!deficit_rules) {
+      charged_[jid] = {-event.values.front()};
+      return;
+    }
     deficit_events_[spec.queue].push_back(event);
   }
 
   void add_correction(int jid, long cycles) {
     auto charged = charged_.find(jid);
     stats.expect(charged != charged_.end(), cycle_, "decode done before its charge reached the deficit", jid);
-    if (charged == charged_.end()) return;
+    if (charged == charged_.end() || !deficit_rules) return;
     DeficitEvent event;
     event.jid = jid;
     event.first = cycle_ + 1;
@@ -918,6 +942,12 @@ class Bench {
       }
     }
 
+    if (!deficit_rules) {
+      watch_limits(now, fe_now);
+      record_snapshot(now, fe_now);
+      return;
+    }
+
     // activity and the zeroing it allows
     bool may_zero[kQueues];
     for (int q = 0; q < kQueues; ++q) {
@@ -1034,7 +1064,24 @@ class Bench {
       }
     }
 
-    // this cycle as the rules see it
+    record_snapshot(now, fe_now);
+  }
+
+  void watch_limits(const long* now, const long* fe_now) {
+    bool settled = cycle_ >= limits_from_;
+    for (int q = 0; q < kQueues; ++q) {
+      long limit = settled ? cap(q) : settle_cap_[q];
+      long fe_limit = settled ? fe_cap(q) : settle_fe_cap_[q];
+      stats.expect(now[q] <= limit && now[q] >= -limit, cycle_, "balance outside its limits", q, now[q]);
+      stats.expect(fe_now[q] <= fe_limit && fe_now[q] >= -fe_limit, cycle_, "front-end balance outside its limits", q,
+                   fe_now[q]);
+      de_[q] = now[q];
+      df_[q] = fe_now[q];
+    }
+  }
+
+  // this cycle as the rules see it
+  void record_snapshot(const long* now, const long* fe_now) {
     Snapshot& snap = history_[cycle_ % kHistory];
     snap = Snapshot();
     snap.cycle = cycle_;
@@ -1597,6 +1644,9 @@ class Bench {
   int fe_positive_idle_[kQueues] = {};
   int idle_run_[kEngines] = {};
   Snapshot history_[kHistory];
+  uint64_t limits_from_ = 0;
+  long settle_cap_[kQueues] = {};
+  long settle_fe_cap_[kQueues] = {};
 };
 
 JobSpec plain(std::mt19937& rng, int queue) {
@@ -2247,6 +2297,51 @@ void test_idle_credit(uint32_t seed, Stats& total) {
   finish(bench, context.get(), total, "idle with credit");
 }
 
+// A cut of both quanta lands in the cycle before a charge of queue 0 reaches De, with De above
+// the new upper limit by more than the charge. Both deficits must lie within the new limits
+// from the fifth cycle after the new quanta are driven, and no assertion may fire.
+void test_limit_change(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.ready_percent = 100;
+  bench.decode_divisor = 1;
+  bench.parser_fill = true;
+  bench.deficit_rules = false;
+  for (int q = 0; q < kQueues; ++q) {
+    bench.enable[q] = q < 4;
+    bench.slot_limit[q] = 8;
+  }
+  bench.quantum = 1016809;
+  bench.fe_quantum = 1016809;
+  std::uniform_int_distribution<int> jitter(0, 40);
+  for (int q = 0; q < 4; ++q)
+    for (int i = 0; i < 300; ++i) bench.add_job(sized(bench.rng(), q, 80 + jitter(bench.rng()), 60, 20));
+  bench.reset();
+
+  const long cuts[2] = {963638, 316068};
+  int done = 0;
+  while (done < 2 && bench.cycle() < 200000) {
+    bench.step();
+    if (!bench.harq_waiting(0)) continue;
+    const JobSpec& head = bench.jobs[0][bench.completed(0)];
+    long new_cap = cuts[done] + kBalanceMargin;
+    if (bench.deficit(0) <= new_cap + head.estimate || bench.fe_deficit(0) <= new_cap + head.fe_estimate) continue;
+    std::printf("  quantum %ld to %ld with De %ld and Df %ld, charge of job %d in the third cycle after\n",
+                bench.quantum, cuts[done], bench.deficit(0), bench.fe_deficit(0), bench.harq_job());
+    bench.change_quanta(cuts[done], cuts[done]);
+    bench.harq_after(3);
+    ++done;
+    for (int i = 0; i < 200; ++i) bench.step();
+  }
+  bench.stats.expect(done == 2, bench.cycle(), "both cuts met a charge of queue 0", done);
+  for (int i = 0; i < 2000; ++i) bench.step();
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the limit-change run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2254,12 +2349,20 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   bool early_stop_shares = false;
   bool front_end_shares = false;
+  bool limit_change = false;
   for (int i = 1; i < argc; ++i) {
     std::sscanf(argv[i], "+seed=%u", &seed);
     if (std::string(argv[i]) == "+early_stop_shares") early_stop_shares = true;
     if (std::string(argv[i]) == "+front_end_shares") front_end_shares = true;
+    if (std::string(argv[i]) == "+limit_change") limit_change = true;
   }
   Stats total;
+  if (limit_change) {
+    test_limit_change(seed + 18, total);
+    std::printf("unit-sched limit change%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+                (unsigned long long)total.checks, (unsigned long long)total.mismatches);
+    return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
+  }
   if (front_end_shares) {
     // every queue bound by the front end, run by its own target
     test_weights(seed + 1, total, Mix::kFrontEnd);

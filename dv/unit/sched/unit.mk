@@ -12,9 +12,9 @@ SCHED_VLT := dv/unit/sched/waivers.vlt
 SCHED_BINS := $(SCHED_BUILD)/in/Vgdr_sched_tb $(SCHED_BUILD)/la/Vgdr_sched_tb
 UNIT_SHARED_BINS += $(SCHED_BINS)
 
-UNIT_TESTS += unit-sched unit-sched-early_stop unit-sched-front_end
+UNIT_TESTS += unit-sched unit-sched-early_stop unit-sched-front_end unit-sched-limit_change
 
-.PHONY: unit-sched unit-sched-early_stop unit-sched-front_end
+.PHONY: unit-sched unit-sched-early_stop unit-sched-front_end unit-sched-limit_change
 unit-sched: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) || exit 1; done
 
@@ -25,6 +25,10 @@ unit-sched-front_end: $(SCHED_BINS)
 # engine shares of weighted queues whose decodes end far below their estimates
 unit-sched-early_stop: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +early_stop_shares || exit 1; done
+
+# cuts of both quanta that meet a charge of a queue whose deficit is above the new upper limit
+unit-sched-limit_change: $(SCHED_BINS)
+	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +limit_change || exit 1; done
 
 $(SCHED_BUILD)/%/Vgdr_sched_tb: $(SCHED_RTL) $(SCHED_TB) $(SCHED_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
