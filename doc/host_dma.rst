@@ -111,14 +111,15 @@ each client in request order.
      - set on the final beat of the request
    * - ``data_o.error``
      - out
-     - set from the first beat answered SLVERR or DECERR to the end of the
-       request
+     - set on a beat answered SLVERR or DECERR
    * - ``data_o.tag``
      - out
      - tag of the request
 
-The final beat therefore carries the error flag whenever any burst of the
-request failed. The data of a failing beat are passed on as received. A
+The flag belongs to its beat alone, because one descriptor request carries
+up to four descriptors and each of them must learn only of its own beats. A
+client that needs the outcome of a whole job gathers it from the beats, as
+the LLR fetch does. The data of a failing beat are passed on as received. A
 request that failed still delivers exactly its beat count.
 
 Each client has a return buffer of two beats. ``RREADY`` is high while both
@@ -331,7 +332,11 @@ connects the three units as in ``gdr_top_la`` to a C++ AXI4 slave memory
 model. The model has a fixed latency with up to one eighth more of random
 jitter per burst. It drives random ready on AR, AW and W, inserts random gaps
 in R and B, interleaves R beats of the two IDs, and answers SLVERR or DECERR
-for every access to one 4 KiB page in 16 during the error phase. It checks
+for every access to one 4 KiB page in 16 during the error phase. A directed
+case answers SLVERR on the first beat of an eight-beat descriptor request
+and on one beat in the middle of an LLR burst, and requires the flag on that
+descriptor beat alone and on the pool beats from the failing one to the end
+of the job. It checks
 the burst rules, the outstanding limits, the W beat count and ``WLAST``, and
 the stability of every stalled address and data beat. Descriptor data and
 saturated LLRs are compared with independent computations, every output and

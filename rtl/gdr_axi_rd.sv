@@ -110,7 +110,6 @@ module gdr_axi_rd
   logic [CLIENTS-1:0] info_valid;
   burst_info_t info_head[CLIENTS];
   logic [CLIENTS-1:0] ret_ready;
-  logic [CLIENTS-1:0] error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,21 +219,14 @@ module gdr_axi_rd
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    // the error flag stays set from the first failing beat to the end of the request
+    // The error flag is the response of this beat alone. A request can carry several
+    // descriptors, so a client that needs the error of a whole request gathers it itself.
     assign ret_in = '{
             data: axi_rdata_i,
             last: axi_rlast_i && info_head[c].last,
-            error: error_q[c] || axi_rresp_i[1],
+            error: axi_rresp_i[1],
             tag: info_head[c].tag
         };
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        error_q[c] <= 1'b0;
-      end else if (r_mine) begin
-        error_q[c] <= !ret_in.last && ret_in.error;
-      end
-    end
 
     gdr_fifo #(
         .WIDTH($bits(gdr_rd_data_t)),
