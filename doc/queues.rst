@@ -100,7 +100,9 @@ ring.
 
 In the look-aside build an entry is written as one 32-byte beat to
 ``cpl_base + 16 (position mod R)`` rounded down to 32 bytes, with the 16 byte
-strobes of its half, and the writes of one queue are issued in order. The entry
+strobes of its half, and the writes of one queue are issued in order. The
+half is bit 0 of the position mod R, so a ring of one entry always takes the
+lower half. The entry
 counts as written, and ``cpl_pi`` advances, when the write response returns.
 An error response advances ``cpl_pi`` as well, is counted in ``S_ERRORS``
 and sets ``CPL_WR`` in the queue's ``E_STATUS``, so the ring stays in step,
@@ -248,6 +250,7 @@ run with random flushes and back-pressure, ending with completions offered in
 every cycle while the write engine stalls. The statistics are compared in
 every cycle with the rule above. In the look-aside build completion
 writes and descriptor fetches receive error responses, and the error events
-are compared per queue. Software consumes a ring wholly or in part, and the
+are compared per queue. Queue 1 of that build has a completion ring of one
+entry, and every completion write is checked to lie inside its ring. Software consumes a ring wholly or in part, and the
 interrupt level is compared in every cycle with the reference, whose age
 restarts at every change of the consumer index.

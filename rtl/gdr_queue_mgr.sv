@@ -503,7 +503,7 @@ module gdr_queue_mgr
           c2_valid_q <= 1'b1;
           c2_queue_q <= c1_queue_q;
           c2_slot_q <= c1_pos_q[SLOT_W-1:0];
-          c2_upper_q <= c1_pos_q[0];
+          c2_upper_q <= c1_pos_q[0] && mask[0];
           c2_raw_q <= c1_raw_q;
           c2_sum_q <= {1'b0, queue_cfg_i[c1_queue_q].cpl_base[31:5], 5'd0} +
               33'({c1_pos_q & mask, 4'd0} & 20'hfffe0);
