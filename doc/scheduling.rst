@@ -260,7 +260,14 @@ The deficits change as follows:
   set to zero.
 
 A change of weight or quantum reaches the credits and limits within three
-cycles, and a deficit outside the new limits is brought within them.
+cycles, and a deficit outside the new limits is brought within them. From the
+fifth cycle after the new value is presented, both deficits lie within the new
+limits, also when a charge, a correction or a round reaches them in the cycle
+after the limits move, because every update compares with limits of the same
+age. ``unit-sched-limit_change`` cuts both quanta from 1,016,809 to 963,638
+and then to 316,068, each time three cycles before the HARQ response of a job
+whose queue holds De above the new upper limit by more than the charge, and
+checks both deficits against the limits in every cycle.
 
 The engine deficits De of all queues are also given on ``deficit_o``. The HARQ
 prefetch of the LA build uses them to read ahead in the order in which the

@@ -40,10 +40,17 @@ module gdr_sched_dwrr
     output logic signed [DEFICIT_W-1:0] fe_deficit_o[NUM_QUEUES]
 );
 
+  localparam int unsigned SUM_W = DEFICIT_W + 1;
+  localparam logic signed [SUM_W-1:0] LIMIT_MARGIN = SUM_W'(32768);
+
   logic        [CYCLE_W+7:0] credit          [NUM_QUEUES];
   logic        [CYCLE_W+7:0] fe_credit       [NUM_QUEUES];
   logic                      round_q;
   logic signed [  CYCLE_W:0] fe_charge_neg_q;
+  logic signed [  SUM_W-1:0] charge_cap_q;
+  logic signed [  SUM_W-1:0] charge_floor_q;
+  logic signed [  SUM_W-1:0] fe_charge_cap;
+  logic signed [  SUM_W-1:0] fe_charge_floor;
 
   // front-end charge, negated once for every queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -54,30 +61,49 @@ module gdr_sched_dwrr
     end
   end
 
+  // Charges with the limit margin, once for every queue. The engine charge is set at the choice
+  // and holds for at least two cycles before it is taken, so its sums are registered. The
+  // front-end charge can be new in the charge cycle, and only the upper bits of its sums move.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_cap_q   <= '0;
+      charge_floor_q <= '0;
+    end else begin
+      charge_cap_q   <= SUM_W'(charge_cycles_i) + LIMIT_MARGIN;
+      charge_floor_q <= SUM_W'(charge_cycles_i) - LIMIT_MARGIN;
+    end
+  end
+
+  assign fe_charge_cap   = SUM_W'(charge_fe_cycles_i) + LIMIT_MARGIN;
+  assign fe_charge_floor = SUM_W'(charge_fe_cycles_i) - LIMIT_MARGIN;
+
   // deficits of each queue
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     gdr_sched_dwrr_queue #(
         .QUEUE(q)
     ) u_queue (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .weight_i          (queue_cfg_i[q].weight),
-        .quantum_i         (quantum_i),
-        .fe_quantum_i      (fe_quantum_i),
-        .active_i          (active_i[q]),
-        .round_i           (round_q),
-        .charge_valid_i    (charge_valid_i),
-        .charge_queue_i    (charge_queue_i),
-        .charge_cycles_i   (charge_cycles_i),
-        .charge_fe_cycles_i(charge_fe_cycles_i),
-        .fe_charge_neg_i   (fe_charge_neg_q),
-        .correct_valid_i   (correct_valid_i),
-        .correct_queue_i   (correct_queue_i),
-        .correct_cycles_i  (correct_cycles_i),
-        .deficit_o         (deficit_o[q]),
-        .fe_deficit_o      (fe_deficit_o[q]),
-        .credit_o          (credit[q]),
-        .fe_credit_o       (fe_credit[q])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .weight_i         (queue_cfg_i[q].weight),
+        .quantum_i        (quantum_i),
+        .fe_quantum_i     (fe_quantum_i),
+        .active_i         (active_i[q]),
+        .round_i          (round_q),
+        .charge_valid_i   (charge_valid_i),
+        .charge_queue_i   (charge_queue_i),
+        .charge_cycles_i  (charge_cycles_i),
+        .fe_charge_neg_i  (fe_charge_neg_q),
+        .charge_cap_i     (charge_cap_q),
+        .charge_floor_i   (charge_floor_q),
+        .fe_charge_cap_i  (fe_charge_cap),
+        .fe_charge_floor_i(fe_charge_floor),
+        .correct_valid_i  (correct_valid_i),
+        .correct_queue_i  (correct_queue_i),
+        .correct_cycles_i (correct_cycles_i),
+        .deficit_o        (deficit_o[q]),
+        .fe_deficit_o     (fe_deficit_o[q]),
+        .credit_o         (credit[q]),
+        .fe_credit_o      (fe_credit[q])
     );
   end
 
@@ -103,17 +129,19 @@ module gdr_sched_dwrr
 
 `ifndef SYNTHESIS
   // the engine charge has held since before the limit sums that use it
-  logic [CYCLE_W-1:0] charge_cycles_seen_q;
+  logic [CYCLE_W-1:0] charge_cycles_seen_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      charge_cycles_seen_q <= '0;
+      charge_cycles_seen_q <= '{default: '0};
     end else begin
-      charge_cycles_seen_q <= charge_cycles_i;
+      charge_cycles_seen_q <= '{charge_cycles_i, charge_cycles_seen_q[0]};
     end
   end
 
-  `GDR_ASSERT(charge_settled, charge_valid_i |-> (charge_cycles_i == charge_cycles_seen_q))
+  `GDR_ASSERT(
+      charge_settled,
+      charge_valid_i |-> ((charge_cycles_i == charge_cycles_seen_q[0]) && (charge_cycles_i == charge_cycles_seen_q[1])))
 `endif
 
   `GDR_ASSERT(charge_known, charge_valid_i |-> !$isunknown({charge_queue_i, charge_cycles_i}))

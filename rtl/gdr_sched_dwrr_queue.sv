@@ -23,8 +23,12 @@ module gdr_sched_dwrr_queue
     input logic                      charge_valid_i,
     input logic        [QUEUE_W-1:0] charge_queue_i,
     input logic        [CYCLE_W-1:0] charge_cycles_i,
-    input logic        [CYCLE_W-1:0] charge_fe_cycles_i,
     input logic signed [  CYCLE_W:0] fe_charge_neg_i,
+    // charges with the margin added and taken away
+    input logic signed [DEFICIT_W:0] charge_cap_i,
+    input logic signed [DEFICIT_W:0] charge_floor_i,
+    input logic signed [DEFICIT_W:0] fe_charge_cap_i,
+    input logic signed [DEFICIT_W:0] fe_charge_floor_i,
 
     // estimate replaced by the measured engine cycles
     input logic                           correct_valid_i,
@@ -131,15 +135,15 @@ module gdr_sched_dwrr_queue
       engine_floor_q <= -SUM_W'(engine_credit_q) - LIMIT_MARGIN;
       fe_cap_q <= SUM_W'(fe_credit_q) + LIMIT_MARGIN;
       fe_floor_q <= -SUM_W'(fe_credit_q) - LIMIT_MARGIN;
-      round_floor_q <= engine_floor_q - SUM_W'(engine_credit_q);
-      fe_round_floor_q <= fe_floor_q - SUM_W'(fe_credit_q);
+      round_floor_q <= -(SUM_W'(engine_credit_q) << 1) - LIMIT_MARGIN;
+      fe_round_floor_q <= -(SUM_W'(fe_credit_q) << 1) - LIMIT_MARGIN;
     end
   end
 
   // Limits moved by the charge, formed whether or not the charge is for this queue, so the
-  // charged queue needs no select. The engine charge is set at the choice, at least three
-  // cycles ahead of the charge. The front-end limits are used a cycle after the charge, so
-  // their sums may take the front-end charge in the charge cycle itself.
+  // charged queue needs no select. Each is formed from the credit beside the limit it moves,
+  // not from the limit register, so a charged update compares with limits of the same age as
+  // an update without a charge and a deficit cannot pass a limit in the cycle after it moves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_charge_q <= '0;
@@ -147,10 +151,10 @@ module gdr_sched_dwrr_queue
       fe_cap_charge_q <= '0;
       fe_floor_charge_q <= '0;
     end else begin
-      cap_charge_q <= engine_cap_q + SUM_W'(charge_cycles_i);
-      floor_charge_q <= engine_floor_q + SUM_W'(charge_cycles_i);
-      fe_cap_charge_q <= fe_cap_q + SUM_W'(charge_fe_cycles_i);
-      fe_floor_charge_q <= fe_floor_q + SUM_W'(charge_fe_cycles_i);
+      cap_charge_q <= SUM_W'(engine_credit_q) + charge_cap_i;
+      floor_charge_q <= charge_floor_i - SUM_W'(engine_credit_q);
+      fe_cap_charge_q <= SUM_W'(fe_credit_q) + fe_charge_cap_i;
+      fe_floor_charge_q <= fe_charge_floor_i - SUM_W'(fe_credit_q);
     end
   end
 
