@@ -524,8 +524,10 @@ buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 have the held-round deficit rules, whose per-queue limit sums and room
 registers make the unit about 50% larger than before. Both ``gdr_sched``
 rows were taken after ``gdr_sched_dwrr`` was split into its per-queue and
-choice modules (see Layout, Sizes). Synthesis flattens the unit, so the split
-changes only the names of the registers. Before the split the same targets gave 239 ps (176,851
+choice modules (see Layout, Sizes), and after the charged deficit limits
+were formed from the credits and the charge sums were moved into
+``gdr_sched_dwrr`` (:doc:`scheduling`, Deficit round robin). Synthesis
+flattens the unit, so the split changes only the names of the registers. Before the split the same targets gave 239 ps (176,851
 cells, ``u_admit.pend_valid_q`` to ``u_dwrr.cap_room_q``) and 271 ps
 (198,508 cells, ``retire_q`` to ``base_q``). The look-aside figure moved by
 25 ps on a path outside the deficit logic, which is within the spread of the
@@ -547,16 +549,16 @@ Verification), with 788 macros. The chain states it writes (``st_q``) end
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 176,460
-     - 260
-     - ``u_dwrr.g_queue[11].u_queue.fe_q``
+     - 172,011
+     - 228
+     - ``u_dwrr.g_queue[5].u_queue.fe_q``
      - ``u_admit.bank_estimate_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 198,456
-     - 246
-     - ``retire_q``
-     - ``u_admit.bank_fe_estimate_q``
+     - 194,132
+     - 295
+     - ``u_admit.pend_valid_q``
+     - ``u_dwrr.g_queue[0].u_queue.cap_room_q``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 196,383

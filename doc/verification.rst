@@ -1217,6 +1217,10 @@ the look-aside build, and it stops at the first build that fails.
    * - ``unit-sched-front_end``
      - shares and rules of weighted queues bound by the front end
        (``quantum_i`` 60,000, ``fe_quantum_i`` 256)
+   * - ``unit-sched-limit_change``
+     - cuts of ``quantum_i`` and ``fe_quantum_i`` three cycles before a
+       charge of a queue whose deficit lies above the new cap, both deficits
+       checked against their limits in every cycle
 
 Deficits
 ~~~~~~~~
