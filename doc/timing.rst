@@ -245,7 +245,7 @@ starts from ``write_pick_q``, and it is at +695 ps or more in ``make
 synth-engine``. In the top, ABC maps the cone from ``write_pick_q`` of engine
 0 as a chain of about fifty gates (AND5, AND4 and OR4 in series), where the
 engine run keeps it shallow, so the loss again depends on how ABC maps each
-instance. The scheduler paths are at +262 ps in ``make synth-unit-gdr_sched``.
+instance. The scheduler paths are at +228 ps in ``make synth-unit-gdr_sched``.
 The fixes of the third run's groups did not hold in the top, and both
 attempts at this top are listed in README known issue 8.
 
