@@ -60,10 +60,13 @@ struct Job {
   int jid = 0;
   int gen = 0;
   std::vector<int> llrs;
+  // LLRs of each beat as sent; whole beats when empty
+  std::vector<int> sizes;
   int beats_sent = 0;
+  int llrs_sent = 0;
   bool freed = false;
   bool error = false;
-  int beats() const { return int((llrs.size() + kBeatLlrs - 1) / kBeatLlrs); }
+  int beats() const { return sizes.empty() ? int((llrs.size() + kBeatLlrs - 1) / kBeatLlrs) : int(sizes.size()); }
 };
 
 struct Expected {
@@ -140,8 +143,9 @@ class Bench {
     Beat beat;
     beat.jid = job.jid;
     beat.gen = job.gen;
-    int first = job.beats_sent * kBeatLlrs;
-    int count = std::min<int>(kBeatLlrs, int(job.llrs.size()) - first);
+    int first = job.llrs_sent;
+    int count = job.sizes.empty() ? std::min<int>(kBeatLlrs, int(job.llrs.size()) - first) : job.sizes[job.beats_sent];
+    job.llrs_sent += count;
     beat.llrs.assign(job.llrs.begin() + first, job.llrs.begin() + first + count);
     beat.keep = count == 32 ? 0xffffffffu : ((1u << count) - 1u);
     ++job.beats_sent;
@@ -555,21 +559,25 @@ void test_bad_beats(Bench& bench) {
   bench.send(unposted);
   bench.post(jid, true, 8);
   job.beats_sent = 0;
+  job.llrs_sent = 0;
   Beat wrong_gen = bench.next_beat(job);
   wrong_gen.expect_ingress_drop = true;
   bench.send(wrong_gen);
   job.gen = 8;
   job.beats_sent = 0;
+  job.llrs_sent = 0;
   Beat empty = bench.next_beat(job);
   empty.keep = 0;
   empty.expect_ingress_drop = true;
   bench.send(empty);
   job.beats_sent = 0;
+  job.llrs_sent = 0;
   Beat holes = bench.next_beat(job);
   holes.keep = 0xfffffffdu;
   holes.expect_ingress_drop = true;
   bench.send(holes);
   job.beats_sent = 0;
+  job.llrs_sent = 0;
   bench.expect_done(job);
   send_job(bench, job);
   bench.drain(10);
@@ -926,6 +934,162 @@ void test_chain_limits(Bench& bench) {
   bench.set_share(queue, 32);
   bench.check_quiet("chain limits");
   bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after chain limits", bench.free_pages(),
+                     kPages);
+}
+
+// random beat sizes of 1 to 32 that add up to exactly total
+std::vector<int> sizes_to(std::mt19937& rng, int total) {
+  std::vector<int> sizes;
+  while (total > 0) {
+    int size = std::uniform_int_distribution<int>(1, std::min(total, kBeatLlrs))(rng);
+    sizes.push_back(size);
+    total -= size;
+  }
+  return sizes;
+}
+
+// A job of random beat sizes whose last beat follows `prefix` LLRs. With spill set, the last
+// beat overflows the packed beat that the prefix leaves partial.
+Job split_job(Bench& bench, int jid, int gen, int prefix, bool spill) {
+  std::mt19937& rng = bench.rng();
+  int part = prefix % kBeatLlrs;
+  int last = spill ? std::uniform_int_distribution<int>(kBeatLlrs + 1 - part, kBeatLlrs)(rng)
+                   : std::uniform_int_distribution<int>(1, part == 0 ? kBeatLlrs : kBeatLlrs - part)(rng);
+  Job job = bench.make_job(jid, gen, prefix + last);
+  job.sizes = sizes_to(rng, prefix);
+  job.sizes.push_back(last);
+  return job;
+}
+
+// a prefix that leaves a partial packed beat
+int partial_prefix(std::mt19937& rng, int low, int high) {
+  int prefix = 0;
+  do {
+    prefix = std::uniform_int_distribution<int>(low, high)(rng);
+  } while (prefix % kBeatLlrs == 0);
+  return prefix;
+}
+
+// Beats of the jobs interleaved one per cycle in random order, and with the given chance the
+// next beat belongs to the job of the beat before. With hold_last set, every last beat waits
+// until all other beats are sent, and the last beats then follow back to back.
+void send_interleaved(Bench& bench, std::vector<Job>& jobs, int repeat_percent, bool hold_last) {
+  std::uniform_int_distribution<int> percent(0, 99);
+  int previous = -1;
+  for (;;) {
+    std::vector<int> ready;
+    for (int i = 0; i < int(jobs.size()); ++i) {
+      int left = jobs[i].beats() - jobs[i].beats_sent;
+      if (left > (hold_last ? 1 : 0)) ready.push_back(i);
+    }
+    if (ready.empty()) break;
+    int pick = ready[std::uniform_int_distribution<int>(0, int(ready.size()) - 1)(bench.rng())];
+    if (previous >= 0 && std::find(ready.begin(), ready.end(), previous) != ready.end() &&
+        percent(bench.rng()) < repeat_percent) {
+      pick = previous;
+    }
+    bench.send(bench.next_beat(jobs[pick]));
+    previous = pick;
+  }
+  if (!hold_last) return;
+  std::vector<int> order(jobs.size());
+  for (int i = 0; i < int(order.size()); ++i) order[i] = i;
+  std::shuffle(order.begin(), order.end(), bench.rng());
+  for (int i : order) {
+    if (jobs[i].beats_sent < jobs[i].beats()) bench.send(bench.next_beat(jobs[i]));
+  }
+}
+
+// Beats of 1 to 32 LLRs before the last, on many slots at once. The chain read back must hold
+// each job's LLRs packed 32 to a beat in the order sent, whatever the split.
+void test_split_beats(Bench& bench) {
+  std::mt19937& rng = bench.rng();
+  std::uniform_int_distribution<int> percent(0, 99);
+
+  // every slot holds a partial beat, then all 512 last beats overflow it back to back
+  if (TB_INLINE) {
+    std::vector<Job> jobs;
+    for (int jid = 0; jid < kJobs; ++jid) {
+      bench.post(jid, true, 0xe0);
+      jobs.push_back(split_job(bench, jid, 0xe0, partial_prefix(rng, 1, 60 * kBeatLlrs), true));
+      bench.expect_done(jobs.back());
+    }
+    send_interleaved(bench, jobs, 25, true);
+    bench.drain(10);
+    for (const Job& job : jobs) bench.read_job(job.jid);
+    for (const Job& job : jobs) bench.post(job.jid, false, job.gen);
+    bench.check_quiet("every slot split");
+    bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after every slot split",
+                       bench.free_pages(), kPages);
+  }
+
+  // Longer jobs of three per queue, some whose last beat spills into a new page and some
+  // ending in whole beats, with last beats among the other jobs' beats.
+  const int queues = TB_INLINE ? kQueues : 4;
+  std::vector<Job> jobs;
+  for (int queue = 0; queue < queues; ++queue) {
+    for (int slot = 0; slot < 3; ++slot) {
+      int jid = jid_of(queue, 24 + slot);
+      int kind = percent(rng) % 4;
+      Job job;
+      if (kind == 0) {
+        int pages = std::uniform_int_distribution<int>(1, 3)(rng);
+        int short_by = std::uniform_int_distribution<int>(1, kBeatLlrs - 1)(rng);
+        job = split_job(bench, jid, 0xe1, pages * kPageBeats * kBeatLlrs - short_by, true);
+      } else if (kind == 1) {
+        job = split_job(bench, jid, 0xe1, partial_prefix(rng, 1, 4 * kPageBeats * kBeatLlrs), true);
+      } else if (kind == 2) {
+        job = split_job(bench, jid, 0xe1, std::uniform_int_distribution<int>(0, 4 * kPageBeats * kBeatLlrs)(rng),
+                        false);
+      } else {
+        job = bench.make_job(jid, 0xe1, std::uniform_int_distribution<int>(1, 4 * kPageBeats * kBeatLlrs)(rng));
+      }
+      if (TB_INLINE) {
+        bench.post(jid, true, 0xe1);
+      } else {
+        // the request names the job's beats of 32 LLRs, not the beats as sent
+        int packed = int((job.llrs.size() + kBeatLlrs - 1) / kBeatLlrs);
+        bench.stats.expect(bench.fetch(jid, packed, 20), bench.cycle(), "fetch of a split job", jid);
+      }
+      bench.expect_done(job);
+      jobs.push_back(job);
+    }
+  }
+  send_interleaved(bench, jobs, 25, false);
+  bench.drain(10);
+  for (const Job& job : jobs) bench.read_job(job.jid);
+  if (TB_INLINE) {
+    for (const Job& job : jobs) bench.post(job.jid, false, job.gen);
+  }
+  bench.check_quiet("split jobs across queues");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after split jobs", bench.free_pages(),
+                     kPages);
+  if (!TB_INLINE) return;
+
+  // A partial beat left by a chain that a new generation replaces or that is released must
+  // not reach the next chain of the slot.
+  int replaced = jid_of(4, 28);
+  int released = jid_of(5, 28);
+  bench.post(replaced, true, 0xe2);
+  bench.post(released, true, 0xe2);
+  Job cut_a = split_job(bench, replaced, 0xe2, partial_prefix(rng, 100, 3000), true);
+  Job cut_b = split_job(bench, released, 0xe2, partial_prefix(rng, 100, 3000), true);
+  while (cut_a.beats_sent + 1 < cut_a.beats()) bench.send(bench.next_beat(cut_a));
+  while (cut_b.beats_sent + 1 < cut_b.beats()) bench.send(bench.next_beat(cut_b));
+  bench.drain(5);
+  bench.post(replaced, true, 0xe3);
+  bench.free_job(released, 0xe2);
+  bench.post(released, true, 0xe3);
+  std::vector<Job> next;
+  next.push_back(split_job(bench, replaced, 0xe3, partial_prefix(rng, 1, 3000), true));
+  next.push_back(split_job(bench, released, 0xe3, partial_prefix(rng, 1, 3000), true));
+  for (const Job& job : next) bench.expect_done(job);
+  send_interleaved(bench, next, 25, false);
+  bench.drain(10);
+  for (const Job& job : next) bench.read_job(job.jid);
+  for (const Job& job : next) bench.post(job.jid, false, job.gen);
+  bench.check_quiet("partial beat of a replaced chain");
+  bench.stats.expect(bench.free_pages() == kPages, bench.cycle(), "pages after replaced chains", bench.free_pages(),
                      kPages);
 }
 
@@ -1412,10 +1576,12 @@ int main(int argc, char** argv) {
     test_reset(bench);
     test_released_early(bench);
     test_chain_limits(bench);
+    test_split_beats(bench);
   } else {
     test_look_aside(bench);
     test_look_aside_interleave(bench);
     test_look_aside_corners(bench);
+    test_split_beats(bench);
   }
   bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed");
   std::printf("unit-llr_pool%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
