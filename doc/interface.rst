@@ -450,7 +450,9 @@ Input stream
 ~~~~~~~~~~~~
 
 Each beat carries up to 32 LLRs of 8 bits, LLR i in ``tdata[8i+7:8i]``.
-``tkeep`` marks the valid LLRs, which must be the low bytes of the beat. A
+``tkeep`` marks the valid LLRs, which must be the low bytes of the beat. Any
+beat of a job can carry fewer than 32 LLRs, and the job's LLRs are taken in
+the order they arrive however they are split into beats. A
 beat whose ``tkeep`` is zero, or whose set bits do not run from byte 0
 without a gap, is dropped. ``tlast`` ends the LLRs of one job, and a dropped
 beat ends nothing. ``s_axis_llr_tready`` is low only during reset.

@@ -7,7 +7,7 @@ is filled by the look-aside fetch engine or by the inline stream ingress
 (``gdr_stream_ingress``), and read by the front end.
 
 ``gdr_llr_pool`` keeps the chain record and chain state of every job and
-decides the outcome of each beat. Four sub-units do the rest.
+decides the outcome of each beat. Five sub-units do the rest.
 
 .. list-table::
    :header-rows: 1
@@ -16,8 +16,10 @@ decides the outcome of each beat. Four sub-units do the rest.
      - contents
    * - ``gdr_pool_alloc``
      - free list of pages, next-page links of the chains
+   * - ``gdr_pool_pack``
+     - partial beat of every job, packing of incoming beats
    * - ``gdr_pool_store``
-     - beat data RAM, chain read sequencer and output buffer
+     - beat data RAM in two banks, chain read sequencer and output buffer
    * - ``gdr_pool_share``
      - pages in use and reserved per queue, look-aside prefetch forward
    * - ``gdr_pool_release``
@@ -34,10 +36,30 @@ Storage
 
 The pool has ``PAGE_COUNT`` pages (512 by default) of 64 beats. A beat holds
 32 LLRs of 6 bits, LLR i in bits 6i+5 to 6i. Every job identity has one chain
-of pages. A page is taken when a beat of the chain needs one, at the first
-beat and at every 64th beat after it, and it is returned when its last beat
-has been read or when the chain is released. A chain holds at most 64 pages
-(4,096 beats). After reset every page is free.
+of pages, which holds the job's LLRs in the order they arrived, packed 32 to
+a beat, so that only the chain's last beat can be partial. A page is taken
+when a beat of the chain needs one, at the first beat and at every 64th beat
+after it, and it is returned when its last beat has been read or when the
+chain is released. A chain holds at most 64 pages (4,096 beats). After reset
+every page is free.
+
+Incoming beats of 1 to 32 LLRs are packed as they arrive. The chain's
+partial beat (up to 31 LLRs) is kept per job in ``gdr_pool_pack`` and is
+read when a beat is taken, with a forward register for a beat of the same
+job in the next cycle. The incoming beat is shifted up by the fill of the
+partial beat. When the two make a whole beat it is written to the data RAM
+and the LLRs beyond it become the new partial beat. Otherwise they stay
+partial. The partial beat is written to the data RAM only at the job's last
+beat. A beat that overflows a partial beat opens the next chain beat, and
+only an opened beat can need a page, so pages are still taken as LLRs
+arrive.
+
+The data RAM is split into an even and an odd bank by beat number. A last
+beat that overflows a partial beat stores two consecutive chain beats in one
+cycle, one in each bank, while every other beat stores at most one. The
+stream therefore runs at one beat per cycle for any split with no queue in
+front of the RAM, and the read side reads one beat per cycle from
+alternating banks.
 
 The pages each queue holds are counted against its ``pool_share`` register.
 The default share of 32 pages lets every queue hold a rate-1/3 BG1 block of
@@ -61,14 +83,16 @@ Writes
    * - ``wr_data_i``
      - 32 LLRs of 6 bits
    * - ``wr_count_i``
-     - valid LLRs in the beat, 1 to 32, in the low lanes
+     - valid LLRs in the beat, 1 to 32, in the low lanes; any beat of a job
+       can be short
    * - ``wr_last_i``
      - last beat of the job
    * - ``wr_error_i``
      - bus error on this beat (look-aside build)
 
 A beat is taken in every cycle in which ``wr_valid_i`` is high. The chain
-counts the LLRs of the beats it stores, saturating at 131,071.
+counts the LLRs of the beats it stores, saturating at 131,071, and a job of n
+LLRs is read back as ceil(n/32) beats however they arrived.
 
 The outcome of a beat depends on the state of its chain. In the inline build
 the chain records the generation of its first beat.
@@ -286,7 +310,14 @@ register, drop beats of a job without a request or after its completion, and
 flush a queue with a chain in every state. They also check the sparse mark of
 the first job of an idle queue, of a second job behind it and of a job
 forwarded after the queue's pages have all returned, and they write two jobs
-of different queues in interleaved bursts of 1 to 32 beats. Nine corner cases
+of different queues in interleaved bursts of 1 to 32 beats. Both builds
+also send jobs whose beats before the last carry 1 to 32 LLRs, interleaved
+across queues, with last beats that end inside a page, in a new page or in
+whole beats. In the inline build all 512 slots first hold a partial beat and
+then take their last beats back to back, each overflowing the partial beat,
+and the partial beat of a chain that a new generation replaces or that is
+released must not reach the slot's next chain. Every chain read back is
+compared with the sent LLRs packed 32 to a beat. Nine corner cases
 run as targets of their own: a release in the cycle the first beat of the slot's next
 generation is taken (``unit-llr_pool-release_reuse``), a request taken with
 the first beat of its job (``unit-llr_pool-fetch_with_beat``), a one-beat job

@@ -46,6 +46,7 @@ rtl/gdr_out_order.sv
 rtl/gdr_out_packer.sv
 rtl/gdr_out_slots.sv
 rtl/gdr_pool_alloc.sv
+rtl/gdr_pool_pack.sv
 rtl/gdr_pool_release.sv
 rtl/gdr_pool_share.sv
 rtl/gdr_pool_store.sv

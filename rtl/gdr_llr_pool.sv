@@ -105,6 +105,18 @@ module gdr_llr_pool
   gdr_chain_t                           next;
   logic                                 active;
   logic                                 need_page;
+  logic             [         FILL_W:0] fill_sum;
+  logic             [         FILL_W:0] fill_sum_cur;
+  logic                                 full;
+  logic                                 spill;
+  logic                                 opens;
+  logic                                 opens_cur;
+  logic                                 store_valid;
+  logic                                 spill_valid;
+  logic             [  POOL_PAGE_W-1:0] store_page;
+  logic             [PAGE_OFFSET_W-1:0] store_offset;
+  logic             [       BEAT_W-1:0] pack_low;
+  logic             [       BEAT_W-1:0] pack_high;
   logic                                 alloc;
   logic                                 overrun_now;
   logic                                 accept;
@@ -245,17 +257,34 @@ module gdr_llr_pool
       .free_pages_o    (free_pages)
   );
 
+  // packing of beats into whole beats of the chain
+  gdr_pool_pack u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_take_i (wr_take),
+      .beat_jid_i  (wr_jid_i),
+      .beat_data_i (wr_data_i),
+      .pack_jid_i  (b1_jid_q),
+      .pack_fill_i (base.fill),
+      .pack_count_i(b1_count_q),
+      .pack_keep_i (accept),
+      .low_o       (pack_low),
+      .high_o      (pack_high)
+  );
+
   // data store and read path
   gdr_pool_store #(
       .PAGE_COUNT(PAGE_COUNT)
   ) u_store (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .beat_take_i     (wr_take),
-      .beat_data_i     (wr_data_i),
-      .store_valid_i   (accept),
-      .store_page_i    (beat_page),
-      .store_offset_i  (base.beats[PAGE_OFFSET_W-1:0]),
+      .store_valid_i   (store_valid),
+      .store_page_i    (store_page),
+      .store_offset_i  (store_offset),
+      .store_data_i    (pack_low),
+      .spill_valid_i   (spill_valid),
+      .spill_page_i    (beat_page),
+      .spill_data_i    (pack_high),
       .rd_req_valid_i  (rd_req_valid_i),
       .rd_req_ready_o  (rd_req_ready_o),
       .rd_req_jid_i    (rd_req_jid_i),
@@ -463,12 +492,21 @@ module gdr_llr_pool
   end
 
   assign active = start || append;
-  assign need_page = active && !base.overrun && (base.beats[PAGE_OFFSET_W-1:0] == '0);
+
+  // A beat opens a chain beat when the chain's last beat is whole or when the beat overflows
+  // it. Only an opened beat can need a page.
+  assign fill_sum = (FILL_W + 1)'(base.fill) + (FILL_W + 1)'(b1_count_q);
+  assign full = fill_sum[FILL_W];
+  assign spill = full && (fill_sum[FILL_W-1:0] != '0);
+  assign opens = (base.fill == '0) || spill;
+  assign fill_sum_cur = (FILL_W + 1)'(cur.fill) + (FILL_W + 1)'(b1_count_q);
+  assign opens_cur = (cur.fill == '0) || (fill_sum_cur > (FILL_W + 1)'(BEAT_LLRS));
+  assign need_page = active && !base.overrun && opens && (base.beats[PAGE_OFFSET_W-1:0] == '0);
 
   // The page decision is formed for a new and for a continued chain, and the generation
   // compare only selects one.
   assign alloc_fresh = pop_valid && (INLINE ? share_room[b1_queue] : (resv_pages != '0));
-  assign alloc_more = pop_valid && !cur.overrun && (cur.beats[PAGE_OFFSET_W-1:0] == '0)
+  assign alloc_more = pop_valid && !cur.overrun && opens_cur && (cur.beats[PAGE_OFFSET_W-1:0] == '0)
                       && (INLINE ? share_room[b1_queue] : (cur.pages < resv_pages))
                       && (cur.pages < CHAIN_PAGES_W'(CHAIN_MAX_PAGES));
   assign alloc = start ? alloc_fresh : (append && alloc_more);
@@ -478,6 +516,13 @@ module gdr_llr_pool
   assign beat_page = alloc ? pop_page : base.tail;
   assign link_valid = alloc && (base.pages != '0);
   assign close = active && b1_last_q;
+
+  // A chain beat is stored once it is whole or at the job's last beat, so every beat stores
+  // at most one beat, apart from a last beat that overflows a partial one.
+  assign store_valid = accept && (full || b1_last_q);
+  assign spill_valid = accept && b1_last_q && spill;
+  assign store_page = (base.fill == '0) ? beat_page : base.tail;
+  assign store_offset = base.beats[PAGE_OFFSET_W-1:0] - PAGE_OFFSET_W'(base.fill != '0);
   assign llrs_sum = {1'b0, base.llrs} + (E_W + 1)'(b1_count_q);
 
   always_comb begin
@@ -490,7 +535,8 @@ module gdr_llr_pool
       end
     end
     if (accept) begin
-      next.beats = base.beats + 1'b1;
+      next.beats = base.beats + JOB_BEAT_W'(opens);
+      next.fill  = fill_sum[FILL_W-1:0];
       next.llrs  = llrs_sum[E_W] ? LLRS_MAX : llrs_sum[E_W-1:0];
       next.error = base.error || b1_error_q;
     end
@@ -686,7 +732,9 @@ module gdr_llr_pool
 
   // fields of the record copy that only the beat pipeline needs
   logic unused_copy;
-  assign unused_copy = ^{cl_rd_data.gen, cl_rd_data.llrs, cl_rd_data.overrun, cl_rd_data.error};
+  assign unused_copy = ^{
+    cl_rd_data.gen, cl_rd_data.fill, cl_rd_data.llrs, cl_rd_data.overrun, cl_rd_data.error
+  };
 
 `ifndef SYNTHESIS
   logic [31:0] pages_in_use;

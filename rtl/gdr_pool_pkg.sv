@@ -7,6 +7,8 @@ package gdr_pool_pkg;
   localparam int unsigned CHAIN_PAGES_W = 7;
   localparam int unsigned PAGE_OFFSET_W = 6;
   localparam int unsigned POOL_USED_W = POOL_PAGE_W + 1;
+  // LLRs in a chain's last beat while it is partial
+  localparam int unsigned FILL_W = $clog2(BEAT_LLRS);
 
   typedef enum logic [2:0] {
     CH_FREE    = 3'd0,
@@ -25,6 +27,7 @@ package gdr_pool_pkg;
     logic [POOL_PAGE_W-1:0]   tail;
     logic [CHAIN_PAGES_W-1:0] pages;
     logic [JOB_BEAT_W-1:0]    beats;
+    logic [FILL_W-1:0]        fill;
     logic [E_W-1:0]           llrs;
     logic                     overrun;
     logic                     error;

@@ -12,12 +12,15 @@ module gdr_pool_store
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // beat data, captured when taken and written when the beat is accepted a cycle later
-    input logic                     beat_take_i,
-    input logic [       BEAT_W-1:0] beat_data_i,
+    // Packed beats of the decision cycle. A spill beat is the beat after the stored one, so it
+    // lies in the other bank.
     input logic                     store_valid_i,
     input logic [  POOL_PAGE_W-1:0] store_page_i,
     input logic [PAGE_OFFSET_W-1:0] store_offset_i,
+    input logic [       BEAT_W-1:0] store_data_i,
+    input logic                     spill_valid_i,
+    input logic [  POOL_PAGE_W-1:0] spill_page_i,
+    input logic [       BEAT_W-1:0] spill_data_i,
 
     // chain read, started on a request and set up from the chain record a cycle later, and
     // finished in the cycle after the front end takes its last beat
@@ -49,8 +52,10 @@ module gdr_pool_store
     output logic              rd_last_o
 );
 
-  localparam int unsigned DATA_DEPTH = PAGE_COUNT * POOL_PAGE_BEATS;
-  localparam int unsigned DATA_ADDR_W = $clog2(DATA_DEPTH);
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = PAGE_COUNT * POOL_PAGE_BEATS / BANKS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned BANK_OFFSET_W = PAGE_OFFSET_W - 1;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SPLICE_W = $bits(gdr_splice_t);
@@ -62,11 +67,13 @@ module gdr_pool_store
     RD_RUN
   } rd_state_e;
 
-  // write stage
-  logic        [       BEAT_W-1:0] beat_data_q;
-  logic                            wr_en_q;
-  logic        [  DATA_ADDR_W-1:0] wr_addr_q;
-  logic        [       BEAT_W-1:0] wr_data_q;
+  // write stage, one write per bank
+  logic        [BANK_OFFSET_W-1:0] spill_row;
+  logic        [        BANKS-1:0] wr_en_q;
+  logic        [  BANK_ADDR_W-1:0] wr_addr_q       [BANKS];
+  logic        [       BEAT_W-1:0] wr_data_q       [BANKS];
+  logic        [       BEAT_W-1:0] bank_rd_data    [BANKS];
+  logic                            ret_bank_q;
 
   // read sequencer
   rd_state_e                       rd_state_q;
@@ -103,40 +110,53 @@ module gdr_pool_store
   // The write lands one cycle after the beat decision, which takes the decision off the
   // RAM enables. No read can reach the page earlier, because a chain is read only after
   // its completion has been reported.
-  always_ff @(posedge clk_i) begin
-    if (beat_take_i) begin
-      beat_data_q <= beat_data_i;
-    end
-    if (store_valid_i) begin
-      wr_data_q <= beat_data_q;
-    end
-  end
+  assign spill_row = BANK_OFFSET_W'((store_offset_i + 1'b1) >> 1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_en_q   <= 1'b0;
-      wr_addr_q <= '0;
-    end else begin
-      wr_en_q <= store_valid_i;
-      if (store_valid_i) begin
-        wr_addr_q <= DATA_ADDR_W'({store_page_i, store_offset_i});
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic store_here;
+    logic spill_here;
+
+    assign store_here = store_offset_i[0] == 1'(bank);
+    assign spill_here = !store_here;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_en_q[bank] <= 1'b0;
+      end else begin
+        wr_en_q[bank] <= (store_valid_i && store_here) || (spill_valid_i && spill_here);
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (store_here) begin
+        wr_addr_q[bank] <= BANK_ADDR_W'({store_page_i, store_offset_i[PAGE_OFFSET_W-1:1]});
+        wr_data_q[bank] <= store_data_i;
+      end else begin
+        wr_addr_q[bank] <= BANK_ADDR_W'({spill_page_i, spill_row});
+        wr_data_q[bank] <= spill_data_i;
+      end
+    end
+
+    gdr_ram_1r1w #(
+        .WIDTH(BEAT_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_data_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (rd_issue && (rd_off_q[0] == 1'(bank))),
+        .rd_addr_i(BANK_ADDR_W'({rd_page_q, rd_off_q[PAGE_OFFSET_W-1:1]})),
+        .rd_data_o(bank_rd_data[bank]),
+        .wr_en_i  (wr_en_q[bank]),
+        .wr_addr_i(wr_addr_q[bank]),
+        .wr_data_i(wr_data_q[bank])
+    );
+
+    `GDR_ASSERT(
+        write_not_read,
+        (wr_en_q[bank] && rd_issue) |-> (wr_addr_q[bank][BANK_ADDR_W-1:BANK_OFFSET_W] != rd_page_q))
   end
 
-  gdr_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(DATA_DEPTH)
-  ) u_data_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (rd_issue),
-      .rd_addr_i(DATA_ADDR_W'({rd_page_q, rd_off_q})),
-      .rd_data_o(data_rd_data),
-      .wr_en_i  (wr_en_q),
-      .wr_addr_i(wr_addr_q),
-      .wr_data_i(wr_data_q)
-  );
+  assign data_rd_data = bank_rd_data[ret_bank_q];
 
   // read sequencer
   assign rd_req_ready_o = (rd_state_q == RD_IDLE) && !rd_hold_i;
@@ -164,11 +184,13 @@ module gdr_pool_store
       ret_valid_q <= 1'b0;
       ret_last_q <= 1'b0;
       ret_jid_q <= '0;
+      ret_bank_q <= 1'b0;
     end else begin
       ret_valid_q <= rd_issue;
       ret_last_q  <= rd_issue_last;
       if (rd_issue) begin
-        ret_jid_q <= rd_jid_q;
+        ret_jid_q  <= rd_jid_q;
+        ret_bank_q <= rd_off_q[0];
       end
       unique case (rd_state_q)
         RD_IDLE: begin
@@ -277,10 +299,9 @@ module gdr_pool_store
   `GDR_ASSERT(read_not_empty, (rd_state_q == RD_LOOKUP) |-> (chain_beats_i != '0))
   `GDR_ASSERT(next_rsp_expected, next_rsp_valid_i |-> rd_next_pend_q)
   `GDR_ASSERT(splice_take_valid, splice_take_i |-> splice_valid_o)
-  `GDR_ASSERT(write_not_read,
-              (wr_en_q && rd_issue) |-> (wr_addr_q[DATA_ADDR_W-1:PAGE_OFFSET_W] != rd_page_q))
   `GDR_ASSERT_HOLD(rd_hold, rd_valid_o, rd_ready_i, {rd_last_o, rd_data_o})
   `GDR_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
+  `GDR_ASSERT(spill_follows_store, spill_valid_i |-> store_valid_i)
   `GDR_ASSERT_KNOWN(wr_en_known, wr_en_q)
 
 endmodule

@@ -3,7 +3,7 @@ LLR_POOL_BUILD ?= build/unit/llr_pool
 LLR_POOL_OPT ?= -O2
 LLR_POOL_SEED ?= 1
 LLR_POOL_RTL := rtl/gdr_pkg.sv rtl/gdr_pool_pkg.sv rtl/gdr_fifo.sv rtl/gdr_ram_1r1w.sv rtl/gdr_pool_alloc.sv \
-  rtl/gdr_pool_release.sv rtl/gdr_pool_share.sv rtl/gdr_pool_store.sv rtl/gdr_llr_pool.sv \
+  rtl/gdr_pool_pack.sv rtl/gdr_pool_release.sv rtl/gdr_pool_share.sv rtl/gdr_pool_store.sv rtl/gdr_llr_pool.sv \
   rtl/gdr_stream_ingress.sv dv/unit/llr_pool/gdr_pool_tb.sv
 LLR_POOL_TB := dv/unit/llr_pool/tb.cpp
 LLR_POOL_VLT := dv/unit/llr_pool/waivers.vlt
