@@ -57,9 +57,10 @@ arrive.
 The data RAM is split into an even and an odd bank by beat number. A last
 beat that overflows a partial beat stores two consecutive chain beats in one
 cycle, one in each bank, while every other beat stores at most one. The
-stream therefore runs at one beat per cycle for any split with no queue in
-front of the RAM, and the read side reads one beat per cycle from
-alternating banks.
+second of the two can be the first beat of a new page, and a beat never
+needs more than one page. The stream therefore runs at one beat per cycle
+for any split with no queue in front of the RAM, and the read side reads
+one beat per cycle from alternating banks.
 
 The pages each queue holds are counted against its ``pool_share`` register.
 The default share of 32 pages lets every queue hold a rate-1/3 BG1 block of
