@@ -533,10 +533,10 @@ cells, ``u_admit.pend_valid_q`` to ``u_dwrr.cap_room_q``) and 271 ps
 25 ps on a path outside the deficit logic, which is within the spread of the
 mapping described below. The other rows come from earlier runs and were not
 repeated, and ``make synth`` as a whole was not
-run again. The INLINE=1 row of ``gdr_llr_pool`` was taken after the fix of
-its release of a slot whose last chain was read (:doc:`llr_pool`,
-Verification), with 788 macros. The chain states it writes (``st_q``) end
-3 ps behind the worst path.
+run again. Both ``gdr_llr_pool`` rows come from ``make
+synth-unit-gdr_llr_pool`` and ``make synth-unit-gdr_llr_pool_la`` after the
+pool began to pack beats of fewer than 32 LLRs (:doc:`llr_pool`, Storage),
+with 800 and 796 macros.
 
 .. list-table::
    :header-rows: 1
@@ -561,16 +561,16 @@ Verification), with 788 macros. The chain states it writes (``st_q``) end
      - ``u_dwrr.g_queue[0].u_queue.cap_room_q``
    * - ``gdr_llr_pool``
      - INLINE=1
-     - 196,383
-     - 549
+     - 202,739
+     - 467
      - ``b1_jid_q``
-     - ``u_share.used_q``
+     - ``u_chain_copy_ram``
    * - ``gdr_llr_pool``
      - INLINE=0
-     - 191,031
-     - 441
+     - 199,527
+     - 405
      - ``b1_jid_q``
-     - ``u_chain_ram``
+     - ``u_chain_copy_ram``
    * - ``gdr_stream_ingress``
      -
      - 1,525
