@@ -119,9 +119,9 @@ Region* AxiSlaveMem::find_region(uint64_t addr) {
   return nullptr;
 }
 
-uint32_t AxiSlaveMem::match_error(bool write, uint64_t addr) {
+uint32_t AxiSlaveMem::match_error(bool write, uint64_t addr, bool beat) {
   for (ErrorRule& rule : errors_) {
-    if (rule.write != write || addr < rule.lo || addr >= rule.hi) {
+    if (rule.write != write || rule.beat != beat || addr < rule.lo || addr >= rule.hi) {
       continue;
     }
     rule.seen++;
@@ -221,7 +221,7 @@ void AxiSlaveMem::drive() {
       bus_.rvalid = true;
       bus_.rid = burst.id;
       bus_.rdata = burst.data[static_cast<size_t>(burst.sent)];
-      bus_.rresp = burst.resp;
+      bus_.rresp = burst.beat_resp[static_cast<size_t>(burst.sent)];
       bus_.rlast = burst.sent + 1 == burst.beats;
     }
   }
@@ -299,8 +299,11 @@ void AxiSlaveMem::accept_ar() {
   // data is taken when the address is accepted, so a read never sees a
   // write that has not been acknowledged
   for (int beat = 0; beat < burst.beats; beat++) {
-    if (burst.resp == kRespOkay) {
-      burst.data.push_back(memory_.read_beat(burst.addr + static_cast<uint64_t>(beat) * kBeatBytes));
+    const uint64_t addr = burst.addr + static_cast<uint64_t>(beat) * kBeatBytes;
+    const uint32_t beat_resp = burst.resp == kRespOkay ? match_error(false, addr, true) : burst.resp;
+    burst.beat_resp.push_back(beat_resp);
+    if (beat_resp == kRespOkay) {
+      burst.data.push_back(memory_.read_beat(addr));
     } else {
       Beat junk;
       for (uint32_t& word : junk) {
@@ -311,6 +314,12 @@ void AxiSlaveMem::accept_ar() {
   }
   if (on_read) {
     on_read(burst.addr, burst.beats, burst.resp);
+    for (int beat = 0; beat < burst.beats && burst.resp == kRespOkay; beat++) {
+      if (burst.beat_resp[static_cast<size_t>(beat)] != kRespOkay) {
+        on_read(burst.addr + static_cast<uint64_t>(beat) * kBeatBytes, 1,
+                burst.beat_resp[static_cast<size_t>(beat)]);
+      }
+    }
   }
   reads_.push_back(burst);
   max_reads_seen_ = std::max(max_reads_seen_, static_cast<int>(reads_.size()));

@@ -48,9 +48,12 @@ struct Region {
 };
 
 // Error response for bursts that start in [lo, hi): the first skip matching
-// bursts pass, the next count (all when negative) get resp.
+// bursts pass, the next count (all when negative) get resp. A rule with beat
+// set matches read beats in [lo, hi) instead, and only those beats of their
+// burst get resp.
 struct ErrorRule {
   bool write = false;
+  bool beat = false;
   uint64_t lo = 0;
   uint64_t hi = 0;
   int skip = 0;
@@ -98,7 +101,8 @@ class AxiSlaveMem : public Agent {
 
   // Called for every beat when its burst is acknowledged
   std::function<void(const AxiWriteEvent&)> on_write;
-  // Called when a read address is accepted, with the response it will get
+  // Called when a read address is accepted, with the response it will get,
+  // and again with one beat for each beat that a beat rule fails
   std::function<void(uint64_t addr, int beats, uint32_t resp)> on_read;
 
   bool idle() const { return reads_.empty() && writes_.empty() && early_w_.empty(); }
@@ -118,6 +122,7 @@ class AxiSlaveMem : public Agent {
     uint64_t ready_at = 0;
     uint32_t resp = kRespOkay;
     std::vector<Beat> data;
+    std::vector<uint32_t> beat_resp;
   };
   struct WriteBeat {
     Beat data{};
@@ -137,7 +142,7 @@ class AxiSlaveMem : public Agent {
   void check_address(bool write, uint32_t id, uint64_t addr, uint32_t len,
                      uint32_t size, uint32_t burst, uint32_t lock,
                      uint32_t cache, uint32_t prot, uint32_t qos);
-  uint32_t match_error(bool write, uint64_t addr);
+  uint32_t match_error(bool write, uint64_t addr, bool beat = false);
   Region* find_region(uint64_t addr);
   void accept_ar();
   void accept_aw();

@@ -31,8 +31,30 @@ uint32_t llr_tuser(int queue, int slot, int generation) {
          ((static_cast<uint32_t>(generation) & 0xffu) << kInGenLsb);
 }
 
+int StreamJob::beat_size(int beat) const {
+  if (!beat_llrs.empty()) {
+    return beat_llrs[static_cast<size_t>(beat)];
+  }
+  const size_t first = static_cast<size_t>(beat) * kBeatLlrs;
+  return static_cast<int>(std::min<size_t>(kBeatLlrs, llrs.size() - first));
+}
+
 LlrSource::LlrSource(Sim& sim, AxisLlrBus& bus, uint64_t seed)
     : sim_(sim), bus_(bus), rng_(seed) {}
+
+void LlrSource::add(const StreamJob& job) {
+  jobs_.push_back(job);
+  StreamJob& added = jobs_.back();
+  if (split_max <= 0 || !added.beat_llrs.empty()) {
+    return;
+  }
+  int left = static_cast<int>(added.llrs.size());
+  while (left > 0) {
+    const int count = std::min(left, rng_.uniform(1, std::min(split_max, kBeatLlrs)));
+    added.beat_llrs.push_back(count);
+    left -= count;
+  }
+}
 
 bool LlrSource::idle() const { return jobs_.empty() && (!bus_.tvalid || taken_); }
 
@@ -111,8 +133,8 @@ void LlrSource::drive() {
     current_ = ready[rng_.next() % ready.size()];
   }
   const StreamJob& job = jobs_[static_cast<size_t>(current_)];
-  const size_t first = static_cast<size_t>(job.sent) * kBeatLlrs;
-  const int count = static_cast<int>(std::min<size_t>(kBeatLlrs, job.llrs.size() - first));
+  const size_t first = job.sent_llrs;
+  const int count = job.beat_size(job.sent);
   bus_.tdata.fill(0);
   for (int i = 0; i < count; i++) {
     const uint32_t byte = static_cast<uint8_t>(job.llrs[first + static_cast<size_t>(i)]);
@@ -140,6 +162,7 @@ void LlrSource::sample() {
   }
   beats_sent++;
   StreamJob& job = jobs_[static_cast<size_t>(current_)];
+  job.sent_llrs += static_cast<size_t>(job.beat_size(job.sent));
   job.sent++;
   taken_ = true;
   if (job.sent == job.beats()) {

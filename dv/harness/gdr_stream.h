@@ -20,12 +20,19 @@ struct StreamJob {
   std::vector<int8_t> llrs;
   uint64_t start_at = 0;
   bool last = true;  // tlast on the final beat
+  // LLRs of each beat, 1 to 32, whole beats when empty
+  std::vector<int> beat_llrs;
   int sent = 0;      // beats taken
+  size_t sent_llrs = 0;
   uint64_t done_at = 0;
 
   int beats() const {
+    if (!beat_llrs.empty()) {
+      return static_cast<int>(beat_llrs.size());
+    }
     return static_cast<int>((llrs.size() + kBeatLlrs - 1) / kBeatLlrs);
   }
+  int beat_size(int beat) const;
 };
 
 uint32_t llr_tuser(int queue, int slot, int generation);
@@ -34,7 +41,7 @@ class LlrSource : public Agent {
  public:
   LlrSource(Sim& sim, AxisLlrBus& bus, uint64_t seed);
 
-  void add(const StreamJob& job) { jobs_.push_back(job); }
+  void add(const StreamJob& job);
   // Drops every job of the queue that has not finished
   void cancel_queue(int queue);
   void clear();
@@ -44,6 +51,8 @@ class LlrSource : public Agent {
   double gap = 0.0;         // chance of an idle cycle
   bool interleave = false;  // beats of ready jobs mixed at random
   bool round_robin = false;  // whole beats round robin over queues, oldest job first
+  // beats before the last carry 1 to split_max LLRs, drawn at random; zero keeps whole beats
+  int split_max = 0;
   std::function<void(const StreamJob&)> on_done;
   uint64_t beats_sent = 0;
 

@@ -278,6 +278,8 @@ class StreamPeer : public Agent {
   StreamPeer(Sim& sim, AxisLlrBus& in, AxisOutBus& out) : sim_(sim), in_(in), out_(out) {}
 
   std::map<uint32_t, std::vector<int8_t>> received;
+  std::map<uint32_t, std::vector<uint32_t>> keeps;
+  std::map<uint32_t, int> lasts;
   std::deque<OutChunk> to_send;
 
   void drive() override {
@@ -305,6 +307,8 @@ class StreamPeer : public Agent {
 
   void sample() override {
     if (in_.tvalid && in_.tready) {
+      keeps[in_.tuser].push_back(in_.tkeep);
+      lasts[in_.tuser] += in_.tlast ? 1 : 0;
       std::vector<int8_t>& bytes = received[in_.tuser];
       for (int i = 0; i < 32; i++) {
         if ((in_.tkeep >> i) & 1u) {
@@ -411,6 +415,52 @@ void axi_traffic(int latency, double backpressure, bool with_error) {
   }
 }
 
+// one beat in the middle of a read burst answered with SLVERR
+void axi_beat_error() {
+  Bench bench;
+  SparseMemory memory;
+  AxiSlaveConfig config;
+  config.read_latency = 10;
+  AxiMaster master(bench.sim, bench.dut.m0, 11);
+  AxiSlaveMem slave(bench.sim, bench.dut.m0, memory, config, 12);
+  bench.sim.add(&master);
+  bench.sim.add(&slave);
+  ErrorRule rule;
+  rule.beat = true;
+  rule.lo = 0x2060;
+  rule.hi = 0x2080;
+  ErrorRule& added = slave.add_error(rule);
+  std::vector<std::pair<uint64_t, int>> calls;
+  slave.on_read = [&](uint64_t addr, int beats, uint32_t resp) {
+    if (resp != kRespOkay) {
+      calls.push_back({addr, beats});
+    }
+  };
+  Burst burst;
+  burst.write = true;
+  burst.addr = 0x2000;
+  burst.beats = 8;
+  for (int beat = 0; beat < burst.beats; beat++) {
+    Beat data;
+    data.fill(0x01010101u * static_cast<uint32_t>(beat + 1));
+    burst.data.push_back(data);
+  }
+  master.to_issue.push_back(burst);
+  bench.sim.wait_until([&] { return master.idle(); }, 2000, "write");
+  Burst read = burst;
+  read.write = false;
+  master.to_issue.push_back(read);
+  master.to_issue.push_back(read);
+  bench.sim.wait_until([&] { return master.idle(); }, 2000, "reads");
+  if (master.errors != 1 || added.hits != 1) {
+    bench.sim.fail("expected one failed beat, saw " + std::to_string(master.errors) +
+                   " error responses and " + std::to_string(added.hits) + " rule hits");
+  }
+  if (calls.size() != 1 || calls[0].first != 0x2060 || calls[0].second != 1) {
+    bench.sim.fail("the failed beat was not reported alone at its address");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -419,6 +469,7 @@ int main() {
   failed += !expect_pass("axi memory, short latency, no backpressure", [] { axi_traffic(4, 0.0, false); });
   failed += !expect_pass("axi memory, 400 cycles, backpressure 0.5", [] { axi_traffic(400, 0.5, false); });
   failed += !expect_pass("axi memory, error injection", [] { axi_traffic(30, 0.2, true); });
+  failed += !expect_pass("axi memory, one failed beat of a burst", [] { axi_beat_error(); });
 
   failed += !expect_failure("axi burst across 4 KiB", [] {
     Bench bench;
@@ -555,6 +606,55 @@ int main() {
           chunks[i].tb_last != expected[i].tb_last || chunks[i].tb_crc_ok != expected[i].tb_crc_ok) {
         bench.sim.fail("output chunk " + std::to_string(i) + " differs");
       }
+    }
+  });
+
+  failed += !expect_pass("input stream, beats split before the last", [] {
+    Bench bench;
+    LlrSource source(bench.sim, bench.dut.llr, 7);
+    OutSink sink(bench.sim, bench.dut.out, 8);
+    StreamPeer peer(bench.sim, bench.dut.llr, bench.dut.out);
+    source.interleave = true;
+    source.split_max = 32;
+    bench.sim.add(&source);
+    bench.sim.add(&sink);
+    bench.sim.add(&peer);
+    bench.sim.reset(3);
+    Rng rng(3);
+    std::map<uint32_t, std::vector<int8_t>> sent;
+    for (int job = 0; job < 6; job++) {
+      StreamJob stream;
+      stream.tuser = llr_tuser(job, job, job);
+      stream.llrs.resize(job == 0 ? 56 : static_cast<size_t>(rng.uniform(1, 400)));
+      for (int8_t& llr : stream.llrs) {
+        llr = static_cast<int8_t>(rng.uniform(-128, 127));
+      }
+      if (job == 0) {
+        stream.beat_llrs = {16, 32, 8};
+      }
+      sent[stream.tuser] = stream.llrs;
+      source.add(stream);
+    }
+    bench.sim.wait_until([&] { return source.idle(); }, 20000, "split beats");
+    bool split = false;
+    for (const auto& entry : sent) {
+      const std::vector<uint32_t>& keeps = peer.keeps[entry.first];
+      if (peer.received[entry.first] != entry.second) {
+        bench.sim.fail("input stream bytes of tuser " + hex(entry.first) + " differ");
+      }
+      if (peer.lasts[entry.first] != 1) {
+        bench.sim.fail("tuser " + hex(entry.first) + " saw TLAST on " +
+                       std::to_string(peer.lasts[entry.first]) + " beats");
+      }
+      for (size_t beat = 0; beat + 1 < keeps.size(); beat++) {
+        split = split || keeps[beat] != 0xffffffffu;
+      }
+    }
+    if (peer.keeps[llr_tuser(0, 0, 0)] != std::vector<uint32_t>{0xffffu, 0xffffffffu, 0xffu}) {
+      bench.sim.fail("the beat sizes given with a job were not kept");
+    }
+    if (!split) {
+      bench.sim.fail("no beat before the last was short");
     }
   });
 
