@@ -801,6 +801,19 @@ void Env::on_host_write(const AxiWriteEvent& event) {
       sim_.fail("completion write with strobes " + hex(event.strb) + ", expected one 16-byte half");
       return;
     }
+
+    // one ID for every completion write, so responses come in request order
+    const int due = st.cpl_writes % st.cpl_size;
+    const uint64_t due_addr = st.cpl_base + 32u * static_cast<uint64_t>(due / 2);
+    const uint32_t due_strb = due % 2 != 0 ? 0xffff0000u : 0xffffu;
+    if (event.addr != due_addr || event.strb != due_strb) {
+      sim_.fail("queue " + std::to_string(queue) + " completion " + std::to_string(st.cpl_writes) +
+                " written at " + hex(event.addr) + " with strobes " + hex(event.strb) +
+                ", expected ring position " + std::to_string(due) + " of " +
+                std::to_string(st.cpl_size) + " at " + hex(due_addr) + " with strobes " +
+                hex(due_strb));
+    }
+    st.cpl_writes++;
     if (event.error) {
       const int position = static_cast<int>((event.addr - st.cpl_base) / 16) +
                            (event.strb == 0xffff0000u ? 1 : 0);

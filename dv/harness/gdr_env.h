@@ -172,6 +172,7 @@ class Env {
     uint16_t desc_pi = 0;
     uint16_t cpl_seen = 0;
     uint16_t cpl_ci = 0;
+    uint16_t cpl_writes = 0;  // completion write responses, in request order
     bool paused = false;
     uint64_t last_poll = 0;
     std::vector<int> awaiting_doorbell;
