@@ -73,7 +73,8 @@ extra jitter.
 A write reaches memory when its response is taken, and a read takes its data
 when its address is accepted, so a read never sees a write that was not
 acknowledged. Error rules answer chosen bursts of an address window with
-``SLVERR`` or ``DECERR``.
+``SLVERR`` or ``DECERR``, or chosen read beats of the window alone, while the
+other beats of their burst carry data with ``OKAY``.
 
 The memory fails the test when a burst is not INCR of 32-byte beats, is
 longer than 32 beats, crosses 4 KiB, starts unaligned, has a nonzero
@@ -89,7 +90,9 @@ check the same reset rule on their ports.
 
 The input stream source sends each job's LLRs no earlier than the second
 cycle after its doorbell, in job order, beat-interleaved at random, or round robin over
-queues, with random idle cycles. ``tready`` low outside reset fails the test.
+queues, with random idle cycles. Beats are whole except the last of a job,
+unless a test gives the LLR count of every beat or asks for counts of 1 to
+32 drawn at random. ``tready`` low outside reset fails the test.
 The output stream sink applies random backpressure and checks that chunks
 are not interleaved, that ``tkeep`` is a run of low bytes and full inside a
 chunk, that ``tlast`` ends a chunk and that reserved bits are zero.
@@ -151,8 +154,10 @@ injected on the host master are attributed by address: descriptor fetch
 ``S_ERRORS``. An error on the HARQ master is attributed to the only HARQ job
 in flight.
 
-In the look-aside build consumed completion entries are overwritten with a
-fill pattern, so an entry read after ``Q_CPL_PI`` moved but never written
+In the look-aside build every completion write must arrive at ring position
+``cpl_pi`` mod R of its queue, at ``cpl_base`` plus 16 times the position
+rounded down to 32 bytes, with the 16 strobes of its half. Consumed
+completion entries are overwritten with a fill pattern, so an entry read after ``Q_CPL_PI`` moved but never written
 fails. When the test ends, ``S_COMPLETED`` and ``S_ERRORS`` of every queue
 must equal the totals of the completions, and so must ``S_HARQ_NOT_STORED``
 and ``S_CYCLES`` when no completion was lost, ``FREE_PAGES`` must equal the
@@ -504,6 +509,21 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        look-aside build, 32 inline) while another queue runs
      - the other queue completes, exactly four jobs wait, all complete once
        consumed
+   * - ``cpl_ring_one`` (look-aside)
+     - completion rings of one entry on queues 1 and 3 and of two on queue
+       2, first one job written and consumed before the next, then batches
+       of one to five jobs per queue
+     - every completion write lands at its ring position, ``Q_CPL_PI``
+       counts every completion, every job completes ``OK``
+   * - ``quantum_cut``
+     - four queues kept at six short BG2 decodes each for 300,000 cycles
+       while ``QUANTUM``, ``FE_QUANTUM`` and the weights are written at
+       random cycles to random legal values. Half of the quantum writes are
+       a raise followed 10 to 480 cycles later by a cut, first 40 times
+       1,016,809 to 963,638 and 927,338 to 316,068 on ``QUANTUM``
+     - no design assertion fires (``deficits_within_limits`` among them),
+       every job completes ``OK``, a read-back of a quantum gives at least
+       1,024
    * - ``weights``
      - four queues of weights 4, 1, 2 and 1, each kept at eight posted BG1
        Zc 96 rate-0.89 blocks for 400,000 cycles, early termination off, at
@@ -612,6 +632,12 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        queue of the failed job or lost entry and nothing else; the error
        interrupt follows ``E_IRQ_EN``, and a write of 1 clears the bit,
        ``ERR_SUMMARY`` and the interrupt
+   * - ``axi_err_desc_beat`` (look-aside)
+     - four descriptors posted with one doorbell, one beat of their fetch
+       answered with an error: beat 0 or 7, or either half of a descriptor
+       in the middle
+     - only the descriptor of the failed beat completes ``ERR_DESC_BUS``,
+       the other three ``OK``, and ``E_STATUS`` holds ``DESC_RD``
    * - ``axi_err_harq`` (look-aside)
      - a read error and then a write error on the HARQ master
      - the job fails with ``ERR_HARQ_BUS`` and the next transmission starts
@@ -619,6 +645,11 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``in_interleave`` (inline)
      - four queues, code blocks streamed back to back and beat-interleaved
      -
+   * - ``in_short_beats`` (inline)
+     - a BG1 Zc 10 block of 472 LLRs sent in beats of 16, 14 times 32 and
+       8 LLRs, then four queues whose jobs are beat-interleaved with 1 to 32
+       LLRs in every beat
+     - the scoreboard alone
    * - ``in_late_beats`` (inline)
      - beats for a completed slot, a slot never posted and an earlier
        generation of a posted slot
@@ -779,7 +810,8 @@ requests cannot be made to meet in one cycle through the ports.
      - bus models (look-aside)
    * - input and output stream formats, ``tuser`` fields and drops
      - bus models, ``in_late_beats``, ``in_retired_beats``,
-       ``in_interleave`` (inline); bad ``tkeep`` in ``unit-llr_pool``
+       ``in_interleave``, ``in_short_beats`` (inline); bad ``tkeep`` in
+       ``unit-llr_pool``
    * - descriptor fields, reserved bits ignored
      - every test, ``spec_desc_reserved``
    * - one completion per accepted descriptor, in order on its own queue, with
@@ -791,8 +823,8 @@ requests cannot be made to meet in one cycle through the ports.
      - ``in_share`` (inline)
    * - bus errors of both masters, the lost completion and its ``E_STATUS``
        bit
-     - ``axi_err_desc``, ``axi_err_llr``, ``axi_err_out``, ``axi_err_cpl``,
-       ``axi_err_harq`` (look-aside)
+     - ``axi_err_desc``, ``axi_err_desc_beat``, ``axi_err_llr``,
+       ``axi_err_out``, ``axi_err_cpl``, ``axi_err_harq`` (look-aside)
    * - HARQ pages refused, CRC failure with data delivered
      - ``harq_quota``, ``multi_cb``
    * - ``E_STATUS`` sticky and W1C, ``ERR_SUMMARY``, error interrupt and
@@ -805,7 +837,7 @@ requests cannot be made to meet in one cycle through the ports.
      - end check, unit: ``unit-queue_mgr`` (timing under completion write
        back-pressure), ``unit-queue_mgr-stats_carry``
    * - ring indices modulo the ring size, log2 sizes above 16
-     - ``spec_ring_wrap``, ``cpl_ring_full``
+     - ``spec_ring_wrap``, ``cpl_ring_full``, ``cpl_ring_one``
    * - fetch held while the completion ring is full
      - ``cpl_ring_full``
    * - flush of one queue and of every queue, ``FLUSHED``, flush done in

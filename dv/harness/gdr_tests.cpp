@@ -1565,6 +1565,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : deep_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : defect_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

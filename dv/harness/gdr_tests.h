@@ -70,6 +70,9 @@ std::vector<TestCase> harq_free_tests();
 std::vector<TestCase> share_tests();
 // several transport blocks in flight per queue, in gdr_tests_deep.cpp
 std::vector<TestCase> deep_tests();
+// short input beats, a failing descriptor beat, one-entry completion rings and
+// quantum cuts, in gdr_tests_defects.cpp
+std::vector<TestCase> defect_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -7,7 +7,8 @@ HARNESS_RUN_ARGS := +verilator+rand+reset+2
 HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem.cpp \
   gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_tests_cover.cpp gdr_traffic.cpp \
   gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp gdr_tests_sched.cpp gdr_tests_reverse.cpp \
-  gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp gdr_tests_share.cpp gdr_tests_deep.cpp)
+  gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp gdr_tests_share.cpp gdr_tests_deep.cpp \
+  gdr_tests_defects.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
@@ -89,6 +90,11 @@ HARNESS_COMMON_TESTS += tb_reverse
 HARNESS_COMMON_TESTS += flush_flag
 # freeing of HARQ chains beside another queue's dispatches
 HARNESS_COMMON_TESTS += harq_free_flush
+# short input beats, a failing beat of a descriptor burst, one-entry
+# completion rings, quantum cuts during dispatch
+HARNESS_IN_TESTS += in_short_beats
+HARNESS_LA_TESTS += axi_err_desc_beat cpl_ring_one
+HARNESS_COMMON_TESTS += quantum_cut
 
 $(foreach v,la in,$(foreach t,$(HARNESS_COMMON_TESTS),$(eval $(call HARNESS_TOP_TEST,$(v),$(t),$(t),$(HARNESS_SEED),))))
 $(foreach t,$(HARNESS_LA_TESTS),$(eval $(call HARNESS_TOP_TEST,la,$(t),$(t),$(HARNESS_SEED),)))
