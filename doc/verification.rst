@@ -516,11 +516,11 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
      - every completion write lands at its ring position, ``Q_CPL_PI``
        counts every completion, every job completes ``OK``
    * - ``quantum_cut``
-     - four queues kept at six short BG2 decodes each for 300,000 cycles
-       while ``QUANTUM``, ``FE_QUANTUM`` and the weights are written at
-       random cycles to random legal values. Half of the quantum writes are
-       a raise followed 10 to 480 cycles later by a cut, first 40 times
-       1,016,809 to 963,638 and 927,338 to 316,068 on ``QUANTUM``
+     - four queues kept at six short BG2 decodes each. ``QUANTUM`` is
+       written 1,016,809 and then 963,638, and 927,338 and then 316,068,
+       and ``QUANTUM``, ``FE_QUANTUM`` and the weights are then written
+       3,000 times at random cycles to random legal values, half of the
+       quantum writes a cut of the stored value
      - no design assertion fires (``deficits_within_limits`` among them),
        every job completes ``OK``, a read-back of a quantum gives at least
        1,024

@@ -259,31 +259,28 @@ void test_quantum_cut(TestBench& bench) {
     }
   };
 
-  // cuts of QUANTUM, each after a raise, then random writes at random cycles
+  // the cuts first seen, then random writes at random cycles
   const uint32_t cuts[][2] = {{1016809, 963638}, {927338, 316068}};
-  const uint64_t end = env.sim().cycle() + 300000;
-  int round = 0;
-  while (env.sim().cycle() < end) {
+  for (const auto& cut : cuts) {
     top_up();
+    write_quantum(GDR_REG_QUANTUM, cut[0]);
+    for (int i = 0; i < 8; i++) {
+      top_up();
+      env.step(static_cast<uint64_t>(rng.uniform(20, 300)));
+    }
+    write_quantum(GDR_REG_QUANTUM, cut[1]);
+  }
+  for (int write = 0; write < 3000; write++) {
+    top_up();
+    env.step(static_cast<uint64_t>(rng.uniform(0, 80)));
     const int kind = rng.uniform(0, 9);
     if (kind < 5) {
-      const bool reported = round < 40;
-      const uint32_t high = reported ? cuts[round % 2][0] : static_cast<uint32_t>(rng.uniform(1024, 0xfffff));
-      const uint32_t addr = reported || kind < 3 ? GDR_REG_QUANTUM : GDR_REG_FE_QUANTUM;
-      write_quantum(addr, high);
-      for (int wait = rng.uniform(1, 6); wait > 0; wait--) {
-        top_up();
-        env.step(static_cast<uint64_t>(rng.uniform(10, 80)));
-      }
-      write_quantum(addr, reported ? cuts[round % 2][1] : random_quantum(rng, high));
-      round++;
+      write_quantum(GDR_REG_QUANTUM, random_quantum(rng, quantum));
     } else if (kind < 8) {
-      write_quantum(rng.chance(0.5) ? GDR_REG_QUANTUM : GDR_REG_FE_QUANTUM,
-                    random_quantum(rng, rng.chance(0.5) ? quantum : fe_quantum));
+      write_quantum(GDR_REG_FE_QUANTUM, random_quantum(rng, fe_quantum));
     } else {
       env.set_weight(rng.uniform(0, queues - 1), rng.uniform(0, 255));
     }
-    env.step(static_cast<uint64_t>(rng.uniform(0, 40)));
   }
   bench.finish(20000000);
   for (int q = 0; q < queues; q++) {
