@@ -518,9 +518,9 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``quantum_cut``
      - four queues kept at six short BG2 decodes each. ``QUANTUM`` is
        written 1,016,809 and then 963,638, and 927,338 and then 316,068,
-       and ``QUANTUM``, ``FE_QUANTUM`` and the weights are then written
-       3,000 times at random cycles to random legal values, half of the
-       quantum writes a cut of the stored value
+       and ``QUANTUM``, ``FE_QUANTUM`` and the weights are then written up
+       to 3,000 times in 400,000 cycles at random cycles to random legal
+       values, half of the quantum writes a cut of the stored value
      - no design assertion fires (``deficits_within_limits`` among them),
        every job completes ``OK``, a read-back of a quantum gives at least
        1,024

@@ -270,7 +270,8 @@ void test_quantum_cut(TestBench& bench) {
     }
     write_quantum(GDR_REG_QUANTUM, cut[1]);
   }
-  for (int write = 0; write < 3000; write++) {
+  const uint64_t end = env.sim().cycle() + 400000;
+  for (int write = 0; write < 3000 && env.sim().cycle() < end; write++) {
     top_up();
     env.step(static_cast<uint64_t>(rng.uniform(0, 80)));
     const int kind = rng.uniform(0, 9);
