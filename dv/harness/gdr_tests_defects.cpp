@@ -259,7 +259,7 @@ void test_quantum_cut(TestBench& bench) {
     }
   };
 
-  // the cuts first seen, then random writes at random cycles
+  // two cuts of QUANTUM, then random writes at random cycles
   const uint32_t cuts[][2] = {{1016809, 963638}, {927338, 316068}};
   for (const auto& cut : cuts) {
     top_up();
