@@ -172,10 +172,11 @@ void test_cpl_ring_one(TestBench& bench) {
   const TransportBlock& second = bench.new_tb(2, 208);
   wait_jobs(bench, {env.submit(bench.make_job(1, second, 0, transmission(second, 0.5, 2, 100.0), fields))});
 
-  // batches of one to five jobs on every queue
+  // batches of one to five jobs on every queue, at most a descriptor ring, because the
+  // doorbell of a batch is rung only after its last descriptor is written
   for (int lap = 0; lap < 8; lap++) {
     for (int q = 1; q <= 3; q++) {
-      const int count = bench.rng.uniform(1, 5);
+      const int count = bench.rng.uniform(1, q == 3 ? 4 : 5);
       for (int i = 0; i < count; i++) {
         const TransportBlock& tb = bench.new_tb(2, 200 + 8 * bench.rng.uniform(0, 10));
         env.submit(bench.make_job(q, tb, 0, transmission(tb, 0.5, 2, 100.0), fields), i + 1 == count);
