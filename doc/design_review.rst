@@ -418,9 +418,9 @@ that test has run on the design as it stands and what it showed.
      - fixed: the register block stores a write that leaves ``QUANTUM`` or
        ``FE_QUANTUM`` below 1,024 as 1,024, after merging the byte lanes,
        and an assertion requires both outputs to be at least 1,024.
-       ``top-*-registers``, ``top-*-spec_registers`` and
-       ``top-*-register_map`` pass on both builds, and the clamp case of
-       ``top-*-spec_registers`` is still to be written
+       ``top-*-registers``, ``top-*-spec_registers`` (with the clamp case:
+       writes below 1,024 and merged byte lanes read back as 1,024) and
+       ``top-*-register_map`` pass on both builds
    * - R3-11
      - Two document defects. In the scheduling chapter the table of requests
        that meet ends without a blank line before the heading "HARQ

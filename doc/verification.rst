@@ -885,13 +885,9 @@ requests cannot be made to meet in one cycle through the ports.
        write responses
      - ``multi_cb``, scoreboard (look-aside)
 
-Every ``spec_`` test passes on the builds it runs on except
-``spec_registers``, which is a known failure on both builds. Its first check
-of the minimum writes 16 to ``QUANTUM`` and reads 0x10 back, because the
-register block stores such values as written. A copy of the test that
-expected the values the present register block stores, in place of the
-minimum, passed on the look-aside build, so the test fails on the minimum
-alone.
+Every ``spec_`` test passes on the builds it runs on. ``spec_registers``
+checks the minimum of ``QUANTUM`` and ``FE_QUANTUM`` on the value after the
+byte lanes are merged.
 
 Known failures
 --------------

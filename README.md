@@ -185,7 +185,7 @@ Every figure below names the command that produced it. Runs are on a
 | whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the RTL before the front end's timing change, with the version 1.0 `ID`: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
 | the LA netlist at two lanes (575,551 cells) under one top-level test (`retx_qm_e`) | passes | met on the RTL before the LLR-pool release fix: three transport blocks compared with the model, no error, 6,892 cycles (1,217 s of synthesis, 486 s of Verilator, 36 minutes in all, 5.0 GB at the peak) | `make gatesim-top-la-test` (outside CI) |
 | deliverable | one IP repository with `rtl/` and its `.f` file lists, `dv/`, `doc/` in reStructuredText with `doc/interface.rst`, `syn/`, a register header, a Makefile and a README with block diagram, features and measured results | present: `rtl/gdr_la.f` and `rtl/gdr_in.f`, `dv/` with the project's own test inputs in `dv/tests/cases/`, `doc/interface.rst`, `syn/`, `sw/gdr_regs.h`, `Makefile` and this README. There is no `dv/tests/fixtures/`, because no test input is taken from elsewhere | none (repository contents) |
-| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Two are open (R4-3 and R6-1), four are fixed in part or not verified in full (R3-1, R3-2, R3-7 and R3-10), and the covering run of R6-8 has not been made since its change | none (document) |
+| design review | `doc/design_review.rst` keeps a table of the failing case, its severity, the fix or the reason for none, and the covering test or run | 45 findings, each with these columns and a status. Two are open (R4-3 and R6-1), three are fixed in part or not verified in full (R3-1, R3-2 and R3-7), and the covering run of R6-8 has not been made since its change | none (document) |
 
 ## Known issues
 
@@ -333,5 +333,5 @@ failure.
     because no tool of the flow checks them.
 26. Two findings of the design review are open (R4-3, the LLR-pool share
     against the sizing table, and R6-1, rounds held at a queue's own slot
-    limit) and four are fixed in part or not verified in full
+    limit) and three are fixed in part or not verified in full
     (`doc/design_review.rst`).
