@@ -518,7 +518,8 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
    * - ``cpl_ring_one`` (look-aside)
      - completion rings of one entry on queues 1 and 3 and of two on queue
        2, first one job written and consumed before the next, then batches
-       of one to five jobs per queue
+       of one to five jobs per queue (at most four on queue 3, whose
+       descriptor ring has four entries)
      - every completion write lands at its ring position, ``Q_CPL_PI``
        counts every completion, every job completes ``OK``
    * - ``quantum_cut``
@@ -529,7 +530,9 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        values, half of the quantum writes a cut of the stored value
      - no design assertion fires (``deficits_within_limits`` among them),
        every job completes ``OK``, a read-back of a quantum gives at least
-       1,024
+       1,024. On the inline build it passed at seeds 1 to 7 on the
+       RTL before the charged-limit change as well, so only the look-aside
+       run is shown to catch that fault
    * - ``weights``
      - four queues of weights 4, 1, 2 and 1, each kept at eight posted BG1
        Zc 96 rate-0.89 blocks for 400,000 cycles, early termination off, at

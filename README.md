@@ -51,10 +51,11 @@ reference model, checking every completion, decoded bit and iteration count:
   completions in submission order per queue, descriptor checks with error
   completions, flush, interrupt coalescing, per-queue statistics and a sticky
   per-queue error status for errors that no completion reports;
-* IN: LLRs of many jobs interleaved beat by beat, generation checks on late
-  beats, per-queue pool shares;
+* IN: LLRs of many jobs interleaved beat by beat in beats of any size from 1
+  to 32 LLRs, generation checks on late beats, per-queue pool shares;
 * LA: descriptor and LLR fetch, output and completion writes, HARQ in card
-  memory, error responses on every master;
+  memory, error responses on every master and on single beats of a
+  descriptor read, completion rings down to one entry;
 * reset in mid-traffic with an access in the first cycle after reset.
 
 The hardest units (the engine, front end, HARQ manager and both storage back
@@ -335,3 +336,9 @@ failure.
     against the sizing table, and R6-1, rounds held at a queue's own slot
     limit) and three are fixed in part or not verified in full
     (`doc/design_review.rst`).
+27. `top-in-quantum_cut` passed on the RTL before the charged deficit limits
+    were changed as well, at seeds 1 to 7, because its random `QUANTUM`,
+    `FE_QUANTUM` and weight writes never met a charge in the cycle after a
+    cut on the inline build. The inline case is shown by
+    `unit-sched-limit_change` alone, which failed on that RTL in both builds
+    (`doc/verification.rst`, Top-level tests).
