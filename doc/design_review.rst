@@ -88,8 +88,8 @@ that test has run on the design as it stands and what it showed.
      - LLRs of parsed jobs are fetched into the pool ahead of dispatch.
      - LA-versus-IN throughput run at 400 cycles of latency (``make
        throughput``)
-     - met in five of the seven mixes of the last whole run (shortfall -0.4%
-       to 3.4%), missed in ``retx13-w255`` (6.5%) and ``retx89-w4`` (24.8%)
+     - met in six of the seven mixes of the last whole run (shortfall 0.0%
+       to 2.8%), missed in ``retx89-w4`` (27.3%)
    * - DR-8
      - BG2 core rows at a hazard distance of 7 take 1.22 times the circulants
        per iteration.
@@ -367,9 +367,9 @@ that test has run on the design as it stands and what it showed.
        weights 4,1,1,1,1,1,1,1
      - fix built, not verified in full: picks follow the expected dispatch
        order and the weight share is gone (see R4-3). The 8-queue
-       ``--vectors`` command at latency 400 still takes 3.8% longer on LA
+       ``--vectors`` command at latency 400 still takes 5.2% longer on LA
        than on IN, and in the ``retx89-w4`` mix of ``make throughput``
-       (weights 4 and 1 on these jobs) LA is 24.8% short of IN
+       (weights 4 and 1 on these jobs) LA is 27.3% short of IN
    * - R3-8
      - Malformed jobs get prefetches. Every job accepted on ``job_*`` is
        reported on ``ahead_*``, and only a job without ``harq_en`` is
@@ -608,12 +608,12 @@ review and the model is not kept in the project.
        and passes at 64, 1,024 and 8,192 pages. The unit case is written on
        deficits rather than weights, because the pick reads the scheduler's
        deficits and never the weights. ``make throughput`` runs the four
-       backlogged covering mixes and gives LA shortfalls of 3.4%
-       (``retx13-w4``, 10 pages), 6.5% (``retx13-w255``, 10 pages), 24.8%
-       (``retx89-w4``, 4 pages) and 0.0% (``retx89-w255``, 4 pages), so two
-       of the four miss the target, and every retransmission combined. The
-       customer's ``--vectors`` command at latency 400 takes 29,011 cycles on
-       LA against 27,939 on IN (3.8% longer). That file posts each rv2 only
+       backlogged covering mixes and gives LA shortfalls of 2.8%
+       (``retx13-w4``, 10 pages), 0.6% (``retx13-w255``, 10 pages), 27.3%
+       (``retx89-w4``, 4 pages) and 0.0% (``retx89-w255``, 4 pages), so one
+       of the four misses the target, and every retransmission combined. The
+       customer's ``--vectors`` command at latency 400 takes 29,381 cycles on
+       LA against 27,939 on IN (5.2% longer). That file posts each rv2 only
        after its rv0 has completed, so it follows the latency of single jobs
        and not the pick order
 

@@ -161,7 +161,7 @@ Every figure below names the command that produced it. Runs are on a
 | BLER at 10%, Zc 384, QPSK, 8 iterations, against py3gpp's 'Offset min-sum' with its Offset of 0.5 (the argument's default and the model's one LSB) applied in the check-node update, where py3gpp 0.6.0 drops it: BG1 and BG2 at rates 1/3 and 3/4, rv0+rv2 at rate 3/4, BG1 rate 1/2 (1,000 blocks per point) | at 10% BLER on AWGN and equal iterations, the fixed-point model within 0.25 dB of py3gpp's floating-point decoder | met in all seven: BG1 rate 1/3 -0.064 dB, BG1 rate 3/4 -0.046, BG2 rate 1/3 -0.047, BG2 rate 3/4 +0.010, BG1 rate 3/4 rv0+rv2 -0.068, BG2 rate 3/4 rv0+rv2 -0.043, BG1 rate 1/2 -0.063. For information, over fixed Es/N0 ranges the normalized min-sum needs 0.058 to 0.319 dB more than the model and plain min-sum, which py3gpp 0.6.0 runs for 'Offset min-sum', 0.131 to 1.276 dB more (`doc/verification.rst`, BLER) | `make bler BLER_BLOCKS=1000 BLER_THREADS=3`, and for the information gaps `./build/la/gdr_harness --bler --model-only --bg B --rate R [--harq] --snr FIRST:0.25:LAST --blocks 1000 --threads 3 --points doc/bler_points_1000.txt` (points in `doc/bler_points_1000.txt`) |
 | the same at 20,000 blocks per point | the same | met in all seven: BG1 rate 1/3 -0.070 dB, BG1 rate 3/4 -0.052 dB, BG2 rate 1/3 -0.071 dB, BG2 rate 3/4 +0.014 dB, BG1 rate 3/4 rv0+rv2 -0.067 dB, BG2 rate 3/4 rv0+rv2 -0.043 dB, BG1 rate 1/2 -0.077 dB (`doc/verification.rst`, BLER) | `make bler BLER_THREADS=3 BLER_OPTIONS=--target-only` (the customer's command with the point record and without the information decoders; points in `doc/bler_points_20000.txt`) |
 | float BLER reference against py3gpp's `nrLDPCDecode` ('Offset min-sum' with the offset patched in at run time and as installed, 'Layered belief propagation', 'Normalized min-sum') | same decisions | every decision equal on 14 blocks, 6 with errors in the reference and 13 with a decision changed by the offset | `make bler-reference` |
-| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in five mixes: `retx89` 3.181 / 3.179 / 0.1%, `rate13` 1.706 / 1.713 / -0.4%, `mixed` 1.597 / 1.575 / 1.3%, `retx13-w4` 1.343 / 1.297 / 3.4%, `retx89-w255` 3.181 / 3.181 / 0.0%. Missed in `retx13-w255` (1.346 / 1.259 / 6.5%) and `retx89-w4` (3.237 / 2.435 / 24.8%). The customer's `--vectors` command takes 3.8% longer on LA (27,939 / 29,011 cycles). Every retransmission of the four weighted mixes combined (160 of 160 in each) (known issues 5 and 6, `doc/verification.rst`, Throughput) | `make throughput` (outside CI) |
+| LA throughput against IN at 400 cycles of latency on both LA masters, IN stream at one beat per cycle (code blocks per 1,000 cycles, IN / LA / shortfall) | LA within 5% of IN | met in six mixes: `retx89` 3.181 / 3.179 / 0.1%, `rate13` 1.706 / 1.676 / 1.8%, `mixed` 1.597 / 1.583 / 0.9%, `retx13-w4` 1.343 / 1.305 / 2.8%, `retx13-w255` 1.346 / 1.338 / 0.6%, `retx89-w255` 3.181 / 3.181 / 0.0%. Missed in `retx89-w4` (3.237 / 2.352 / 27.3%). The customer's `--vectors` command takes 5.2% longer on LA (27,939 / 29,381 cycles). Every retransmission of the four weighted mixes combined (160 of 160 in each) (known issues 5 and 6, `doc/verification.rst`, Throughput) | `make throughput` (outside CI) |
 | front end, phase A | 32 LLRs per cycle | one pool beat per cycle for Zc of 32 and more | `make unit-rate_recovery` |
 | front end, phase B | at least 64 LLRs per cycle | 72 (Zc 72) to 131 (Zc 384) LLRs per cycle for Zc of 64 and more; below Zc 64 one column (Zc LLRs) per cycle | `make unit-rate_recovery` |
 | HARQ write-back | one word per cycle | not measured on its own. The front end sends at most one word per cycle (`doc/frontend.rst`, Write-back) | none |
@@ -214,7 +214,7 @@ failure.
    were left out of the 20,000-block matrix (`--target-only`) to save two of
    its three floating-point decodes per block, so their gaps are measured at
    1,000 blocks per point only (`doc/verification.rst`, BLER).
-5. In the rate-8/9 mixes of `make throughput`, LA is 24.8% short of IN in
+5. In the rate-8/9 mixes of `make throughput`, LA is 27.3% short of IN in
    `retx89-w4`, and the cause has not been analysed. In the inline `retx89`
    run at 4 iterations two engines consume 37.7 LLRs per cycle, above the
    inline stream's 32, because a decode of the 8,720 LLRs of a job takes 463
@@ -222,11 +222,10 @@ failure.
    (each engine decodes 72% of the time), because the soft bits of job n+2
    wait for the write-back of job n, and LA meets the target there
    (`doc/verification.rst`, Throughput).
-6. LA is 6.5% short of IN in the `retx13-w255` mix of `make throughput`,
-   because combining jobs that the prefetch buffer does not serve wait for
-   card memory in the front end. The customer's `--vectors` command takes
-   3.8% longer on LA, because it posts each rv2 only after its rv0 has
-   completed (`doc/verification.rst`, Throughput).
+6. The customer's `--vectors` command takes 5.2% longer on LA than on IN,
+   because it posts each rv2 only after its rv0 has completed, so it follows
+   the latency of single jobs through host and card memory
+   (`doc/verification.rst`, Throughput).
 7. `make pnr` does not pass. 13 of the 34 modules are routed and met,
    `gdr_pool_share` and `gdr_sched_dwrr_pick` are routed with two DRC
    violations each, `gdr_harq_sram`
