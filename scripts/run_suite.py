@@ -25,7 +25,7 @@ SUMMARY = re.compile(r'^FAIL \S.*: missed (\S+)$', re.M)
 # lines of failures that no known failure excuses
 OTHER = re.compile(r'^FAIL at cycle |design assertion failure|%Error|harness error|^time-out after |no figure',
                    re.M)
-MAKE_ERROR = re.compile(r'^make: \*\*\* .*$', re.M)
+MAKE_ERROR = re.compile(r'^make(?:\[\d+\])?: \*\*\* .*$', re.M)
 
 
 def load_known(path):
