@@ -4,8 +4,12 @@ GDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 endif
 GDR_UNIT ?= harq_sram
 
+# a run of a module in its other build gives the module here
+GDR_TOP_queue_fetch_la = queue_fetch
+GDR_TOP_pool_share_la = pool_share
+
 export PLATFORM = asap7
-export DESIGN_NAME = gdr_$(GDR_UNIT)
+export DESIGN_NAME = gdr_$(or $(GDR_TOP_$(GDR_UNIT)),$(GDR_UNIT))
 export DESIGN_NICKNAME = gdr_$(GDR_UNIT)
 
 # layout sizes; see the layout section of doc/timing.rst for the reasons
@@ -20,6 +24,9 @@ GDR_PARAMS_rr_combine = LANES 16
 GDR_PARAMS_pool_store = PAGE_COUNT 16
 GDR_PARAMS_pool_alloc = PAGE_COUNT 16
 GDR_PARAMS_pool_share = INLINE 1
+# look-aside builds, with the descriptor request path and the forwarding check
+GDR_PARAMS_queue_fetch_la = INLINE 0
+GDR_PARAMS_pool_share_la = INLINE 0
 # the 16 queue instances differ only in the queue number they decode
 GDR_PARAMS_sched_dwrr_queue = QUEUE 0
 GDR_PARAMS_out_slots = LANES 8
@@ -69,13 +76,23 @@ GDR_UTILIZATION_rr_stage_bank = 20
 GDR_UTILIZATION_rr_stage_read = 25
 # 5,290 ports, most of them the queue configuration
 GDR_UTILIZATION_sched_dwrr_pick = 20
-# clock insertion delay of the port flops, from an earlier layout of the unit
+# Port latency in ps, the middle of the tree's range from make pnr-latency-<unit>.
+# The flow writes it into the synthesis SDC, so a unit whose figure changes is
+# laid out again from an empty folder. A unit without a figure is timed against
+# an ideal clock at its ports.
+# flops behind the ports, from an earlier layout of the unit
 GDR_IO_LATENCY_harq_sram = 800
 GDR_IO_LATENCY_harq_mgr = 420
+# make pnr-latency-apb_slave: 34.9 to 80.1 ps
+GDR_IO_LATENCY_apb_slave = 58
+# make pnr-latency-axil_slave: 55.9 to 123.8 ps
+GDR_IO_LATENCY_axil_slave = 90
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
-# the engine's base-graph tables are constant case statements that Yosys sees as ROMs
+# the engine's base-graph tables and the parser's constant lookups are case
+# statements and mux trees that Yosys sees as ROMs
 GDR_MEMORY_MAX_BITS_ldpc_fetch = 40960
+GDR_MEMORY_MAX_BITS_job_parser = 40960
 GDR_MEMORY_MAX_BITS_bg_rom = 40960
 export SYNTH_MEMORY_MAX_BITS = $(or $(GDR_MEMORY_MAX_BITS_$(GDR_UNIT)),4096)
 

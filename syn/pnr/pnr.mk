@@ -5,11 +5,12 @@ PNR_ENGINE := ldpc_fetch ldpc_sched ldpc_lane_array ldpc_readout
 PNR_FRONT := rr_setup rr_position rr_deinterleave rr_combine rr_stage_bank rr_stage_read rr_harq_buf \
   rr_writeback
 PNR_HARQ := harq_sram harq_mgr
-PNR_POOL := pool_store pool_alloc pool_share pool_release
+PNR_POOL := pool_store pool_alloc pool_share pool_share_la pool_release
 PNR_SCHED := sched_fetch sched_admit sched_dwrr_queue sched_dwrr_pick
 PNR_OUT := out_slots out_deseg_ctrl out_deseg_carry out_gather out_deseg_crc out_deseg_beat out_order out_cpl
-PNR_HOST := regs queue_fetch queue_ring irq_coalesce
-PNR_UNITS ?= $(PNR_HOST) $(PNR_HARQ) $(PNR_POOL) $(PNR_SCHED) $(PNR_OUT) $(PNR_ENGINE) $(PNR_FRONT)
+PNR_HOST := regs job_parser queue_fetch queue_fetch_la queue_ring irq_coalesce
+PNR_BUS := axil_slave apb_slave axi_rd axi_wr llr_fetch harq_axi stream_ingress stream_egress
+PNR_UNITS ?= $(PNR_HOST) $(PNR_BUS) $(PNR_HARQ) $(PNR_POOL) $(PNR_SCHED) $(PNR_OUT) $(PNR_ENGINE) $(PNR_FRONT)
 PNR_CORES ?= 3
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -29,10 +30,12 @@ $(PNR_TARGETS): pnr-%:
 	$(PYTHON) syn/pnr/report.py $*
 
 # synthesis alone, for the cell count
+# It runs in a folder of its own, because the flow writes the port latency of
+# the time into the synthesis SDC and a later layout would keep it.
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
-	@mkdir -p build/pnr/$*
-	cd build/pnr/$* && $(PNR_FLOW) GDR_UNIT=$* synth > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
-	@awk '$$NF == "cells" { print "$*: " $$1 " cells" } /fake/ { print "$*: " $$1 " x " $$3 }' build/pnr/$*/reports/asap7/gdr_$*/base/synth_stat.txt
+	@mkdir -p build/pnr/$*-synth
+	cd build/pnr/$*-synth && $(PNR_FLOW) GDR_UNIT=$* synth > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	@awk '$$NF == "cells" { print "$*: " $$1 " cells" } /fake/ { print "$*: " $$1 " x " $$3 }' build/pnr/$*-synth/reports/asap7/gdr_$*/base/synth_stat.txt
 
 # clock insertion delay, from a tree built without timing repair, for GDR_IO_LATENCY
 $(addprefix pnr-latency-,$(PNR_UNITS)): pnr-latency-%:

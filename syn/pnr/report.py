@@ -7,6 +7,7 @@ from pathlib import Path
 
 CORNER_LINE = re.compile(
     r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+) hold_tns (-?[\d.]+)$")
+PORT_LATENCY = re.compile(r"set_clock_latency -source ([\d.]+) \[get_clocks \{io_clock\}\]")
 
 
 class ReportError(Exception):
@@ -16,7 +17,7 @@ class ReportError(Exception):
 def stage_dirs(unit):
     base = Path("build/pnr") / unit
     design = f"gdr_{unit}"
-    return (base / "logs/asap7" / design / "base", base / "reports/asap7" / design / "base")
+    return tuple(base / kind / "asap7" / design / "base" for kind in ("logs", "reports", "results"))
 
 
 def read_metrics(path):
@@ -46,8 +47,18 @@ def read_corners(path):
     return corners
 
 
+# the virtual clock's latency as the run used it, since the flow fixes it at synthesis
+def read_port_latency(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    figures = PORT_LATENCY.findall(path.read_text())
+    if len(figures) != 1:
+        raise ReportError(f"{path}: no single io_clock latency")
+    return float(figures[0])
+
+
 def unit_figures(unit):
-    logs, reports = stage_dirs(unit)
+    logs, reports, results = stage_dirs(unit)
     final_path = logs / "6_report.json"
     route_path = logs / "5_2_route.json"
     final = read_metrics(final_path)
@@ -66,26 +77,27 @@ def unit_figures(unit):
         "DRC": metric(route, "detailedroute__route__drc_errors", route_path),
         "antenna": metric(route, "detailedroute__antenna__violating__nets", route_path),
         "power mW": 1e3 * metric(final, "finish__power__total", final_path),
+        "port ps": read_port_latency(results / "6_final.sdc"),
     }
 
 
 def main(units):
     columns = ["setup WC", "setup BC", "hold WC", "hold BC", "setup TNS", "hold TNS",
-               "cell um2", "macro um2", "util %", "DRC", "antenna", "power mW"]
-    print(f"{'unit':<14}" + "".join(f"{name:>11}" for name in columns) + "  result")
+               "cell um2", "macro um2", "util %", "DRC", "antenna", "power mW", "port ps"]
+    print(f"{'unit':<16}" + "".join(f"{name:>11}" for name in columns) + "  result")
     status = 0
     for unit in units:
         try:
             figures = unit_figures(unit)
         except (ReportError, ValueError) as error:
-            print(f"{unit:<14} no result: {error}")
+            print(f"{unit:<16} no result: {error}")
             status = 1
             continue
         met = (min(figures[name] for name in ("setup WC", "setup BC", "hold WC", "hold BC")) >= 0
                and figures["DRC"] == 0 and figures["antenna"] == 0)
         status |= not met
         cells = "".join(f"{figures[name]:>11.{3 if name == 'power mW' else 1}f}" for name in columns)
-        print(f"{unit:<14}{cells}  {'met' if met else 'missed'}")
+        print(f"{unit:<16}{cells}  {'met' if met else 'missed'}")
     return status
 
 
