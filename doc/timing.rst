@@ -1289,12 +1289,17 @@ The units are laid out one at a time by the OpenROAD flow (``$FLOW_HOME``) on
 ASAP7. ``make pnr`` runs every unit in the order of the table below and
 ``make pnr-<unit>`` runs one (``make pnr-harq_sram``). One configuration,
 ``syn/pnr/config.mk``, takes the unit name in ``GDR_UNIT`` and selects the top
-module, its parameters and the few settings that differ. One SDC,
-``syn/pnr/constraint.sdc``, serves every unit. The flow writes into
-``build/pnr/<unit>/`` (``flow.log``, ``logs/``, ``reports/``, ``results/``).
+module, its parameters and the few settings that differ. A run of a module in
+its other build has a unit name of its own, and ``GDR_TOP_<unit>`` names the
+module (``queue_fetch_la`` and ``pool_share_la`` are ``gdr_queue_fetch`` and
+``gdr_pool_share`` at INLINE=0). One SDC, ``syn/pnr/constraint.sdc``, serves
+every unit. The flow writes into ``build/pnr/<unit>/`` (``flow.log``,
+``logs/``, ``reports/``, ``results/``). ``make pnr-synth-<unit>`` runs the
+flow's synthesis alone in ``build/pnr/<unit>-synth/`` and prints the cell
+count.
 
 After a unit, ``syn/pnr/report.py`` prints one line of figures from the flow's
-reports. The line says ``missed`` when either corner has negative setup or hold
+reports, with the port latency that the run used. The line says ``missed`` when either corner has negative setup or hold
 slack or the router left a DRC or antenna violation, and the target fails. A
 missing report, a report line that cannot be parsed or a unit that did not
 finish fails the script as well.
@@ -1314,13 +1319,26 @@ Flow settings
 * Port delays are given against a virtual clock whose source latency is
   ``GDR_IO_LATENCY``. In the chip the flops at both ends of a port path are on
   one balanced tree, so the ports should see the unit's own insertion delay.
-  It is 0 ps for every unit except ``gdr_harq_sram`` (800 ps) and
-  ``gdr_harq_mgr`` (420 ps). The first layout of ``gdr_harq_sram`` showed an
-  insertion delay of 811 to 843 ps at the flops and up to 1,226 ps at the
-  macros, and its ports reach flops only, so the flop figure applies. The
-  HARQ manager's second layout, run at 0 ps, had 422 ps at the flops behind
-  its inputs and needed about 330 ps of hold buffers on every input path,
-  which then lay on the longest setup path. The tree of ``gdr_regs``, laid
+  ``make pnr-latency-<unit>`` builds the unit's tree without timing repair
+  and prints the smallest and largest insertion delay at its clock pins.
+  ``syn/pnr/config.mk`` sets ``GDR_IO_LATENCY_<unit>`` to the middle of that
+  range, so no port path gains or loses more than half the skew. The
+  flow writes the figure into the synthesis SDC (``1_synth.sdc``), so a unit
+  whose figure changes must be laid out again from an empty folder.
+  ``gdr_harq_sram`` (800 ps) and ``gdr_harq_mgr`` (420 ps) take the delay of
+  the flops behind their ports from an earlier layout. The first layout of
+  ``gdr_harq_sram`` showed 811 to 843 ps at the flops and up to 1,226 ps at
+  the macros, and its ports reach flops only. The HARQ manager's second
+  layout, run at 0 ps, had 422 ps at the flops behind its inputs and needed
+  about 330 ps of hold buffers on every input path, which then lay on the
+  longest setup path.
+* A unit without a figure is laid out at 0 ps, that is, against an ideal
+  clock at its ports. Every unit laid out before the figures were measured
+  is in this state (Layout results). There, each input path gains the
+  capturing flop's insertion delay as setup slack and loses it as hold slack,
+  and each output path loses the launching flop's delay as setup slack and
+  gains it as hold slack. Such a unit's setup and hold margins are therefore
+  safe only where they exceed the tree delay. The tree of ``gdr_regs``, laid
   out at 0 ps, has 273 to 316 ps.
 * The core is 40% utilized, except where ports or macros set the die. The
   register file (6,818 ports) is at 30%. The HARQ manager (24 macros), the
@@ -1366,9 +1384,17 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - LANES=96
      - 27,826 (0)
    * -
+     - ``gdr_job_parser``
+     -
+     - 43,440 (0), not laid out
+   * -
      - ``gdr_queue_fetch``
      - INLINE=1
      - 1,939 (7)
+   * -
+     - ``gdr_queue_fetch``
+     - INLINE=0 (``queue_fetch_la``)
+     - 6,503 (7)
    * -
      - ``gdr_queue_ring``
      -
@@ -1377,6 +1403,38 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - ``gdr_irq_coalesce``
      -
      - 365 (0)
+   * - host buses and streams
+     - ``gdr_axil_slave``
+     -
+     - 504 (0)
+   * -
+     - ``gdr_apb_slave``
+     -
+     - 251 (0)
+   * -
+     - ``gdr_axi_rd``
+     -
+     - 10,036 (0)
+   * -
+     - ``gdr_axi_wr``
+     -
+     - 12,666 (5)
+   * -
+     - ``gdr_llr_fetch``
+     -
+     - 16,179 (0)
+   * -
+     - ``gdr_harq_axi``
+     -
+     - 11,778 (0)
+   * -
+     - ``gdr_stream_ingress``
+     -
+     - 1,537 (0)
+   * -
+     - ``gdr_stream_egress``
+     -
+     - 9,747 (0)
    * - HARQ storage
      - ``gdr_harq_sram``
      - PAGE_COUNT=128 (256 KiB, as requested)
@@ -1398,6 +1456,10 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - ``gdr_pool_share``
      - INLINE=1
      - 3,120 (0)
+   * -
+     - ``gdr_pool_share``
+     - INLINE=0 (``pool_share_la``)
+     - 28,610 (0)
    * -
      - ``gdr_pool_release``
      -
@@ -1499,7 +1561,15 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 27,026 (0)
 
-No laid-out module is above 40,000 cells.
+No laid-out module is above 40,000 cells. The job parser is 43,440 cells at
+its default LANES=384 and 43,552 at LANES=96, because LANES only sets a
+limit that one check compares against. It holds about 10,700 flops, most of them
+in the context pipeline of its stages, and no parameter sizes that pipeline,
+so it can be brought under 40,000 cells only by splitting it into parts in
+the RTL. It is not laid out. The
+look-aside share check is nine times the inline one, because only the
+look-aside build holds the forwarding check and its reservation store, which
+is kept in flops.
 
 The release stream of the output packer (``gdr_out_deseg``) is 66,506 cells
 at full size and 50,644 at LANES=8, so it is laid out as its five
@@ -1587,6 +1657,42 @@ routing use estimated parasitics and are the worse of the two corners. They
 are not sign-off figures, and the target of a module (all nets routed, no
 router DRC or antenna violation, no negative setup or hold slack at either
 corner) is open until the report script prints ``met`` for it.
+
+Each run below has the port latency of its own tree, measured by ``make
+pnr-latency-<module>`` and set in ``syn/pnr/config.mk`` (Flow settings). These
+runs were made one at a time with four threads, on the RTL of commit
+``ad6903b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - tree, port latency
+     - state
+     - figures
+   * - ``gdr_apb_slave``
+     - 34.9 to 80.1 ps, 58 ps
+     - routed, met (2 minutes)
+     - setup +1,037.1 / +1,084.5 ps, hold +82.9 / +37.5 ps, 0 DRC, 0 antenna,
+       48.1%, 0.085 mW
+   * - ``gdr_axil_slave``
+     - 55.9 to 123.8 ps, 90 ps
+     - routed, met (2 minutes)
+     - setup +961.6 / +1,049.0 ps, hold +85.8 / +42.8 ps, 0 DRC, 0 antenna,
+       53.2%, 0.449 mW
+   * - ``gdr_stream_egress``
+     - 102.9 to 200.7 ps, 152 ps
+     - routed, met (16 minutes)
+     - setup +402.3 / +900.6 ps, hold +82.1 / +46.3 ps, 0 DRC, 0 antenna,
+       42.4%, 9.29 mW
+
+Both units were first laid out at 0 ps by mistake, from the synthesis of an
+earlier ``make pnr-synth-<module>``, and met there too. ``gdr_axil_slave``
+then had +5.1 ps of hold at WC against +85.8 ps at 90 ps, which fits an input
+path, whose hold slack grows by the port latency.
+
+The runs in the table that follows were made at 0 ps, against an ideal clock
+at the ports, except the later runs of ``gdr_harq_sram``.
 
 The submodule runs were made on the RTL before the scheduler's ratio order
 and estimate scale and the prefetch's dispatch-order pick (``doc/scheduling.rst``,
@@ -1719,6 +1825,45 @@ small ones going.
        ``gdr_rr_stage_read``, ``gdr_out_deseg_carry``, ``gdr_out_gather``
      - not run
      - none
+
+At 0 ps each input path of these runs was given the capturing flop's
+insertion delay as setup slack, and each output path the launching flop's
+delay as hold slack (Flow settings). The table sets the tree of a met module,
+built again by ``make pnr-latency-<module>`` on the RTL of commit ``ad6903b``,
+against its worst setup and hold slack. A setup margin above the largest
+insertion delay still holds with the unit's own latency, whichever port path
+it is. A hold margin below it is not shown to hold at the outputs, because
+there the hold slack would shrink by up to that delay, and the flow would
+then add hold buffers that these runs do not have. Every met module's worst
+setup slack is above its tree delay, and every worst hold slack is below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - tree
+     - worst setup
+     - worst hold
+   * - ``gdr_regs``
+     - 273 to 316 ps (from its layout)
+     - +444.5 ps
+     - +39.3 ps
+   * - ``gdr_irq_coalesce``
+     - 39.8 to 81.7 ps
+     - +988.3 ps
+     - +19.1 ps
+   * - ``gdr_out_slots``
+     - 86.0 to 179.9 ps
+     - +839.0 ps
+     - +7.9 ps
+   * - ``gdr_ldpc_readout``
+     - 68.9 to 145.2 ps
+     - +797.5 ps
+     - +14.2 ps
+
+The other met modules were not measured. Their worst setup slack is +94.8 ps
+(``gdr_sched_dwrr_pick``, which also has two DRC violations) to +911.4 ps, and
+their worst hold slack +7.4 to +30.0 ps.
 
 The first two layouts of the HARQ storage missed setup at its ports. The
 worst path ran from ``wr_i`` to the write-data pins of a bank on the far side

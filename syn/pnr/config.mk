@@ -87,6 +87,10 @@ GDR_IO_LATENCY_harq_mgr = 420
 GDR_IO_LATENCY_apb_slave = 58
 # make pnr-latency-axil_slave: 55.9 to 123.8 ps
 GDR_IO_LATENCY_axil_slave = 90
+# make pnr-latency-stream_egress: 102.9 to 200.7 ps
+GDR_IO_LATENCY_stream_egress = 152
+# make pnr-latency-axi_wr: 148.1 to 282.1 ps
+GDR_IO_LATENCY_axi_wr = 215
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables and the parser's constant lookups are case
