@@ -1299,10 +1299,10 @@ flow's synthesis alone in ``build/pnr/<unit>-synth/`` and prints the cell
 count.
 
 After a unit, ``syn/pnr/report.py`` prints one line of figures from the flow's
-reports, with the port latency that the run used. The line says ``missed`` when either corner has negative setup or hold
-slack or the router left a DRC or antenna violation, and the target fails. A
-missing report, a report line that cannot be parsed or a unit that did not
-finish fails the script as well.
+reports, with the port latency that the run used. The line says ``missed``
+when either corner has negative setup or hold slack or the router left a DRC
+or antenna violation, and the target fails. A missing report, a report line
+that cannot be parsed or a unit that did not finish fails the script as well.
 
 Flow settings
 -------------
@@ -1322,7 +1322,7 @@ Flow settings
   ``make pnr-latency-<unit>`` builds the unit's tree without timing repair
   and prints the smallest and largest insertion delay at its clock pins.
   ``syn/pnr/config.mk`` sets ``GDR_IO_LATENCY_<unit>`` to the middle of that
-  range, so no port path gains or loses more than half the skew. The
+  range, so a port path gains or loses about half the skew at most. The
   flow writes the figure into the synthesis SDC (``1_synth.sdc``), so a unit
   whose figure changes must be laid out again from an empty folder.
   ``gdr_harq_sram`` (800 ps) and ``gdr_harq_mgr`` (420 ps) take the delay of
@@ -1562,14 +1562,13 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - 27,026 (0)
 
 No laid-out module is above 40,000 cells. The job parser is 43,440 cells at
-its default LANES=384 and 43,552 at LANES=96, because LANES only sets a
-limit that one check compares against. It holds about 10,700 flops, most of them
-in the context pipeline of its stages, and no parameter sizes that pipeline,
-so it can be brought under 40,000 cells only by splitting it into parts in
-the RTL. It is not laid out. The
-look-aside share check is nine times the inline one, because only the
-look-aside build holds the forwarding check and its reservation store, which
-is kept in flops.
+its default LANES=384 and 43,552 at LANES=96, because LANES only sets a limit
+that one check compares against. It holds about 10,700 flops, most of them in
+the context pipeline of its stages, and no parameter sizes that pipeline, so
+it can be brought under 40,000 cells only by splitting it into parts in the
+RTL. It is not laid out. The look-aside share check is nine times the inline
+one, because only the look-aside build holds the forwarding check and its
+reservation store, which is kept in flops.
 
 The release stream of the output packer (``gdr_out_deseg``) is 66,506 cells
 at full size and 50,644 at LANES=8, so it is laid out as its five
@@ -1661,7 +1660,8 @@ corner) is open until the report script prints ``met`` for it.
 Each run below has the port latency of its own tree, measured by ``make
 pnr-latency-<module>`` and set in ``syn/pnr/config.mk`` (Flow settings). These
 runs were made one at a time with four threads, on the RTL of commit
-``ad6903b``.
+``ad6903b``, except that a layout of ``gdr_regs`` started by mistake ran
+beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
 
 .. list-table::
    :header-rows: 1
@@ -1834,8 +1834,9 @@ against its worst setup and hold slack. A setup margin above the largest
 insertion delay still holds with the unit's own latency, whichever port path
 it is. A hold margin below it is not shown to hold at the outputs, because
 there the hold slack would shrink by up to that delay, and the flow would
-then add hold buffers that these runs do not have. Every met module's worst
-setup slack is above its tree delay, and every worst hold slack is below it.
+then add hold buffers that these runs do not have. In each module of the
+table the worst setup slack is above the tree delay and the worst hold slack
+below it.
 
 .. list-table::
    :header-rows: 1
@@ -1861,9 +1862,10 @@ setup slack is above its tree delay, and every worst hold slack is below it.
      - +797.5 ps
      - +14.2 ps
 
-The other met modules were not measured. Their worst setup slack is +94.8 ps
-(``gdr_sched_dwrr_pick``, which also has two DRC violations) to +911.4 ps, and
-their worst hold slack +7.4 to +30.0 ps.
+The trees of the other nine met modules were not measured. Their worst setup
+slack is +164.7 ps (``gdr_rr_setup``) to +911.4 ps and their worst hold slack
++7.4 to +37.3 ps, so their hold at the outputs is open as well, and the setup
+margin of ``gdr_rr_setup`` is within the range of the trees above.
 
 The first two layouts of the HARQ storage missed setup at its ports. The
 worst path ran from ``wr_i`` to the write-data pins of a bank on the far side
