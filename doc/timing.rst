@@ -1685,6 +1685,11 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
      - routed, met (16 minutes)
      - setup +402.3 / +900.6 ps, hold +82.1 / +46.3 ps, 0 DRC, 0 antenna,
        42.4%, 9.29 mW
+   * - ``gdr_axi_wr``
+     - 148.1 to 282.1 ps, 215 ps
+     - routed, met (24 minutes, 5.9 GB)
+     - setup +432.4 / +929.1 ps, hold +82.3 / +7.3 ps, 0 DRC, 0 antenna,
+       42.7%, 25.2 mW
 
 Both units were first laid out at 0 ps by mistake, from the synthesis of an
 earlier ``make pnr-synth-<module>``, and met there too. ``gdr_axil_slave``

@@ -91,6 +91,8 @@ GDR_IO_LATENCY_axil_slave = 90
 GDR_IO_LATENCY_stream_egress = 152
 # make pnr-latency-axi_wr: 148.1 to 282.1 ps
 GDR_IO_LATENCY_axi_wr = 215
+# make pnr-latency-harq_axi: 115.3 to 210.0 ps
+GDR_IO_LATENCY_harq_axi = 163
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables and the parser's constant lookups are case
