@@ -1690,6 +1690,11 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
      - routed, met (24 minutes, 5.9 GB)
      - setup +432.4 / +929.1 ps, hold +82.3 / +7.3 ps, 0 DRC, 0 antenna,
        42.7%, 25.2 mW
+   * - ``gdr_harq_axi``
+     - 115.3 to 210.0 ps, 163 ps
+     - routed, met (17 minutes, 5.9 GB)
+     - setup +646.9 / +1,059.8 ps, hold +82.0 / +36.0 ps, 0 DRC, 0 antenna,
+       42.4%, 9.49 mW
 
 Both units were first laid out at 0 ps by mistake, from the synthesis of an
 earlier ``make pnr-synth-<module>``, and met there too. ``gdr_axil_slave``

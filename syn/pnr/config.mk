@@ -67,9 +67,11 @@ GDR_UTILIZATION_rr_harq_buf = 20
 GDR_UTILIZATION_pool_store = 20
 # few cells beside their macros
 GDR_UTILIZATION_queue_fetch = 15
+GDR_UTILIZATION_queue_fetch_la = 15
 GDR_UTILIZATION_out_slots = 15
 # 3,727 ports
 GDR_UTILIZATION_pool_share = 15
+GDR_UTILIZATION_pool_share_la = 15
 # 22 register-file macros, close to the HARQ buffer's 24 that found no placement at 40%
 GDR_UTILIZATION_rr_stage_bank = 20
 # 4,510 ports
