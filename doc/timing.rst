@@ -1347,7 +1347,10 @@ Flow settings
   because at 40% the macros with their halos left the macro placer no legal
   solution (MPL-0040 and MPL-0065). The queue fetch buffer (7 macros beside
   1,939 cells), the output slot store (6 macros beside 413 cells) and the
-  LLR pool's share check (3,727 ports) are at 15%. The scheduler's order
+  LLR pool's share check (3,727 ports) are at 15%. The queue fetch and the
+  share check are at 15% in their look-aside runs as well, because at 40%
+  the look-aside queue fetch (7 macros beside 6,503 cells) stopped in macro
+  placement (MPL-0065). The scheduler's order
   and choice module (5,290 ports on 12,989 cells) is at 20%, which leaves
   about 7,000 pin positions on its edges. Pins may sit one track apart.
 * The flow stops when Yosys infers a memory above ``SYNTH_MEMORY_MAX_BITS``
@@ -1695,6 +1698,15 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
      - routed, met (17 minutes, 5.9 GB)
      - setup +646.9 / +1,059.8 ps, hold +82.0 / +36.0 ps, 0 DRC, 0 antenna,
        42.4%, 9.49 mW
+   * - ``gdr_job_parser``
+     -
+     - not laid out, 43,440 cells (Sizes)
+     - none
+   * - ``gdr_pool_share`` (INLINE=0), ``gdr_axi_rd``, ``gdr_llr_fetch``,
+       ``gdr_stream_ingress``
+     - not measured
+     - not run
+     - none
 
 Both units were first laid out at 0 ps by mistake, from the synthesis of an
 earlier ``make pnr-synth-<module>``, and met there too. ``gdr_axil_slave``
