@@ -95,6 +95,8 @@ GDR_IO_LATENCY_stream_egress = 152
 GDR_IO_LATENCY_axi_wr = 215
 # make pnr-latency-harq_axi: 115.3 to 210.0 ps
 GDR_IO_LATENCY_harq_axi = 163
+# make pnr-latency-queue_fetch_la: 152.3 to 278.6 ps
+GDR_IO_LATENCY_queue_fetch_la = 215
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables and the parser's constant lookups are case
