@@ -1698,6 +1698,11 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
      - routed, met (17 minutes, 5.9 GB)
      - setup +646.9 / +1,059.8 ps, hold +82.0 / +36.0 ps, 0 DRC, 0 antenna,
        42.4%, 9.49 mW
+   * - ``gdr_queue_fetch`` (INLINE=0, ``queue_fetch_la``)
+     - 152.3 ps (flops) to 278.6 ps (macros), 215 ps
+     - stopped in the first detailed-routing pass at the time limit, after
+       global routing
+     - after global routing: setup +114.8 ps, hold +39.5 ps
    * - ``gdr_job_parser``
      -
      - not laid out, 43,440 cells (Sizes)
