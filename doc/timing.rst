@@ -1700,8 +1700,8 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
        42.4%, 9.49 mW
    * - ``gdr_queue_fetch`` (INLINE=0, ``queue_fetch_la``)
      - 152.3 ps (flops) to 278.6 ps (macros), 215 ps
-     - stopped in the first detailed-routing pass at the time limit, after
-       global routing
+     - stopped at the time limit in detailed routing, at the start of the
+       first optimization pass (1,454 violations after the initial pass)
      - after global routing: setup +114.8 ps, hold +39.5 ps
    * - ``gdr_job_parser``
      -
