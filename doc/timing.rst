@@ -1671,6 +1671,9 @@ pnr-latency-<module>`` and set in ``syn/pnr/config.mk`` (Flow settings). These
 runs were made one at a time with four threads, on the RTL of commit
 ``ad6903b``, except that a layout of ``gdr_regs`` started by mistake ran
 beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
+``gdr_stream_ingress``, whose RTL did not change after that commit, and
+``gdr_axi_rd``, on the RTL with its per-beat error flag, were laid out later
+with three threads beside a test run.
 
 .. list-table::
    :header-rows: 1
@@ -1704,6 +1707,16 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
      - routed, met (17 minutes, 5.9 GB)
      - setup +646.9 / +1,059.8 ps, hold +82.0 / +36.0 ps, 0 DRC, 0 antenna,
        42.4%, 9.49 mW
+   * - ``gdr_stream_ingress``
+     - 74.4 to 163.6 ps, 119 ps
+     - routed, met (6 minutes, three threads)
+     - setup +824.3 / +1,084.0 ps, hold +59.9 / +45.9 ps, 0 DRC, 0 antenna,
+       47.9%, 0.880 mW
+   * - ``gdr_axi_rd``
+     - 108.6 to 211.9 ps, 160 ps
+     - routed, met (17 minutes, three threads)
+     - setup +750.5 / +1,088.5 ps, hold +85.0 / +41.7 ps, 0 DRC, 0 antenna,
+       43.3%, 7.669 mW
    * - ``gdr_queue_fetch`` (INLINE=0, ``queue_fetch_la``)
      - 152.3 ps (flops) to 278.6 ps (macros), 215 ps
      - stopped at the time limit in detailed routing, at the start of the
@@ -1713,18 +1726,18 @@ beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
      -
      - not laid out, 43,440 cells (Sizes)
      - none
-   * - ``gdr_pool_share`` (INLINE=0), ``gdr_axi_rd``, ``gdr_llr_fetch``,
-       ``gdr_stream_ingress``, ``gdr_pool_pack``
+   * - ``gdr_pool_share`` (INLINE=0), ``gdr_llr_fetch``, ``gdr_pool_pack``
      - not measured
      - not run
      - none
 
-Every run in this table was made on the RTL before the pool began to pack
+Every run in this table but those of ``gdr_stream_ingress`` and
+``gdr_axi_rd`` was made on the RTL before the pool began to pack
 beats of fewer than 32 LLRs (``gdr_pool_pack``, the two banks of
 ``gdr_pool_store``), before the read engine's error flag became per beat
-(``gdr_axi_rd``) and before the charged deficit limits changed
-(``gdr_sched_dwrr_queue``). Of the units laid out here, none of these
-changed. The earlier rows of ``gdr_pool_store`` and ``gdr_sched_dwrr_queue``
+and before the charged deficit limits changed (``gdr_sched_dwrr_queue``).
+Of the units laid out here, only ``gdr_axi_rd`` changed, and it was laid out
+on the new RTL. The earlier rows of ``gdr_pool_store`` and ``gdr_sched_dwrr_queue``
 below stand for the RTL before those changes.
 
 Both units were first laid out at 0 ps by mistake, from the synthesis of an

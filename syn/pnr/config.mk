@@ -97,6 +97,10 @@ GDR_IO_LATENCY_axi_wr = 215
 GDR_IO_LATENCY_harq_axi = 163
 # make pnr-latency-queue_fetch_la: 152.3 to 278.6 ps
 GDR_IO_LATENCY_queue_fetch_la = 215
+# make pnr-latency-stream_ingress: 74.4 to 163.6 ps
+GDR_IO_LATENCY_stream_ingress = 119
+# make pnr-latency-axi_rd: 108.6 to 211.9 ps
+GDR_IO_LATENCY_axi_rd = 160
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables and the parser's constant lookups are case

@@ -141,15 +141,15 @@ Every figure below names the command that produced it. Runs are on a
 | Yosys elaboration of both builds | no unintended latch, combinational loop, undriven or multiply driven net | met: no latch cell, and `check -assert` after flattening reports 0 problems in both builds. The slang front end warns 107 times (LA) and 101 times (IN), each time for a variable declared inside an `always_ff` block ("asynchronous load value missing") | `make elab` (3 min 54 s, two jobs) |
 | RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
 | RTL rules and house style | one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs, clock gates and synchronizers behind wrappers, concurrent assertions on handshakes, FIFOs and invariants, no loop that searches a RAM and no divide operator on signals. Prefix `gdr_`, `_i`/`_o` ports, `_d`/`_q` registers, packed structs and enums from packages, active-low asynchronous reset, assertion macros in each module | not measured. Only the Verible format, lint and elaboration rows above are checked by a target, because no standard tool checks the other rules and home-made lint tools are out of scope | none |
-| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` with the checks it misses | 182 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 27 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 59 top-level tests on LA and 58 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures, each for one measured check (`top-la-fair` and `top-in-fair` for `p99_latency`, `top-in-sched_short_long_ordered` for `share`, `top-la-sched_scale_swing` and `top-in-sched_scale_swing` for `engine_gap`, known issues 1, 2 and 19). The test runner fails a listed target on any other failure, and a scoreboard mismatch planted in a copy failed `top-in-fair` (`doc/verification.rst`, Known failures). All five were reported as known failures with only their listed misses on this RTL. The last local `.ci/run` on a clean clone with an empty `HOME`, made before the runner held known failures to their checks, passed the other 177 and the nine builds that come first ("186 passed, 0 failed"). The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
-| CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim missed: the last local `.ci/run` on a clean clone took 2,668 s, of which `make mutants` took 2,233 s (two rows at a time through a compiler cache, beside the rest of the suite and a layout run), and coverage is not part of CI (known issue 22). The ten-minute aim was not timed. lint and elab took 15 s and 147 s per build in that run | `.ci/run` |
+| test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` with the checks it misses | 189 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 28 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 62 top-level tests on LA and 61 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures, each for one measured check (`top-la-fair` and `top-in-fair` for `p99_latency`, `top-in-sched_short_long_ordered` for `share`, `top-la-sched_scale_swing` and `top-in-sched_scale_swing` for `engine_gap`, known issues 1, 2 and 19). The test runner fails a listed target on any other failure, and a scoreboard mismatch planted in a copy failed `top-in-fair` (`doc/verification.rst`, Known failures). All five were reported as known failures with only their listed misses on this RTL. The last local `.ci/run` on a clean clone with an empty `HOME` passed the other 184 and the nine builds that come first ("193 passed, 0 failed"), with the five known failures reported with only their listed misses. The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
+| CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim met for the suite as it stands, but coverage is not part of CI (known issue 22): the last local `.ci/run` on a clean clone took 1,654 s, of which `make mutants` took 1,412 s (two rows at a time through a compiler cache, beside the rest of the suite and two small layout runs). The ten-minute aim was not timed. lint and elab took 12 s and 94 to 100 s per build in that run | `.ci/run` |
 | deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 62 rows (28 of the first draw of 30, two having left with their lines, and 34 added over changed logic, 35 in control and 27 in data). 53 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 2,214 s alone with these verdicts, two rows at a time through a compiler cache, and passed in 2,233 s in the last local `.ci/run` (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (41 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | every property also written as concurrent SVA and run in Verilator, no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of the RTL's lines and branches, every exclusion with a reason | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by the points listed for each with their reasons (the report fails a unit that misses more line and branch points than its row lists); all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
 | cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit in that run, and hit 56 and 9 times at seed 1 once the wrapper's stimulus was shaped (`doc/verification.rst`, Coverage results) | same |
-| decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch, because the test runner excuses a listed target only when it missed its named measured checks and failed no data check (`doc/verification.rst`, Known failures). Every top-level target was run on this RTL (seed 1 and the seeded variants): 53 of 55 pass on LA and 52 of 55 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
+| decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch, because the test runner excuses a listed target only when it missed its named measured checks and failed no data check (`doc/verification.rst`, Known failures). Every top-level target was run on this RTL in the last local `.ci/run` (seed 1 and the seeded variants): 60 of 62 pass on LA and 58 of 61 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
 | every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
 | no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,668,404 to 4,728,836 checks per size and no mismatch, and at `HARQ_MGR_SEED` 1 to 12, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
 | rate recovery against py3gpp's `nrRateRecoverLDPC` | matches py3gpp's | met at Ncb = N: the model self-test compares the recovered circular buffer of five block sizes at every Qm and rv and four values of E (0.3 to 4.3 times the transmitted span) with py3gpp at every position, the inputs reduced to 6 bits first (1,319 checks of the self-test, no failure). Not measured for a limited buffer, because py3gpp 0.6.0 rate-matches and recovers only at Ncb = N (`doc/vectors.rst`, Files). The RTL is compared with the model by `unit-rate_recovery` and every top-level test | `make unit-model` |
@@ -185,7 +185,7 @@ Every figure below names the command that produced it. Runs are on a
 | unit synthesis of the other units, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 533 MHz (1,876 ps), with 150 ps left for layout | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
-| module layout at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 533 MHz (1,876 ps) | met for 18 modules. Five were laid out with the port latency of their own clock tree: `gdr_apb_slave` (58 ps), `gdr_axil_slave` (90 ps), `gdr_stream_egress` (152 ps), `gdr_axi_wr` (215 ps) and `gdr_harq_axi` (163 ps). Over the five the worst setup slack is +402.3 ps and the worst hold slack +7.3 ps, with 0 DRC and 0 antenna violations. The other 13 met modules were laid out against an ideal clock at their ports (0 ps of port latency): `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_out_deseg_ctrl`, `gdr_out_deseg_crc`, `gdr_out_deseg_beat`, `gdr_sched_dwrr_queue` (QUEUE=0), `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna). Their setup margins exceed the tree delays measured for four of them (40 to 316 ps), but their hold margins do not, so hold at their outputs is not shown. Not met: `gdr_pool_share` and `gdr_sched_dwrr_pick` (2 DRC violations left in each, timing met, worst setup +94.8 ps in `gdr_sched_dwrr_pick`), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing. Five more modules have no negative slack after global routing and were not routed for lack of memory or time, four were stopped in clock-tree synthesis or placement and six not run (`gdr_rr_deinterleave`, `gdr_rr_combine`, `gdr_rr_stage_bank`, `gdr_rr_stage_read`, `gdr_out_deseg_carry`, `gdr_out_gather`). Not laid out: `gdr_job_parser` (43,440 cells, known issue 20), `gdr_axi_rd`, `gdr_llr_fetch`, `gdr_stream_ingress`, and `gdr_queue_fetch` and `gdr_pool_share` in their look-aside build (INLINE=0). The look-aside `gdr_queue_fetch` (215 ps of port latency) reached detailed routing with +114.8 ps of setup and +39.5 ps of hold after global routing and was stopped there. (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| module layout at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 533 MHz (1,876 ps) | met for 20 modules. Seven were laid out with the port latency of their own clock tree: `gdr_apb_slave` (58 ps), `gdr_axil_slave` (90 ps), `gdr_stream_egress` (152 ps), `gdr_axi_wr` (215 ps), `gdr_harq_axi` (163 ps), `gdr_stream_ingress` (119 ps) and `gdr_axi_rd` (160 ps, on the RTL with the per-beat error flag). Over the seven the worst setup slack is +402.3 ps and the worst hold slack +7.3 ps, with 0 DRC and 0 antenna violations. The other 13 met modules were laid out against an ideal clock at their ports (0 ps of port latency): `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_out_deseg_ctrl`, `gdr_out_deseg_crc`, `gdr_out_deseg_beat`, `gdr_sched_dwrr_queue` (QUEUE=0), `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna). Their setup margins exceed the tree delays measured for four of them (40 to 316 ps), but their hold margins do not, so hold at their outputs is not shown. Not met: `gdr_pool_share` and `gdr_sched_dwrr_pick` (2 DRC violations left in each, timing met, worst setup +94.8 ps in `gdr_sched_dwrr_pick`), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing. Five more modules have no negative slack after global routing and were not routed for lack of memory or time, four were stopped in clock-tree synthesis or placement and six not run (`gdr_rr_deinterleave`, `gdr_rr_combine`, `gdr_rr_stage_bank`, `gdr_rr_stage_read`, `gdr_out_deseg_carry`, `gdr_out_gather`). Not laid out: `gdr_job_parser` (43,440 cells, known issue 20), `gdr_llr_fetch`, `gdr_pool_pack`, and `gdr_queue_fetch` and `gdr_pool_share` in their look-aside build (INLINE=0). The look-aside `gdr_queue_fetch` (215 ps of port latency) reached detailed routing with +114.8 ps of setup and +39.5 ps of hold after global routing and was stopped there. (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
 | layout configuration | `make pnr` unit by unit from one config and one SDC, the engine at a 96-lane build, HARQ SRAM at 256 KiB, the README saying which | one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ storage is laid out whole at 256 KiB. The engine is laid out as its four submodules, two of them at LANES=16, and not at 96 lanes (known issue 20). The job parser (43,440 cells) is not laid out, because no parameter brings it under 40,000 cells and it has not been split into parts. The queue fetch and the LLR pool's share check have a look-aside run each (`queue_fetch_la`, `pool_share_la`). The modules and sizes are listed in `doc/timing.rst`, Sizes, and under Build and test above | `make pnr` |
 | layout constraints | the stated clock, separate minimum and maximum delays on all ports, every timing exception with a reason | met in the SDC, not in every run: a 1,876 ps clock, and a maximum external delay of 375 ps and a minimum of 94 ps on every input and output, reset included. The port delays refer to a virtual clock that carries the unit's own insertion delay (`GDR_IO_LATENCY_<unit>` in `syn/pnr/config.mk`, from `make pnr-latency-<unit>`), for the reason given in `doc/timing.rst`, Flow settings. That delay is set for `gdr_harq_sram`, `gdr_harq_mgr` and the five host-side units laid out with it (`gdr_apb_slave`, `gdr_axil_slave`, `gdr_stream_egress`, `gdr_axi_wr`, `gdr_harq_axi`). Every other unit was laid out at 0 ps, that is, against an ideal clock at its ports, which overstates the setup slack of each input path and the hold slack of each output path by the tree delay of the flop at its inner end. The SDC has no false or multicycle path. The synthesis runs leave paths from `rst_ni` untimed, because the reset is not buffered before placement (`doc/timing.rst`, Conditions) | `make pnr-<module>` (the flow reads `syn/pnr/constraint.sdc`), `make pnr-latency-<module>` |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
@@ -233,10 +233,10 @@ failure.
    because it posts each rv2 only after its rv0 has completed, so it follows
    the latency of single jobs through host and card memory
    (`doc/verification.rst`, Throughput).
-7. `make pnr` does not pass. Of its 45 modules, 18 are routed and met.
-   Five of them (`gdr_apb_slave`, `gdr_axil_slave`, `gdr_stream_egress`,
-   `gdr_axi_wr`, `gdr_harq_axi`) were laid out with the port latency of
-   their own clock tree. The other 13 were laid out against an ideal clock
+7. `make pnr` does not pass. Of its 46 modules, 20 are routed and met.
+   Seven of them (`gdr_apb_slave`, `gdr_axil_slave`, `gdr_stream_egress`,
+   `gdr_axi_wr`, `gdr_harq_axi`, `gdr_stream_ingress`, `gdr_axi_rd`) were
+   laid out with the port latency of their own clock tree. The other 13 were laid out against an ideal clock
    at their ports, and their worst hold slack (+7.4 to +39.3 ps) is below
    the tree delay measured for four of them (40 to 316 ps), so hold at
    their outputs is not shown. `gdr_pool_share` and `gdr_sched_dwrr_pick`
@@ -246,14 +246,14 @@ failure.
    made before its segment pieces were summed in parallel, and 15 were
    stopped or not run, because detailed routing of the larger modules takes
    7 to 13 GB and runs one at a time for up to two hours. `gdr_job_parser`
-   (known issue 20), `gdr_axi_rd`, `gdr_llr_fetch`, `gdr_stream_ingress` and
-   the look-aside runs of `gdr_queue_fetch` and `gdr_pool_share` are not
-   laid out. The look-aside `gdr_queue_fetch` was stopped in detailed
+   (known issue 20), `gdr_llr_fetch`, `gdr_pool_pack` and the look-aside
+   runs of `gdr_queue_fetch` and `gdr_pool_share` are not laid out. The look-aside `gdr_queue_fetch` was stopped in detailed
    routing, with +114.8 ps of setup after global routing. The layouts were
    made on the RTL before the pool began to pack short beats and before the
-   charged deficit limits changed, so the met row of `gdr_sched_dwrr_queue`
-   and the runs of `gdr_pool_store` stand for older RTL, and the new
-   `gdr_pool_pack` is not laid out (`doc/timing.rst`, Layout results).
+   charged deficit limits changed (all but `gdr_axi_rd` and
+   `gdr_stream_ingress`), so the met row of `gdr_sched_dwrr_queue` and the
+   runs of `gdr_pool_store` stand for older RTL (`doc/timing.rst`, Layout
+   results).
 8. Both tops miss the 150 ps margin before placement, LA at +32 ps and IN at
    -1 ps, in runs made before the front end's write-back, converter and
    position paths were shortened (its unit run is now at +209 ps from +73
