@@ -2342,6 +2342,65 @@ void test_limit_change(uint32_t seed, Stats& total) {
   total.mismatches += bench.stats.mismatches;
 }
 
+// Jobs whose charges exceed a round keep four queues in debt, so a round follows soon after
+// every queue has been charged. While every queue is in debt and one lies more than one new
+// credit below the new floor, the quantum is cut to 1,024 for twelve cycles, zero to three
+// cycles later, so that cuts meet rounds in every cycle of the settling limits. Both deficits
+// are checked against their limits in every cycle.
+void test_floor_change(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.ready_percent = 100;
+  bench.decode_divisor = 20000;
+  bench.parser_fill = true;
+  bench.deficit_rules = false;
+  for (int q = 0; q < kQueues; ++q) {
+    bench.enable[q] = q < 4;
+    bench.slot_limit[q] = 8;
+  }
+  const long high = 200000;
+  const long low = 1024;
+  bench.quantum = high;
+  bench.fe_quantum = high;
+  std::uniform_int_distribution<int> jitter(0, 20000);
+  for (int q = 0; q < 4; ++q) {
+    for (int i = 0; i < 600; ++i) {
+      int estimate = 230000 + jitter(bench.rng());
+      bench.add_job(sized(bench.rng(), q, estimate, estimate - 1000, 60));
+    }
+  }
+  bench.reset();
+
+  std::uniform_int_distribution<int> delay(0, 3);
+  const long deep = -(2 * low + kBalanceMargin);
+  int cuts = 0;
+  uint64_t next = 0;
+  while (cuts < 200 && bench.cycle() < 400000) {
+    bench.step();
+    bool debt = true;
+    bool below = false;
+    for (int q = 0; q < 4; ++q) {
+      debt &= bench.deficit(q) < 0;
+      below |= bench.deficit(q) < deep;
+    }
+    if (bench.cycle() < next || !debt || !below) continue;
+    for (int i = delay(bench.rng()); i > 0; --i) bench.step();
+    bench.change_quanta(low, high);
+    for (int i = 0; i < 12; ++i) bench.step();
+    bench.change_quanta(high, high);
+    next = bench.cycle() + 8;
+    ++cuts;
+  }
+  std::printf("  %d cuts to %ld with every queue in debt and one below %ld, %zu dispatches\n", cuts, low, deep,
+              bench.dispatch_order.size());
+  bench.stats.expect(cuts == 200, bench.cycle(), "cuts with a queue deep in debt", cuts);
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the floor-change run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2359,6 +2418,7 @@ int main(int argc, char** argv) {
   Stats total;
   if (limit_change) {
     test_limit_change(seed + 18, total);
+    test_floor_change(seed + 19, total);
     std::printf("unit-sched limit change%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
                 (unsigned long long)total.checks, (unsigned long long)total.mismatches);
     return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
