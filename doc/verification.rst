@@ -1250,7 +1250,9 @@ the look-aside build, and it stops at the first build that fails.
        (``quantum_i`` 60,000, ``fe_quantum_i`` 256)
    * - ``unit-sched-limit_change``
      - cuts of ``quantum_i`` and ``fe_quantum_i`` three cycles before a
-       charge of a queue whose deficit lies above the new cap, both deficits
+       charge of a queue whose deficit lies above the new cap, and cuts of
+       ``quantum_i`` to 1,024 for twelve cycles while four queues are deep in
+       debt, so that rounds meet a deficit below the new floor, both deficits
        checked against their limits in every cycle
 
 Deficits

@@ -26,7 +26,7 @@ unit-sched-front_end: $(SCHED_BINS)
 unit-sched-early_stop: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +early_stop_shares || exit 1; done
 
-# cuts of both quanta that meet a charge of a queue whose deficit is above the new upper limit
+# cuts of both quanta against charges above the new cap and rounds below the new floor
 unit-sched-limit_change: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +limit_change || exit 1; done
 
