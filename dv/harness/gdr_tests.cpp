@@ -1568,6 +1568,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : defect_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : stream_edge_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

@@ -73,6 +73,8 @@ std::vector<TestCase> deep_tests();
 // short input beats, a failing descriptor beat, one-entry completion rings and
 // quantum cuts, in gdr_tests_defects.cpp
 std::vector<TestCase> defect_tests();
+// short input beats at chain-beat, page and share edges, in gdr_tests_stream_edges.cpp
+std::vector<TestCase> stream_edge_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line
