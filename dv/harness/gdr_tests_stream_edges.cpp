@@ -463,22 +463,28 @@ void test_in_pool_share_split(TestBench& bench) {
   QueueSetup parked;
   parked.pool_share = 2;
   parked.enable = false;
-  env.setup_queue(2, parked);
-  env.setup_queue(3, parked);
+  const std::vector<int> parked_queues = {2, 3, 4};
+  for (int q : parked_queues) {
+    env.setup_queue(q, parked);
+  }
   env.setup_queue(5, QueueSetup());
   JobFields fields;
   fields.harq_en = false;
 
-  // queue 2: two pages, then a job without one. Queue 3: one page, a job
+  // Queue 2: two pages, then a job without one. Queue 3: one page, a job
   // whose second page is refused at LLR 2,048, and a job without a page.
+  // Queue 4: one page, then a job whose last beat of 2 LLRs overflows a
+  // partial beat of 31 into a page that is refused.
   struct Planned {
     int queue;
     int e;
     int status;
+    int last;  // fixed size of the last beat, or 0
   };
   const std::vector<Planned> plan = {
-      {2, 2050, gdr::kStOk}, {2, 64, gdr::kStErrPool},   {3, 2048, gdr::kStOk},
-      {5, 900, gdr::kStOk},  {3, 2100, gdr::kStErrPool}, {3, 64, gdr::kStErrPool},
+      {2, 2050, gdr::kStOk, 0},      {2, 64, gdr::kStErrPool, 0}, {3, 2048, gdr::kStOk, 0},
+      {5, 900, gdr::kStOk, 0},       {3, 2100, gdr::kStErrPool, 0}, {3, 64, gdr::kStErrPool, 0},
+      {4, 2048, gdr::kStOk, 0},      {4, 2049, gdr::kStErrPool, 2},
   };
   const TransportBlock& tb = bench.tb_for_zc(2, 64, 1);
   const char* modes[] = {"whole", "one-LLR", "random"};
@@ -487,7 +493,7 @@ void test_in_pool_share_split(TestBench& bench) {
     uint32_t want_drops = 0;
     std::vector<int> ids;
     for (const Planned& planned : plan) {
-      Transmission tx = transmission(tb, 0.5, 2, 0, 8.0);
+      Transmission tx = transmission(tb, 0.5, planned.e % 2 != 0 ? 1 : 2, 0, 8.0);
       tx.e = planned.e;
       Job job = streamless(bench.make_job(planned.queue, tb, 0, tx, fields));
       job.status_in = planned.status;
@@ -498,9 +504,13 @@ void test_in_pool_share_split(TestBench& bench) {
     std::vector<int> used(kQueues, 0);
     for (size_t i = 0; i < plan.size(); i++) {
       const Planned& planned = plan[i];
-      std::vector<int> beats = mode == 0 ? shaped_split(rng, planned.e, 0)
-                               : mode == 1 ? shaped_split(rng, planned.e, 2)
-                                           : random_split(rng, planned.e, kBeatLlrs);
+      const int prefix = planned.e - planned.last;
+      std::vector<int> beats = mode == 0 ? shaped_split(rng, prefix, 0)
+                               : mode == 1 ? shaped_split(rng, prefix, 2)
+                                           : random_split(rng, prefix, kBeatLlrs);
+      if (planned.last != 0) {
+        beats.push_back(planned.last);
+      }
       stream_job(env, ids[i], beats);
       wait_stream(env, std::string(modes[mode]) + " beats of " + describe_job(env.job(ids[i])));
 
@@ -524,8 +534,9 @@ void test_in_pool_share_split(TestBench& bench) {
     require(bench, drops == want_drops, std::string(modes[mode]) + " beats: DROP_COUNT grew by " +
                                             std::to_string(drops) + ", expected " + std::to_string(want_drops));
 
-    env.set_enable(2, true);
-    env.set_enable(3, true);
+    for (int q : parked_queues) {
+      env.set_enable(q, true);
+    }
     wait_jobs(bench, ids);
     for (size_t i = 0; i < plan.size(); i++) {
       const Job& job = env.job(ids[i]);
@@ -534,17 +545,19 @@ void test_in_pool_share_split(TestBench& bench) {
                   std::to_string(job.cpl.status) + ", expected " + std::to_string(plan[i].status));
     }
     std::vector<uint32_t> want(kQueues, 0);
-    want[2] = GDR_E_POOL_DROP;
-    want[3] = GDR_E_POOL_DROP;
+    for (int q : parked_queues) {
+      want[static_cast<size_t>(q)] = GDR_E_POOL_DROP;
+    }
     check_error_status(bench, want);
-    env.write_reg(GDR_REG_E_STATUS(2), GDR_E_POOL_DROP);
-    env.write_reg(GDR_REG_E_STATUS(3), GDR_E_POOL_DROP);
-    env.set_enable(2, false);
-    env.set_enable(3, false);
+    for (int q : parked_queues) {
+      env.write_reg(GDR_REG_E_STATUS(static_cast<uint32_t>(q)), GDR_E_POOL_DROP);
+      env.set_enable(q, false);
+    }
     std::printf("%s beats: %u beats dropped\n", modes[mode], want_drops);
   }
-  env.set_enable(2, true);
-  env.set_enable(3, true);
+  for (int q : parked_queues) {
+    env.set_enable(q, true);
+  }
   bench.finish();
   check_error_status(bench, std::vector<uint32_t>(kQueues, 0));
 }
@@ -667,8 +680,9 @@ void test_in_slot_reuse_partial(TestBench& bench) {
   check_error_status(bench, want);
 }
 
-// inline build: beats with a bad tkeep or another generation, some with
-// tlast, among the short beats of jobs on four queues
+// inline build: beats with a bad tkeep, another generation or a slot not
+// posted, some with tlast, ahead of and among the short beats of jobs on four
+// queues
 void test_in_dropped_beats(TestBench& bench) {
   Env& env = bench.env;
   Rng& rng = bench.rng;
@@ -698,11 +712,11 @@ void test_in_dropped_beats(TestBench& bench) {
       const uint32_t tuser = job_tuser(job);
       const std::vector<int> beats = random_split(rng, job.desc.e, rng.pick(std::vector<int>{4, kBeatLlrs}));
 
-      // the job in pieces, with decoys at four to six beat boundaries
+      // the job in pieces, with decoys at four to six beat boundaries or ahead of its first beat
       std::vector<size_t> cuts;
       const int count = rng.uniform(4, 6);
       for (int c = 0; c < count; c++) {
-        cuts.push_back(static_cast<size_t>(rng.uniform(1, static_cast<int>(beats.size()) - 1)));
+        cuts.push_back(static_cast<size_t>(rng.uniform(0, static_cast<int>(beats.size()) - 1)));
       }
       std::sort(cuts.begin(), cuts.end());
       cuts.push_back(beats.size());
@@ -719,9 +733,12 @@ void test_in_dropped_beats(TestBench& bench) {
         if (cut == beats.size()) {
           break;
         }
-        const int kind = rng.uniform(0, 4);
+        const int kind = rng.uniform(-1, 4);
         const bool last = rng.chance(0.5);
-        if (kind == 0) {
+        if (kind == -1) {
+          const uint32_t idle = llr_tuser(job.queue, (job.ring_index + kInlineRing / 2) % kInlineRing, job.desc.generation);
+          stream_decoy(env, rng, idle, rng.uniform(1, kBeatLlrs), last, start);
+        } else if (kind == 0) {
           const uint32_t other = llr_tuser(job.queue, job.ring_index % kInlineRing, (job.desc.generation + 1) & 0xff);
           stream_decoy(env, rng, other, rng.uniform(1, kBeatLlrs), last, start);
         } else {
