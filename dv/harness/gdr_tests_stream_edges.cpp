@@ -171,6 +171,11 @@ class BeatWatch : public Agent {
     wide += bus_.tkeep != 1u ? 1 : 0;
   }
 
+  void clear() {
+    beats = 0;
+    wide = 0;
+  }
+
   uint64_t beats = 0;
   uint64_t wide = 0;  // beats of more than one LLR
   uint64_t first = 0;
@@ -217,8 +222,9 @@ class StreamTamper : public Agent {
   AxisLlrBus& bus_;
 };
 
-// inline build: every beat carries one LLR, on all 16 queues, interleaved and
-// back to back
+// inline build: every beat carries one LLR, back to back, first interleaved
+// at random over all 16 queues, then strictly in turn over two and three
+// queues, so beats of one job follow each other one to three cycles apart
 void test_in_one_llr_beats(TestBench& bench) {
   Env& env = bench.env;
   Rng& rng = bench.rng;
@@ -226,47 +232,56 @@ void test_in_one_llr_beats(TestBench& bench) {
   for (int q = 0; q < kQueues; q++) {
     env.setup_queue(q, QueueSetup());
   }
-  env.llr()->interleave = true;
   env.llr()->split_max = 1;
   env.llr()->gap = 0.0;
   env.stream_delay_max = 0;
   BeatWatch watch(env.sim());
   const uint32_t drops_before = env.read_reg(GDR_REG_DROP_COUNT);
 
-  // descriptors of every queue first, so the streams overlap from the first doorbell
+  const std::vector<int> phase_queues = {kQueues, 2, 3};
   const std::vector<int> zcs = {16, 36, 64, 104};
-  int llrs = 0;
-  int blocks = 0;
-  for (int q = 0; q < kQueues; q++) {
-    for (int round = 0; round < 2; round++) {
-      const bool two_blocks = round == 1 && q % 8 == 3;
-      const int bg = (q + round) % 2 != 0 ? 2 : 1;
-      const TransportBlock& tb = two_blocks ? bench.tb_for_zc(2, 208, 2) : bench.tb_for_zc(bg, rng.pick(zcs), 1);
-      JobFields fields;
-      fields.harq_proc = round;
-      fields.iter_limit = rng.uniform(3, 10);
-      const int qm = rng.pick(std::vector<int>{1, 2, 4, 6, 8});
-      const Transmission tx = transmission(tb, 0.45 + 0.35 * rng.real(), qm, 0, 2.5 * qm + 4.0);
-      for (int cb = 0; cb < tb.cb_count(); cb++) {
-        const int id = env.submit(bench.make_job(q, tb, cb, tx, fields), false);
-        llrs += env.job(id).desc.e;
-        blocks++;
+  for (size_t phase = 0; phase < phase_queues.size(); phase++) {
+    const int queues = phase_queues[phase];
+    env.llr()->interleave = phase == 0;
+    env.llr()->round_robin = phase != 0;
+    watch.clear();
+
+    // descriptors of every queue first, so the streams overlap from the first doorbell
+    int llrs = 0;
+    int blocks = 0;
+    for (int q = 0; q < queues; q++) {
+      for (int round = 0; round < 2; round++) {
+        const bool two_blocks = round == 1 && q % 8 == 3;
+        const int bg = (q + round) % 2 != 0 ? 2 : 1;
+        const TransportBlock& tb = two_blocks ? bench.tb_for_zc(2, 208, 2) : bench.tb_for_zc(bg, rng.pick(zcs), 1);
+        JobFields fields;
+        fields.harq_proc = static_cast<int>(phase) * 2 + round;
+        fields.iter_limit = rng.uniform(3, 10);
+        const int qm = rng.pick(std::vector<int>{1, 2, 4, 6, 8});
+        const Transmission tx = transmission(tb, 0.45 + 0.35 * rng.real(), qm, 0, 2.5 * qm + 4.0);
+        for (int cb = 0; cb < tb.cb_count(); cb++) {
+          const int id = env.submit(bench.make_job(q, tb, cb, tx, fields), false);
+          llrs += env.job(id).desc.e;
+          blocks++;
+        }
       }
     }
-  }
-  for (int q = 0; q < kQueues; q++) {
-    env.doorbell(q);
+    for (int q = 0; q < queues; q++) {
+      env.doorbell(q);
+    }
+    env.wait_idle(4000000, "the jobs of " + std::to_string(queues) + " queues");
+
+    const std::string name = std::to_string(queues) + " queues: ";
+    std::printf("%s%d code blocks, %d one-LLR beats from cycle %llu to %llu\n", name.c_str(), blocks, llrs,
+                static_cast<unsigned long long>(watch.first), static_cast<unsigned long long>(watch.last));
+    require(bench, watch.beats == static_cast<uint64_t>(llrs),
+            name + std::to_string(watch.beats) + " beats were taken for " + std::to_string(llrs) + " LLRs");
+    require(bench, watch.wide == 0, name + std::to_string(watch.wide) + " beats carried more than one LLR");
+    require(bench, watch.last - watch.first + 1 == watch.beats,
+            name + "the stream went idle, " + std::to_string(watch.beats) + " beats in " +
+                std::to_string(watch.last - watch.first + 1) + " cycles");
   }
   bench.finish();
-
-  std::printf("%d code blocks, %d one-LLR beats from cycle %llu to %llu\n", blocks, llrs,
-              static_cast<unsigned long long>(watch.first), static_cast<unsigned long long>(watch.last));
-  require(bench, watch.beats == static_cast<uint64_t>(llrs),
-          std::to_string(watch.beats) + " beats were taken for " + std::to_string(llrs) + " LLRs");
-  require(bench, watch.wide == 0, std::to_string(watch.wide) + " beats carried more than one LLR");
-  require(bench, watch.last - watch.first + 1 == watch.beats,
-          "the stream went idle: " + std::to_string(watch.beats) + " beats in " +
-              std::to_string(watch.last - watch.first + 1) + " cycles");
   const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT) - drops_before;
   require(bench, drops == 0, std::to_string(drops) + " input beats were dropped");
   for (int q = 0; q < kQueues; q++) {
@@ -403,7 +418,22 @@ void test_in_chain_edges(TestBench& bench) {
   JobFields fields;
   fields.harq_en = false;
   fields.iter_limit = 6;
-  int done = 0;
+  auto edge_job = [&](const Edge& edge, int queue) {
+    const int e = edge.prefix + edge.last;
+    int qm = 8;
+    while (e % qm != 0) {
+      qm = qm > 4 ? qm - 2 : qm / 2;
+    }
+    const TransportBlock& tb = edge.prefix > 100 ? paged : small;
+    Transmission tx = transmission(tb, 0.5, qm, 0, 100.0);
+    tx.e = e;
+    if (rng.chance(0.5)) {
+      tx.snr_db = 3.0 * qm;
+    }
+    return streamless(bench.make_job(queue, tb, 0, tx, fields));
+  };
+  std::vector<int> checked;
+
   for (int pass = 0; pass < 2; pass++) {
     // the first pass streams job after job, the second interleaves their beats
     env.llr()->interleave = pass == 1;
@@ -411,19 +441,7 @@ void test_in_chain_edges(TestBench& bench) {
     std::vector<std::vector<int>> splits;
     for (size_t i = 0; i < edges.size(); i++) {
       const Edge& edge = edges[i];
-      const int e = edge.prefix + edge.last;
-      int qm = 8;
-      while (e % qm != 0) {
-        qm = qm > 4 ? qm - 2 : qm / 2;
-      }
-      const TransportBlock& tb = edge.prefix > 100 ? paged : small;
-      Transmission tx = transmission(tb, 0.5, qm, 0, 100.0);
-      tx.e = e;
-      if (rng.chance(0.5)) {
-        tx.snr_db = 3.0 * qm;
-      }
-      const int queue = static_cast<int>(i) % queues;
-      ids.push_back(env.submit(streamless(bench.make_job(queue, tb, 0, tx, fields)), false));
+      ids.push_back(env.submit(edge_job(edge, static_cast<int>(i) % queues), false));
       std::vector<int> beats = shaped_split(rng, edge.prefix, edge.shape);
       beats.push_back(edge.last);
       splits.push_back(beats);
@@ -439,15 +457,42 @@ void test_in_chain_edges(TestBench& bench) {
         wait_jobs(bench, ids);
       }
     }
-    for (int id : ids) {
-      const Job& job = env.job(id);
-      require(bench, job.cpl.status == gdr::kStOk, describe_job(job) + " completed with status " +
-                                                       std::to_string(job.cpl.status));
-      done++;
-    }
+    checked.insert(checked.end(), ids.begin(), ids.end());
   }
+
+  // every prefix first, then all last beats back to back, each job's in its own cycle
+  env.llr()->interleave = false;
+  std::vector<int> held;
+  std::vector<Edge> held_edges;
+  for (int i = 0; i < 8 * queues; i++) {
+    const Edge& edge = edges[static_cast<size_t>(rng.uniform(0, static_cast<int>(edges.size()) - 1))];
+    held.push_back(env.submit(edge_job(edge, i % queues), false));
+    held_edges.push_back(edge);
+  }
+  for (int q = 0; q < queues; q++) {
+    env.doorbell(q);
+  }
+  const uint64_t start = env.sim().cycle();
+  for (size_t i = 0; i < held.size(); i++) {
+    const Job& job = env.job(held[i]);
+    stream_piece(env, held[i], 0, shaped_split(rng, held_edges[i].prefix, held_edges[i].shape), false, start,
+                 job_tuser(job));
+  }
+  for (size_t i = 0; i < held.size(); i++) {
+    const Job& job = env.job(held[i]);
+    stream_piece(env, held[i], static_cast<size_t>(held_edges[i].prefix), {held_edges[i].last}, true, start,
+                 job_tuser(job));
+  }
+  wait_jobs(bench, held);
+  checked.insert(checked.end(), held.begin(), held.end());
+
   bench.finish();
-  std::printf("%d jobs with their last beat at a chain-beat edge\n", done);
+  for (int id : checked) {
+    const Job& job = env.job(id);
+    require(bench, job.cpl.status == gdr::kStOk,
+            describe_job(job) + " completed with status " + std::to_string(job.cpl.status));
+  }
+  std::printf("%zu jobs with their last beat at a chain-beat edge\n", checked.size());
   const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT) - drops_before;
   require(bench, drops == 0, std::to_string(drops) + " input beats were dropped");
   check_error_status(bench, std::vector<uint32_t>(kQueues, 0));
