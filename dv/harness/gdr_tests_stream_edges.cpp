@@ -123,7 +123,7 @@ void stream_job(Env& env, int id, const std::vector<int>& beats, uint64_t delay 
   stream_piece(env, id, 0, beats, true, job.doorbell + 2 + delay, job_tuser(job));
 }
 
-// a beat that the ingress must drop: garbage LLRs on the job's slot
+// one beat of random LLRs that the ingress must drop
 void stream_decoy(Env& env, Rng& rng, uint32_t tuser, int count, bool last, uint64_t start_at) {
   StreamJob decoy;
   decoy.tuser = tuser;
@@ -154,7 +154,7 @@ void check_error_status(TestBench& bench, const std::vector<uint32_t>& want) {
   }
 }
 
-// Counts the beats the input stream hands over and the idle cycles between them
+// Counts the beats the input stream hands over, from the first to the last
 class BeatWatch : public Agent {
  public:
   explicit BeatWatch(Sim& sim) : sim_(sim), bus_(sim.dut().llr) { sim.add(this); }
@@ -224,7 +224,7 @@ class StreamTamper : public Agent {
 
 // inline build: every beat carries one LLR, back to back, first interleaved
 // at random over all 16 queues, then strictly in turn over two and three
-// queues, so beats of one job follow each other one to three cycles apart
+// queues, so that beats of one job are two or three cycles apart
 void test_in_one_llr_beats(TestBench& bench) {
   Env& env = bench.env;
   Rng& rng = bench.rng;
@@ -253,7 +253,8 @@ void test_in_one_llr_beats(TestBench& bench) {
       for (int round = 0; round < 2; round++) {
         const bool two_blocks = round == 1 && q % 8 == 3;
         const int bg = (q + round) % 2 != 0 ? 2 : 1;
-        const TransportBlock& tb = two_blocks ? bench.tb_for_zc(2, 208, 2) : bench.tb_for_zc(bg, rng.pick(zcs), 1);
+        const TransportBlock& tb =
+            two_blocks ? bench.tb_for_zc(2, 208, 2) : bench.tb_for_zc(bg, rng.pick(zcs), 1);
         JobFields fields;
         fields.harq_proc = static_cast<int>(phase) * 2 + round;
         fields.iter_limit = rng.uniform(3, 10);
@@ -319,7 +320,8 @@ void test_in_harq_short_beats(TestBench& bench) {
     for (int q = 0; q < queues; q++) {
       Process& process = processes[static_cast<size_t>(q)];
       const bool two_blocks = (q + round) % 3 == 0;
-      process.tb = two_blocks ? &bench.tb_for_zc(1, 384, 2) : &bench.tb_for_zc(q % 2 != 0 ? 2 : 1, rng.pick(std::vector<int>{48, 96, 192}), 1);
+      const int zc = rng.pick(std::vector<int>{48, 96, 192});
+      process.tb = two_blocks ? &bench.tb_for_zc(1, 384, 2) : &bench.tb_for_zc(q % 2 != 0 ? 2 : 1, zc, 1);
       process.fields.harq_proc = rng.uniform(0, 15);
       char& ndi = ndis[static_cast<size_t>(q * 16 + process.fields.harq_proc)];
       ndi = static_cast<char>(!ndi);
@@ -340,7 +342,7 @@ void test_in_harq_short_beats(TestBench& bench) {
       wait_jobs(bench, process.first);
     }
 
-    // retransmissions with rv 2 or 3, another Qm and E, and beats of 1 to 4 or of 25 to 32 LLRs
+    // retransmissions with rv 2 or 3, a Qm and E of their own, and beats of 1 to 4 or of 25 to 32 LLRs
     for (int q = 0; q < queues; q++) {
       Process& process = processes[static_cast<size_t>(q)];
       const int qm = rng.pick(std::vector<int>{2, 4, 6, 8});
@@ -403,9 +405,7 @@ void test_in_chain_edges(TestBench& bench) {
   for (int prefix : {31, 32, 33, 63, 64, 65, 2047, 2048, 2049}) {
     const int fill = prefix % kBeatLlrs;
     // the last beat fills the partial chain beat exactly, leaves it partial or overflows it
-    const std::vector<int> lasts = fill == 31 ? std::vector<int>{1, 30, 32}
-                                   : fill == 0 ? std::vector<int>{1, 30, 32}
-                                               : std::vector<int>{2, 31, 32};
+    const std::vector<int> lasts = fill == 1 ? std::vector<int>{2, 31, 32} : std::vector<int>{1, 30, 32};
     for (int last : lasts) {
       for (int shape = 0; shape < 5; shape++) {
         edges.push_back({prefix, last, shape});
@@ -576,8 +576,9 @@ void test_in_pool_share_split(TestBench& bench) {
     }
     env.step(50);
     const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT) - drops_before;
-    require(bench, drops == want_drops, std::string(modes[mode]) + " beats: DROP_COUNT grew by " +
-                                            std::to_string(drops) + ", expected " + std::to_string(want_drops));
+    require(bench, drops == want_drops,
+            std::string(modes[mode]) + " beats: DROP_COUNT grew by " + std::to_string(drops) + ", expected " +
+                std::to_string(want_drops));
 
     for (int q : parked_queues) {
       env.set_enable(q, true);
@@ -642,8 +643,9 @@ void test_in_slot_reuse_partial(TestBench& bench) {
   // queue 0: three jobs flushed with partial beats of 1, 17 and 31 LLRs
   std::vector<Held> flushed(3);
   const int fills[] = {1, 17, 31};
+  const Transmission medium_tx = transmission(medium, 0.5, 2, 0, 6.0);
   for (size_t i = 0; i < flushed.size(); i++) {
-    flushed[i].id = env.submit(streamless(bench.make_job(0, medium, 0, transmission(medium, 0.5, 2, 0, 6.0), fields)));
+    flushed[i].id = env.submit(streamless(bench.make_job(0, medium, 0, medium_tx, fields)));
     send_prefix(flushed[i], fills[i], i == 0 ? 1 : 9);
   }
   wait_stream(env, "the prefixes of queue 0");
@@ -652,8 +654,8 @@ void test_in_slot_reuse_partial(TestBench& bench) {
   for (const Held& held : flushed) {
     const Job& job = env.job(held.id);
     require(bench, job.cpl.status == gdr::kStFlushed,
-            describe_job(job) + " flushed with " + std::to_string(held.sent) + " LLRs taken completed with status " +
-                std::to_string(job.cpl.status));
+            describe_job(job) + " flushed with " + std::to_string(held.sent) +
+                " LLRs taken completed with status " + std::to_string(job.cpl.status));
     send_rest(held, env.sim().cycle());
   }
   wait_stream(env, "the late beats of queue 0");
@@ -664,10 +666,11 @@ void test_in_slot_reuse_partial(TestBench& bench) {
   slow.et_en = false;
   slow.iter_limit = 31;
   const TransportBlock& large = bench.tb_for_zc(1, 384, 1);
-  const int head = env.submit(streamless(bench.make_job(1, large, 0, transmission(large, 1.0 / 3.0, 2, 0, 4.0), slow)), false);
+  const Transmission large_tx = transmission(large, 1.0 / 3.0, 2, 0, 4.0);
+  const int head = env.submit(streamless(bench.make_job(1, large, 0, large_tx, slow)), false);
   std::vector<Held> retired(2);
   for (size_t i = 0; i < retired.size(); i++) {
-    Job job = streamless(bench.make_job(1, medium, 0, transmission(medium, 0.5, 2, 0, 6.0), fields));
+    Job job = streamless(bench.make_job(1, medium, 0, medium_tx, fields));
     job.desc.iter_limit = 0;
     retired[i].id = env.submit(job, false);
   }
@@ -681,10 +684,14 @@ void test_in_slot_reuse_partial(TestBench& bench) {
     send_rest(held, env.sim().cycle());
   }
   wait_stream(env, "the late beats of queue 1");
-  require(bench, !env.job(head).done, "the long decode ended before the late beats of the retired jobs arrived");
+  require(bench, !env.job(head).done,
+          "the long decode ended before the late beats of the retired jobs arrived");
   wait_jobs(bench, {head, retired[0].id, retired[1].id});
-  require(bench, env.job(retired[0].id).cpl.status == gdr::kStErrIter,
-          "a malformed job completed with status " + std::to_string(env.job(retired[0].id).cpl.status));
+  for (const Held& held : retired) {
+    const Job& job = env.job(held.id);
+    require(bench, job.cpl.status == gdr::kStErrIter,
+            "malformed " + describe_job(job) + " completed with status " + std::to_string(job.cpl.status));
+  }
 
   // a full ring on both queues reuses every slot with the next generation,
   // in short beats, with old-generation beats of the flushed jobs among them
@@ -693,16 +700,18 @@ void test_in_slot_reuse_partial(TestBench& bench) {
   for (int i = 0; i < kInlineRing; i++) {
     for (int q = 0; q < 2; q++) {
       const TransportBlock& tb = bench.tb_for_zc(q == 0 ? 2 : 1, rng.pick(std::vector<int>{16, 48}), 1);
-      const int id = env.submit(streamless(bench.make_job(q, tb, 0, transmission(tb, 0.5, 2, 0, 6.0), fields)));
+      const Transmission tx = transmission(tb, 0.5, 2, 0, 6.0);
+      const int id = env.submit(streamless(bench.make_job(q, tb, 0, tx, fields)));
       const int largest = rng.pick(std::vector<int>{1, 3, 16, kBeatLlrs});
       std::vector<int> beats = random_split(rng, env.job(id).desc.e, largest);
       stream_job(env, id, beats);
       reused.push_back(id);
+      const Job& job = env.job(id);
       for (const Held& held : flushed) {
         const Job& old = env.job(held.id);
-        if (q == 0 && old.ring_index % kInlineRing == env.job(id).ring_index % kInlineRing) {
+        if (q == 0 && old.ring_index % kInlineRing == job.ring_index % kInlineRing) {
           for (int k = 0; k < 3; k++) {
-            stream_decoy(env, rng, job_tuser(old), rng.uniform(1, 20), k == 2, env.job(id).doorbell + 4 + 8 * k);
+            stream_decoy(env, rng, job_tuser(old), rng.uniform(1, 20), k == 2, job.doorbell + 4 + 8 * k);
             late_beats++;
           }
         }
@@ -747,10 +756,11 @@ void test_in_dropped_beats(TestBench& bench) {
   for (int round = 0; round < 6; round++) {
     std::vector<int> ids;
     for (int q = 0; q < queues; q++) {
-      const TransportBlock& tb = bench.tb_for_zc(q % 2 != 0 ? 2 : 1, rng.pick(std::vector<int>{24, 64, 128}), 1);
+      const int zc = rng.pick(std::vector<int>{24, 64, 128});
+      const TransportBlock& tb = bench.tb_for_zc(q % 2 != 0 ? 2 : 1, zc, 1);
       const int qm = rng.pick(std::vector<int>{2, 4, 8});
-      ids.push_back(env.submit(
-          streamless(bench.make_job(q, tb, 0, transmission(tb, 0.4 + 0.4 * rng.real(), qm, 0, 3.0 * qm), fields))));
+      const Transmission tx = transmission(tb, 0.4 + 0.4 * rng.real(), qm, 0, 3.0 * qm);
+      ids.push_back(env.submit(streamless(bench.make_job(q, tb, 0, tx, fields))));
     }
     for (int id : ids) {
       const Job& job = env.job(id);
@@ -769,7 +779,8 @@ void test_in_dropped_beats(TestBench& bench) {
       size_t first = 0;
       const uint64_t start = job.doorbell + 2;
       for (size_t cut : cuts) {
-        const std::vector<int> piece(beats.begin() + static_cast<long>(beat), beats.begin() + static_cast<long>(cut));
+        const std::vector<int> piece(beats.begin() + static_cast<long>(beat),
+                                     beats.begin() + static_cast<long>(cut));
         if (!piece.empty()) {
           stream_piece(env, id, first, piece, cut == beats.size(), start, tuser);
           first += static_cast<size_t>(sum(piece));
@@ -778,16 +789,19 @@ void test_in_dropped_beats(TestBench& bench) {
         if (cut == beats.size()) {
           break;
         }
-        const int kind = rng.uniform(-1, 4);
+        // a slot not posted, the next generation, or a tkeep fault
+        const int kind = rng.uniform(0, 5);
         const bool last = rng.chance(0.5);
-        if (kind == -1) {
-          const uint32_t idle = llr_tuser(job.queue, (job.ring_index + kInlineRing / 2) % kInlineRing, job.desc.generation);
+        const int slot = job.ring_index % kInlineRing;
+        if (kind == 0) {
+          const int idle_slot = (slot + kInlineRing / 2) % kInlineRing;
+          const uint32_t idle = llr_tuser(job.queue, idle_slot, job.desc.generation);
           stream_decoy(env, rng, idle, rng.uniform(1, kBeatLlrs), last, start);
-        } else if (kind == 0) {
-          const uint32_t other = llr_tuser(job.queue, job.ring_index % kInlineRing, (job.desc.generation + 1) & 0xff);
+        } else if (kind == 1) {
+          const uint32_t other = llr_tuser(job.queue, slot, (job.desc.generation + 1) & 0xff);
           stream_decoy(env, rng, other, rng.uniform(1, kBeatLlrs), last, start);
         } else {
-          const uint32_t fault = static_cast<uint32_t>(kind);
+          const uint32_t fault = static_cast<uint32_t>(kind - 1);
           const int llrs = fault == kFaultHole ? rng.uniform(3, kBeatLlrs) : rng.uniform(1, kBeatLlrs - 2);
           stream_decoy(env, rng, tuser | (fault << kFaultLsb), llrs, last, start);
           tampered++;
@@ -808,7 +822,8 @@ void test_in_dropped_beats(TestBench& bench) {
               " were marked");
   const uint32_t drops = env.read_reg(GDR_REG_DROP_COUNT) - drops_before;
   require(bench, drops == static_cast<uint32_t>(decoys),
-          "DROP_COUNT grew by " + std::to_string(drops) + ", " + std::to_string(decoys) + " beats were malformed");
+          "DROP_COUNT grew by " + std::to_string(drops) + " for " + std::to_string(decoys) +
+              " beats to be dropped");
   check_error_status(bench, std::vector<uint32_t>(kQueues, 0));
 }
 
@@ -820,14 +835,14 @@ std::vector<TestCase> stream_edge_tests() {
        test_in_one_llr_beats},
       {"in_harq_short_beats", "rv0 and a retransmission combined, each split into beats its own way", false,
        true, test_in_harq_short_beats},
-      {"in_chain_edges", "last beats filling, leaving or overflowing a partial chain beat near 32-LLR and page edges",
+      {"in_chain_edges", "last beats filling or overflowing a partial chain beat at 32-LLR and page edges",
        false, true, test_in_chain_edges},
       {"in_pool_share_split", "a pool share overrun with whole, one-LLR and random beats", false, true,
        test_in_pool_share_split},
       {"in_slot_reuse_partial", "slots reused after jobs flushed or retired with a partial beat held", false,
        true, test_in_slot_reuse_partial},
-      {"in_dropped_beats", "beats with a bad tkeep or another generation among a job's short beats", false, true,
-       test_in_dropped_beats},
+      {"in_dropped_beats", "beats with a bad tkeep, another generation or no posted slot among short beats",
+       false, true, test_in_dropped_beats},
   };
 }
 
