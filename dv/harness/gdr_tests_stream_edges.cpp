@@ -609,7 +609,8 @@ void test_in_pool_share_split(TestBench& bench) {
 }
 
 // inline build: jobs flushed or retired while a partial chain beat of theirs
-// is held, their late beats, and the next job of each of their slots
+// is held, their late beats, and the next job of each of their slots. Then
+// flushes at random points of short-beat streams and a ring behind them.
 void test_in_slot_reuse_partial(TestBench& bench) {
   Env& env = bench.env;
   Rng& rng = bench.rng;
@@ -731,6 +732,49 @@ void test_in_slot_reuse_partial(TestBench& bench) {
                                           std::to_string(late_beats) + " late beats were sent");
   std::vector<uint32_t> want(kQueues, 0);
   want[1] = GDR_E_POOL_DROP;
+  check_error_status(bench, want);
+
+  // queue 2: flushes at random points of short-beat streams, where the ingress
+  // or the pool may drop the beats in flight, then a full ring with no drop
+  env.setup_queue(2, QueueSetup());
+  for (int trial = 0; trial < 3; trial++) {
+    std::vector<int> ids;
+    int llrs = 0;
+    for (int i = 0; i < 6; i++) {
+      const int zc = rng.pick(std::vector<int>{16, 64, 128});
+      const TransportBlock& tb = bench.tb_for_zc(i % 2 != 0 ? 2 : 1, zc, 1);
+      const Transmission tx = transmission(tb, 0.5, 2, 0, 6.0);
+      ids.push_back(env.submit(streamless(bench.make_job(2, tb, 0, tx, fields)), false));
+      llrs += env.job(ids.back()).desc.e;
+    }
+    env.doorbell(2);
+    for (int id : ids) {
+      stream_job(env, id, random_split(rng, env.job(id).desc.e, rng.pick(std::vector<int>{1, 5, kBeatLlrs})));
+    }
+    env.step(static_cast<uint64_t>(rng.uniform(20, llrs / 4)));
+    env.flush(2, 400000);
+    const uint32_t status = env.read_reg(GDR_REG_E_STATUS(2));
+    require(bench, (status & ~GDR_E_POOL_DROP) == 0,
+            "E_STATUS of queue 2 reads " + hex(status) + " after a flush in mid-stream");
+    env.write_reg(GDR_REG_E_STATUS(2), status);
+  }
+  const uint32_t ring_drops_before = env.read_reg(GDR_REG_DROP_COUNT);
+  std::vector<int> ring;
+  for (int i = 0; i < kInlineRing; i++) {
+    const TransportBlock& tb = bench.tb_for_zc(i % 2 != 0 ? 2 : 1, rng.pick(std::vector<int>{16, 48}), 1);
+    const Transmission tx = transmission(tb, 0.5, 2, 0, 6.0);
+    const int id = env.submit(streamless(bench.make_job(2, tb, 0, tx, fields)));
+    stream_job(env, id, random_split(rng, env.job(id).desc.e, rng.pick(std::vector<int>{1, 7})));
+    ring.push_back(id);
+  }
+  bench.finish();
+  for (int id : ring) {
+    require(bench, env.job(id).cpl.status == gdr::kStOk,
+            describe_job(env.job(id)) + " completed with status " + std::to_string(env.job(id).cpl.status));
+  }
+  const uint32_t ring_drops = env.read_reg(GDR_REG_DROP_COUNT) - ring_drops_before;
+  require(bench, ring_drops == 0,
+          std::to_string(ring_drops) + " beats of the ring after the flushes were dropped");
   check_error_status(bench, want);
 }
 
