@@ -610,7 +610,8 @@ void test_in_pool_share_split(TestBench& bench) {
 
 // inline build: jobs flushed or retired while a partial chain beat of theirs
 // is held, their late beats, and the next job of each of their slots. Then
-// flushes at random points of short-beat streams and a ring behind them.
+// flushes at random points of short-beat streams and a ring behind them, and
+// a reset while partial beats are held.
 void test_in_slot_reuse_partial(TestBench& bench) {
   Env& env = bench.env;
   Rng& rng = bench.rng;
@@ -776,6 +777,41 @@ void test_in_slot_reuse_partial(TestBench& bench) {
   require(bench, ring_drops == 0,
           std::to_string(ring_drops) + " beats of the ring after the flushes were dropped");
   check_error_status(bench, want);
+
+  // queues 3 and 4: a reset while eight slots of each hold a partial beat,
+  // then the same slots again, half of them with the same generation
+  for (int q = 3; q <= 4; q++) {
+    env.setup_queue(q, QueueSetup());
+    for (int i = 0; i < 8; i++) {
+      Held held;
+      held.id = env.submit(streamless(bench.make_job(q, medium, 0, medium_tx, fields)));
+      send_prefix(held, rng.uniform(1, kBeatLlrs - 1), rng.pick(std::vector<int>{1, 6, kBeatLlrs}));
+    }
+  }
+  wait_stream(env, "the prefixes ahead of the reset");
+  env.reset_in_traffic(8);
+  env.identify();
+  const uint32_t reset_drops_before = env.read_reg(GDR_REG_DROP_COUNT);
+  std::vector<int> after_reset;
+  for (int q = 3; q <= 4; q++) {
+    env.setup_queue(q, QueueSetup());
+    for (int i = 0; i < 8; i++) {
+      Job job = streamless(bench.make_job(q, medium, 0, medium_tx, fields));
+      job.generation = i % 2 != 0 ? 0x80 : -1;
+      const int id = env.submit(job);
+      stream_job(env, id, random_split(rng, env.job(id).desc.e, rng.pick(std::vector<int>{1, 6, kBeatLlrs})));
+      after_reset.push_back(id);
+    }
+  }
+  bench.finish();
+  for (int id : after_reset) {
+    require(bench, env.job(id).cpl.status == gdr::kStOk,
+            describe_job(env.job(id)) + " after the reset completed with status " +
+                std::to_string(env.job(id).cpl.status));
+  }
+  const uint32_t reset_drops = env.read_reg(GDR_REG_DROP_COUNT) - reset_drops_before;
+  require(bench, reset_drops == 0, std::to_string(reset_drops) + " beats were dropped after the reset");
+  check_error_status(bench, std::vector<uint32_t>(kQueues, 0));
 }
 
 // inline build: beats with a bad tkeep, another generation or a slot not
@@ -883,8 +919,8 @@ std::vector<TestCase> stream_edge_tests() {
        false, true, test_in_chain_edges},
       {"in_pool_share_split", "a pool share overrun with whole, one-LLR and random beats", false, true,
        test_in_pool_share_split},
-      {"in_slot_reuse_partial", "slots reused after jobs flushed or retired with a partial beat held", false,
-       true, test_in_slot_reuse_partial},
+      {"in_slot_reuse_partial", "slots reused after a flush, a retirement or a reset with a partial beat held",
+       false, true, test_in_slot_reuse_partial},
       {"in_dropped_beats", "beats with a bad tkeep, another generation or no posted slot among short beats",
        false, true, test_in_dropped_beats},
   };
