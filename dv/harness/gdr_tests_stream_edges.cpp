@@ -919,7 +919,7 @@ std::vector<TestCase> stream_edge_tests() {
        false, true, test_in_chain_edges},
       {"in_pool_share_split", "a pool share overrun with whole, one-LLR and random beats", false, true,
        test_in_pool_share_split},
-      {"in_slot_reuse_partial", "slots reused after a flush, a retirement or a reset with a partial beat held",
+      {"in_slot_reuse_partial", "slots reused after a flush, retirement or reset with a partial beat held",
        false, true, test_in_slot_reuse_partial},
       {"in_dropped_beats", "beats with a bad tkeep, another generation or no posted slot among short beats",
        false, true, test_in_dropped_beats},
