@@ -676,6 +676,44 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        ring of short jobs follows each pair
      - ``DROP_COUNT`` grows by every late beat, and the next job of each
        slot completes ``OK``
+   * - ``in_one_llr_beats`` (inline)
+     - every beat carries one LLR: jobs of all 16 queues interleaved at
+       random, then strictly in turn over two and three queues, with no idle
+       cycle between a job's first and last beat
+     - the scoreboard, ``DROP_COUNT`` unchanged and ``E_STATUS`` clear
+   * - ``in_harq_short_beats`` (inline)
+     - rv 0 at an SNR too low to decode, then rv 2 or 3 of the same HARQ
+       process with its own Qm, E and beat split, on four queues, with some
+       transport blocks of two code blocks
+     - the scoreboard, and at least four retransmissions that combine with
+       stored soft bits
+   * - ``in_chain_edges`` (inline)
+     - 31, 32, 33, 63, 64, 65, 2,047, 2,048 and 2,049 LLRs ahead of the
+       last beat, which fills, leaves or overflows the partial chain beat
+       (for example 31, 31 and 2 LLRs, then a last beat of 30), one job at
+       a time, interleaved, and 32 jobs whose last beats arrive back to back
+     - the scoreboard
+   * - ``in_pool_share_split`` (inline)
+     - three disabled queues with a share of two pages beside a normal
+       queue, the same jobs sent in whole beats, in one-LLR beats and in
+       random beats
+     - one page per 2,048 LLRs of a chain, taken by the beat that carries
+       LLR 2,048 n, so ``ERR_POOL`` on the same jobs, the same
+       ``DROP_COUNT`` growth and ``POOL_DROP`` in all three splits
+   * - ``in_slot_reuse_partial`` (inline)
+     - jobs flushed while 1, 17 or 31 LLRs of a partial chain beat are held,
+       with late beats of the old generation, two malformed jobs retired
+       with a partial beat held, flushes at random points of short-beat
+       streams, and a reset while 16 slots hold partial beats; every slot is
+       then reused by a new job in short beats
+     - the new jobs complete as the model says, and the ring after the
+       flushes drops no beat
+   * - ``in_dropped_beats`` (inline)
+     - beats with a gap in ``tkeep``, a zero ``tkeep``, ``tkeep`` not
+       starting at byte 0, another generation or a slot not posted, half of
+       them with ``tlast``, ahead of and among a job's short beats
+     - ``DROP_COUNT`` grows by exactly these beats, ``E_STATUS`` stays
+       clear and no job ends early
    * - ``pool_full16`` (inline)
      - 16 queues each post two BG1 Zc 384 rate-1/3 blocks (13 pool pages
        each), and the doorbells follow back to back. The streams run round
@@ -819,8 +857,8 @@ requests cannot be made to meet in one cycle through the ports.
      - bus models (look-aside)
    * - input and output stream formats, ``tuser`` fields and drops
      - bus models, ``in_late_beats``, ``in_retired_beats``,
-       ``in_interleave``, ``in_short_beats`` (inline); bad ``tkeep`` in
-       ``unit-llr_pool``
+       ``in_interleave``, ``in_short_beats``, ``in_dropped_beats``
+       (inline); bad ``tkeep`` also in ``unit-llr_pool``
    * - descriptor fields, reserved bits ignored
      - every test, ``spec_desc_reserved``
    * - one completion per accepted descriptor, in order on its own queue, with
