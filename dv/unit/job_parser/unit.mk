@@ -1,7 +1,8 @@
 VERILATOR ?= verilator
 JOB_PARSER_BUILD ?= build/unit/job_parser
 JOB_PARSER_OPT ?= -O2
-JOB_PARSER_RTL := rtl/gdr_pkg.sv rtl/gdr_bg_pkg.sv rtl/gdr_job_parser.sv
+JOB_PARSER_RTL := rtl/gdr_pkg.sv rtl/gdr_bg_pkg.sv rtl/gdr_job_parser_front.sv rtl/gdr_job_parser_back.sv \
+  rtl/gdr_job_parser.sv
 JOB_PARSER_TB := dv/unit/job_parser/tb.cpp
 JOB_PARSER_VLT := dv/unit/job_parser/waivers.vlt
 JOB_PARSER_MODEL := $(addprefix dv/model/,gdr_segment.cpp gdr_basegraph.cpp gdr_ratematch.cpp gdr_crc.cpp gdr_ldpc.cpp)
