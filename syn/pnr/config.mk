@@ -106,7 +106,8 @@ export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 # the engine's base-graph tables and the parser's constant lookups are case
 # statements and mux trees that Yosys sees as ROMs
 GDR_MEMORY_MAX_BITS_ldpc_fetch = 40960
-GDR_MEMORY_MAX_BITS_job_parser = 40960
+GDR_MEMORY_MAX_BITS_job_parser_front = 40960
+GDR_MEMORY_MAX_BITS_job_parser_back = 40960
 GDR_MEMORY_MAX_BITS_bg_rom = 40960
 export SYNTH_MEMORY_MAX_BITS = $(or $(GDR_MEMORY_MAX_BITS_$(GDR_UNIT)),4096)
 
