@@ -442,7 +442,7 @@ module gdr_job_parser_front
     end
   end
 
-  // job fields known here, the column count and the estimates follow in the back part
+  // job fields known so far
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     ctx_t last;
