@@ -14,6 +14,17 @@ output is stalled. A stall of ``job_ready_i`` holds every stage.
 ``desc_ready_o`` is high whenever the last stage is empty or is taken in the
 same cycle.
 
+The pipeline is built as two modules, and ``gdr_job_parser`` only connects
+them. ``gdr_job_parser_front`` holds the first 14 stages. It accepts
+descriptors, keeps the code-block sequence state, makes the checks and the
+segmentation, finds k0 and the highest circular-buffer position reached, and
+passes on a job record with every field but ``tx_cols``, ``estimate`` and
+``fe_estimate``, together with that position. ``gdr_job_parser_back`` holds
+the other 12 stages, which find the column count, the circulants and the
+estimates, and drives the job port. The back part forms the stall from its
+last stage and ``job_ready_i``, and the same signal holds the stages of both
+parts and drives ``desc_ready_o``.
+
 Checks
 ------
 

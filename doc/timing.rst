@@ -1389,9 +1389,13 @@ count, and the figures come from ``make pnr-synth-<module>``.
      - LANES=96
      - 27,826 (0)
    * -
-     - ``gdr_job_parser``
+     - ``gdr_job_parser_front``
      -
-     - 43,440 (0), not laid out
+     - 28,275 (0)
+   * -
+     - ``gdr_job_parser_back``
+     -
+     - 16,076 (0)
    * -
      - ``gdr_queue_fetch``
      - INLINE=1
@@ -1570,14 +1574,32 @@ count, and the figures come from ``make pnr-synth-<module>``.
      -
      - 27,026 (0)
 
-No laid-out module is above 40,000 cells. The job parser is 43,440 cells at
-its default LANES=384 and 43,552 at LANES=96, because LANES only sets a limit
-that one check compares against. It holds about 10,700 flops, most of them in
-the context pipeline of its stages, and no parameter sizes that pipeline, so
-it can be brought under 40,000 cells only by splitting it into parts in the
-RTL. It is not laid out. The look-aside share check is nine times the inline
-one, because only the look-aside build holds the forwarding check and its
-reservation store, which is kept in flops.
+No laid-out module is above 40,000 cells. The look-aside share check is nine
+times the inline one, because only the look-aside build holds the forwarding
+check and its reservation store, which is kept in flops.
+
+The job parser (``gdr_job_parser``) was 43,440 cells as one module at its
+default LANES=384 and 43,552 at LANES=96 (``make pnr-synth-job_parser`` before
+the split). It holds about 10,700 flops, most of them in the context pipeline
+of its 26 stages, which no parameter sizes. It is now made of a front part
+(``gdr_job_parser_front``) of 14 stages and a back part
+(``gdr_job_parser_back``) of 12 stages, and both are laid out at the default
+parameters. The front part holds acceptance, the sequence check, the field
+checks, segmentation, the k0 division and the walk to the highest position
+reached. The back part holds the column division, the circulants, the
+estimates and the output stage, and has no parameters. The cut lies where the
+context is narrowest, after the highest position is found, so only the job
+fields and that 15-bit position cross it. The two parts add up to 44,351
+cells, 2% more than the single module, with 6,157 and 4,553 flops. An ABC
+sequential equivalence check (``dprove``) of the parser against its form
+before the split, with every register starting at zero, found the two equal
+at LANES=384 with INLINE=0 and at LANES=96 with INLINE=1. The script
+``syn/eqy/job_parser.sh``, which is not part of CI, writes both miters in
+about three minutes, and dprove takes under a second for each. eqy could not
+close the proof, because the stage registers have no reset and their names
+and layout changed at the cut, so eqy starts the two designs in unrelated
+states. ``make unit-job_parser`` passes in both of its builds after the
+split.
 
 The release stream of the output packer (``gdr_out_deseg``) is 66,506 cells
 at full size and 50,644 at LANES=8, so it is laid out as its five
