@@ -1587,19 +1587,19 @@ of its 26 stages, which no parameter sizes. It is now made of a front part
 parameters. The front part holds acceptance, the sequence check, the field
 checks, segmentation, the k0 division and the walk to the highest position
 reached. The back part holds the column division, the circulants, the
-estimates and the output stage, and has no parameters. The cut lies where the
-context is narrowest, after the highest position is found, so only the job
-fields and that 15-bit position cross it. The two parts add up to 44,351
-cells, 2% more than the single module, with 6,157 and 4,553 flops. An ABC
-sequential equivalence check (``dprove``) of the parser against its form
-before the split, with every register starting at zero, found the two equal
-at LANES=384 with INLINE=0 and at LANES=96 with INLINE=1. The script
-``syn/eqy/job_parser.sh``, which is not part of CI, writes both miters in
-about three minutes, and dprove takes under a second for each. eqy could not
-close the proof, because the stage registers have no reset and their names
-and layout changed at the cut, so eqy starts the two designs in unrelated
-states. ``make unit-job_parser`` passes in both of its builds after the
-split.
+estimates and the output stage, and has no parameters. Of the cuts that leave
+both parts well below 40,000 cells, the one after the highest position is
+found carries the narrowest context, because only the job fields and that
+15-bit position cross it. The two parts add up to 44,351 cells, 2% more than
+the single module, with 6,157 and 4,553 flops. An ABC sequential equivalence
+check (``dprove``) of the parser against its form before the split, with every
+register starting at zero, found the two equal at LANES=384 with INLINE=0 and
+at LANES=96 with INLINE=1. The script ``syn/eqy/job_parser.sh``, which is not
+part of CI, writes both miters in three to four minutes, and dprove takes
+under a second for each. eqy could not close the proof, because the stage
+registers have no reset and their names and layout changed at the cut, so eqy
+starts the two designs in unrelated states. ``make unit-job_parser`` passes in
+both of its builds after the split.
 
 The release stream of the output packer (``gdr_out_deseg``) is 66,506 cells
 at full size and 50,644 at LANES=8, so it is laid out as its five
