@@ -249,7 +249,9 @@ module gdr_queue_mgr
           desc_log2 = 5'(SLOT_W);
           cpl_log2  = 5'(SLOT_W);
         end
-        cpl_size = 17'd1 << cpl_log2;
+        // A ring of 2^16 entries is filled to one entry less, because the 16-bit indices of a
+        // full ring would read as empty and the next entry would overwrite an unconsumed one.
+        cpl_size = (17'd1 << cpl_log2) - 17'(cpl_log2 == 5'd16);
         desc_size = 17'd1 << desc_log2;
         desc_mask = 16'(desc_size - 1'b1);
         cpl_used = 17'(cpl_pi_q[q] - cpl_ci_q[q]) + 17'(outstanding_q[q]);
