@@ -119,6 +119,11 @@ module gdr_sched_admit
   logic            [      WAIT_W-1:0] start_sparse_q    [ NUM_QUEUES] [NUM_ENGINES];
   logic            [      WAIT_W-1:0] start_all_q       [ NUM_QUEUES] [NUM_ENGINES];
   logic            [  NUM_QUEUES-1:0] settle_q          [          3];
+  logic            [  NUM_QUEUES-1:0] admit_ok_q;
+  logic            [    OUT_SLOT_W:0] slot_limit_seen_q [ NUM_QUEUES];
+  logic            [  NUM_QUEUES-1:0] enable_seen_q;
+  logic            [  NUM_QUEUES-1:0] limit_held;
+  logic                               enable_held;
   logic            [  NUM_QUEUES-1:0] sooner_q;
   logic            [  NUM_QUEUES-1:0] no_later_q;
   logic            [  NUM_QUEUES-1:0] tb_sparse_q;
@@ -267,12 +272,14 @@ module gdr_sched_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sparse_o        <= '0;
-      admit_ok_o      <= '0;
+      admit_ok_q      <= '0;
+      enable_seen_q   <= '0;
       short_of_work_o <= '0;
       admit_slot_o    <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         admit_engine_o[q] <= '0;
-        admit_bank_o[q]   <= '0;
+        admit_bank_o[q] <= '0;
+        slot_limit_seen_q[q] <= '0;
       end
     end else begin
       admit_slot_o <= first_free_slot;
@@ -313,13 +320,28 @@ module gdr_sched_admit
           place_ok = !sooner_q[q];
         end
         sparse_o[q] <= tb_sparse_q[q] || (stored_one_i[q] && !waiting);
-        admit_ok_o[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
+        admit_ok_q[q] <= slot_ok && (can != '0) && place_ok && settle_q[2][q];
+        slot_limit_seen_q[q] <= queue_cfg_i[q].slot_limit;
+        enable_seen_q[q] <= queue_cfg_i[q].enable;
         short_of_work_o[q] <= empty_engine[engine_pick] && by_load_q[q][engine_pick];
         admit_engine_o[q] <= engine_pick;
         admit_bank_o[q] <= first_free_bank[engine_pick];
       end
     end
   end
+
+  // Admission is judged a cycle ahead, while the pick sees the slot limits as they are now. A
+  // judgement made before a slot limit changed is withheld for a cycle, and so is every queue's
+  // after an enable changed, because the slot reserve counts the enabled queues.
+  always_comb begin
+    enable_held = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      limit_held[q] = (queue_cfg_i[q].slot_limit == slot_limit_seen_q[q]);
+      enable_held   = enable_held && (queue_cfg_i[q].enable == enable_seen_q[q]);
+    end
+  end
+
+  assign admit_ok_o = admit_ok_q & limit_held & {NUM_QUEUES{enable_held}};
 
   // Start choice: the oldest sparse job, otherwise the queue with the largest deficit and then
   // the oldest load. Sparse jobs ignore the deficit, which already holds their own charge.
@@ -781,6 +803,9 @@ module gdr_sched_admit
   `GDR_ASSERT(reserve_free_bank,
               reserve_valid_i |-> (bank_st_q[reserve_engine_i][reserve_bank_i] == BK_FREE))
   `GDR_ASSERT(reserve_free_slot, reserve_valid_i |-> slot_free_q[reserve_slot_i])
+  `GDR_ASSERT(
+      reserve_within_slot_limit,
+      reserve_valid_i |-> (held_q[reserve_queue_i] < HELD_W'(queue_cfg_i[reserve_queue_i].slot_limit)))
   `GDR_ASSERT(unreserve_after_reserve, unreserve_valid_i |-> (reserved_valid_q && !reserve_valid_i))
   `GDR_ASSERT(loaded_reserved_bank,
               loaded_valid_i |-> (bank_st_q[loaded_engine_i][loaded_bank_i] == BK_RESV))
