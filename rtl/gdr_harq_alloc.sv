@@ -63,8 +63,10 @@ module gdr_harq_alloc
   logic pop_list;
   logic list_left;
   logic [COUNT_W:0] check_total;
-  logic check_ok;
-  logic check_ok_q;
+  logic pool_ok;
+  logic pool_ok_q;
+  logic [COUNT_W:0] check_total_q;
+  logic [QUEUE_W-1:0] check_queue_q;
   logic moved_q;
 
   // pages never handed out come from a counter, so the list needs no fill pass after reset
@@ -74,12 +76,13 @@ module gdr_harq_alloc
   assign list_count_o = list_count_q;
   assign fresh_count_o = fresh_q;
 
-  // The quota and pool check is registered for timing. The table engine holds the request from
+  // The sums of the check are registered for timing. The table engine holds the request from
   // the cycle it accepts it to its decision, and no page is handed out, charged or joined in
-  // between.
+  // between. The quota is compared in the decision cycle instead, because a register write can
+  // change it in between and the decision must not follow the quota of the cycle before.
   assign check_total = {1'b0, used_q[check_queue_i]} + (COUNT_W + 1)'(check_pages_i);
-  assign check_ok = (check_total <= (COUNT_W + 1)'(quota_i[check_queue_i]))
-                 && (COUNT_W'(check_pages_i) <= free_pages_o);
+  assign pool_ok = (COUNT_W'(check_pages_i) <= free_pages_o);
+  assign check_ok_o = pool_ok_q && (check_total_q <= (COUNT_W + 1)'(quota_i[check_queue_q]));
 
   // The head after a pop is the link read in the pop cycle, taken straight from the table
   // until it is registered.
@@ -105,11 +108,15 @@ module gdr_harq_alloc
       fresh_q <= '0;
       pop_page_q <= '0;
       pop_valid_q <= 1'b0;
-      check_ok_q <= 1'b0;
+      pool_ok_q <= 1'b0;
+      check_total_q <= '0;
+      check_queue_q <= '0;
       moved_q <= 1'b0;
     end else begin
       pop_valid_q <= pop_i;
-      check_ok_q <= check_ok;
+      pool_ok_q <= pool_ok;
+      check_total_q <= check_total;
+      check_queue_q <= check_queue_i;
       moved_q <= charge_valid_i || pop_i || join_valid_i;
 
       if (pop_list) begin
@@ -139,7 +146,6 @@ module gdr_harq_alloc
 
   assign pop_valid_o = pop_valid_q;
   assign pop_page_o  = pop_page_q;
-  assign check_ok_o  = check_ok_q;
 
   // quota counts
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_used
