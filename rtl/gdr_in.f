@@ -26,6 +26,8 @@ rtl/gdr_harq_sram.sv
 rtl/gdr_harq_wb.sv
 rtl/gdr_irq_coalesce.sv
 rtl/gdr_job_parser.sv
+rtl/gdr_job_parser_back.sv
+rtl/gdr_job_parser_front.sv
 rtl/gdr_ldpc_core.sv
 rtl/gdr_ldpc_fetch.sv
 rtl/gdr_ldpc_lane_array.sv
