@@ -69,6 +69,7 @@ GDR_UTILIZATION_pool_store = 20
 GDR_UTILIZATION_queue_fetch = 15
 GDR_UTILIZATION_queue_fetch_la = 15
 GDR_UTILIZATION_out_slots = 15
+GDR_UTILIZATION_pool_pack = 15
 # 3,727 ports
 GDR_UTILIZATION_pool_share = 15
 GDR_UTILIZATION_pool_share_la = 15
@@ -101,6 +102,14 @@ GDR_IO_LATENCY_queue_fetch_la = 215
 GDR_IO_LATENCY_stream_ingress = 119
 # make pnr-latency-axi_rd: 108.6 to 211.9 ps
 GDR_IO_LATENCY_axi_rd = 160
+# make pnr-latency-sched_dwrr_queue: 84.3 to 167.6 ps
+GDR_IO_LATENCY_sched_dwrr_queue = 126
+# make pnr-latency-pool_store: 237.6 to 467.0 ps. At 381 ps, the middle of the
+# falling edges' range, outputs launched by flops missed hold at BC by 39 ps,
+# because the tree is about a third faster there, so the low end is used.
+GDR_IO_LATENCY_pool_store = 238
+# make pnr-latency-llr_fetch: 128.2 to 240.3 ps (falling edges)
+GDR_IO_LATENCY_llr_fetch = 184
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables and the parser's constant lookups are case
