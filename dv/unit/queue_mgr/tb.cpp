@@ -8,6 +8,7 @@
 #include <memory>
 #include <optional>
 #include <random>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -1693,23 +1694,455 @@ int CarryBench::run() {
   return (stats_.mismatches == 0 && stats_.checks > 0) ? 0 : 1;
 }
 
+// completion rings that software never consumes, each filled until the fetch rule holds it
+class RingBench {
+ public:
+  RingBench(VerilatedContext* ctx, uint64_t seed)
+      : top_(new Vgdr_queue_mgr(ctx)), rng_(seed), seed_(seed) {}
+  int run();
+
+ private:
+  static constexpr uint64_t kLimit = 3000000;
+  static constexpr uint64_t kHold = 4000;
+
+  struct RingQueue {
+    int desc_log2 = 5;
+    int cpl_log2 = 5;
+    uint64_t desc_base = 0;
+    uint64_t cpl_base = 0;
+    uint64_t desc_entries = 32;
+    uint64_t cpl_entries = 32;
+    uint64_t capacity = 32;  // unconsumed completions the ring may hold
+    uint64_t ahead = 0;      // descriptors software keeps posted ahead of desc_ci
+    uint64_t posted = 0;
+    uint64_t fetched = 0;  // desc_ci, unwrapped
+    uint16_t desc_ci = 0;
+    uint64_t requested = 0;
+    uint64_t delivered = 0;
+    uint64_t landed = 0;
+    uint64_t written = 0;
+    std::deque<uint64_t> jobs;  // delivered, not yet completed
+    std::vector<bool> held;     // positions holding an unconsumed entry
+    uint64_t occupied = 0;
+    int64_t first_written = -1;
+  };
+
+  struct Read {
+    int queue;
+    uint64_t first;
+    int beats;
+    int tag;
+    uint64_t due;
+  };
+
+  struct Write {
+    uint64_t addr;
+    int tag;
+  };
+
+  std::unique_ptr<Vgdr_queue_mgr> top_;
+  std::mt19937_64 rng_;
+  uint64_t seed_;
+  Stats stats_;
+  RingQueue q_[kQueues];
+  uint64_t cycle_ = 0;
+  int rr_doorbell_ = 0;
+  bool offered_ = false;
+  int offer_queue_ = 0;
+
+  std::deque<Read> reads_;
+  int read_beat_ = 0;
+  std::deque<Write> write_reqs_;
+  std::deque<std::pair<std::array<uint32_t, 8>, uint32_t>> write_data_;
+  std::deque<std::pair<uint64_t, int>> write_rsps_;  // due, tag
+
+  int lsb_desc_ci_ = 0, lsb_cpl_pi_ = 0, lsb_cpl_ci_ = 0;
+  std::set<std::pair<int, const char*>> shown_;
+
+  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool chance(int pct) { return rand_int(0, 99) < pct; }
+
+  // the first mismatch of each check of a queue is shown, repeats are only counted
+  template <typename... Args>
+  void check(bool ok, int queue, const char* format, Args... args) {
+    ++stats_.checks;
+    if (ok) return;
+    ++stats_.mismatches;
+    if (shown_.size() >= 40 || !shown_.insert({queue, format}).second) return;
+    std::printf("mismatch: cycle %llu, queue %d ", (unsigned long long)cycle_, queue);
+    std::printf(format, args...);
+    std::printf("\n");
+  }
+
+  static uint32_t desc_tag(int queue, uint64_t index) {
+    return static_cast<uint32_t>((static_cast<uint64_t>(queue) << 28) ^ (index * 0x9e3779b1u));
+  }
+  uint16_t status16(int queue, int lsb) {
+    return static_cast<uint16_t>(get_bits(top_->queue_status_o[queue], lsb, 16));
+  }
+  void configure();
+  void drive();
+  void sample();
+  void tick();
+  bool full() const;
+};
+
+void RingBench::configure() {
+  // completion ring log2 16, 15, 0 and one above 16, on queues picked by the seed
+  struct Shape {
+    int desc_log2;
+    int cpl_log2;
+  };
+  const Shape shapes[] = {{16, 16}, {10, 15}, {0, 0}, {31, 31}};
+  std::array<int, kQueues> order;
+  for (int q = 0; q < kQueues; q++) order[q] = q;
+  std::shuffle(order.begin(), order.end(), rng_);
+  for (int q = 0; q < kQueues; q++) {
+    RingQueue& s = q_[q];
+    s.desc_base = (static_cast<uint64_t>(q + 1) << 32) | ((rng_() & 0xffffull) << 6);
+    s.cpl_base = (static_cast<uint64_t>(q + 1) << 32) | 0x80000000ull | ((rng_() & 0x7ffull) << 5);
+  }
+  for (int i = 0; i < 4; i++) {
+    RingQueue& s = q_[order[i]];
+    s.desc_log2 = shapes[i].desc_log2;
+    s.cpl_log2 = shapes[i].cpl_log2;
+  }
+  for (auto& s : q_) {
+    s.desc_entries = 1ull << std::min(s.desc_log2, 16);
+    s.cpl_entries = 1ull << std::min(s.cpl_log2, 16);
+    // 16-bit indices cannot tell a full ring of 2^16 from an empty one
+    s.capacity = std::min<uint64_t>(s.cpl_entries, 0xffff);
+    s.ahead = 0;
+    s.held.assign(s.cpl_entries, false);
+  }
+  for (int i = 0; i < 4; i++) {
+    RingQueue& s = q_[order[i]];
+    s.ahead = std::min<uint64_t>(s.desc_entries, 0xffff);
+  }
+
+  for (int q = 0; q < kQueues; q++) {
+    const RingQueue& s = q_[q];
+    auto& w = top_->queue_cfg_i[q];
+    for (int i = 0; i < 7; i++) w[i] = 0;
+    put_bits(w, kCfg.lsb("enable"), 1, 1);
+    put_bits(w, kCfg.lsb("desc_ring_log2"), 5, s.desc_log2);
+    put_bits(w, kCfg.lsb("cpl_ring_log2"), 5, s.cpl_log2);
+    put_bits(w, kCfg.lsb("desc_base"), 64, s.desc_base);
+    put_bits(w, kCfg.lsb("cpl_base"), 64, s.cpl_base);
+    put_bits(w, kCfg.lsb("irq_count"), 8, 1);
+    put_bits(w, kCfg.lsb("irq_timer"), 16, 0);
+  }
+}
+
+bool RingBench::full() const {
+  for (const auto& s : q_) {
+    if (s.ahead == 0) continue;
+    if (s.fetched < s.capacity || s.written < s.fetched) return false;
+  }
+  return write_rsps_.empty() && write_reqs_.empty() && write_data_.empty();
+}
+
+void RingBench::drive() {
+  // software tops up one queue per cycle and never moves Q_CPL_CI
+  top_->doorbell_valid_i = 0;
+  top_->cpl_ci_valid_i = 0;
+  for (int i = 0; i < kQueues; i++) {
+    int q = (rr_doorbell_ + i) % kQueues;
+    RingQueue& s = q_[q];
+    if (s.ahead == 0 || s.posted - s.fetched >= s.ahead) continue;
+    s.posted = s.fetched + s.ahead;
+    top_->doorbell_valid_i = 1;
+    top_->doorbell_queue_i = q;
+    top_->doorbell_index_i = static_cast<uint16_t>(s.posted);
+    rr_doorbell_ = (q + 1) % kQueues;
+    break;
+  }
+
+  // parser and output packer, completions held until taken
+  top_->desc_ready_i = chance(80);
+  if (!offered_ && chance(70)) {
+    int start = rand_int(0, kQueues - 1);
+    for (int i = 0; i < kQueues; i++) {
+      int q = (start + i) % kQueues;
+      if (q_[q].jobs.empty()) continue;
+      offered_ = true;
+      offer_queue_ = q;
+      auto& w = top_->cpl_i;
+      for (int k = 0; k < 3; k++) w[k] = 0;
+      put_bits(w, kCpl.lsb("tag"), 32, desc_tag(q, q_[q].jobs.front()));
+      put_bits(w, kCpl.lsb("queue"), 4, q);
+      put_bits(w, kCpl.lsb("cycles"), 20, rand_int(0, 1000));
+      break;
+    }
+  }
+  top_->cpl_valid_i = offered_;
+
+  // descriptor reads, one beat per cycle in request order
+  top_->desc_rd_req_ready_i = chance(80);
+  top_->desc_rd_data_valid_i = 0;
+  if (!reads_.empty() && reads_.front().due <= cycle_ && chance(80)) {
+    const Read& r = reads_.front();
+    auto& w = top_->desc_rd_data_i;
+    for (int i = 0; i < 9; i++) w[i] = 0;
+    if (read_beat_ % 2 == 0)
+      put_bits(w, kRdData.lsb("data"), 32, desc_tag(r.queue, r.first + read_beat_ / 2));
+    put_bits(w, kRdData.lsb("last"), 1, read_beat_ + 1 == r.beats);
+    put_bits(w, kRdData.lsb("tag"), 9, r.tag);
+    top_->desc_rd_data_valid_i = 1;
+  }
+
+  // completion write engine
+  top_->cpl_wr_req_ready_i = chance(80);
+  top_->cpl_wr_data_ready_i = chance(80);
+  top_->cpl_wr_rsp_valid_i = 0;
+  if (!write_rsps_.empty() && write_rsps_.front().first <= cycle_) {
+    top_->cpl_wr_rsp_valid_i = 1;
+    top_->cpl_wr_rsp_i = static_cast<uint32_t>(write_rsps_.front().second);
+  }
+}
+
+void RingBench::sample() {
+  // the fetch rule with a consumer index that stays at 0
+  for (int q = 0; q < kQueues; q++) {
+    RingQueue& s = q_[q];
+    uint16_t ci = status16(q, lsb_desc_ci_);
+    s.fetched += static_cast<uint16_t>(ci - s.desc_ci);
+    s.desc_ci = ci;
+    check(s.fetched <= s.capacity, q,
+          "desc_ci reached %llu with %llu completions written and none consumed, but its "
+          "completion ring holds %llu",
+          (unsigned long long)s.fetched, (unsigned long long)s.written,
+          (unsigned long long)s.capacity);
+    check(s.fetched <= s.posted, q, "fetched past its producer index");
+    check(status16(q, lsb_cpl_pi_) == static_cast<uint16_t>(s.written), q,
+          "cpl_pi %u after %llu write responses", status16(q, lsb_cpl_pi_),
+          (unsigned long long)s.written);
+    check(status16(q, lsb_cpl_ci_) == 0, q, "cpl_ci moved");
+
+    // the interrupt is set by the first entry and held while entries are unconsumed
+    bool want = s.first_written >= 0 && cycle_ >= static_cast<uint64_t>(s.first_written) + 2;
+    bool got = (top_->irq_o >> q) & 1u;
+    check(got == want, q, "irq %d with %llu completions written and none consumed",
+          got ? 1 : 0, (unsigned long long)s.written);
+  }
+
+  if (top_->desc_rd_req_valid_o && top_->desc_rd_req_ready_i) {
+    const auto& w = top_->desc_rd_req_o;
+    uint64_t addr = get_bits(w, kBusReq.lsb("addr"), 64);
+    int beats = static_cast<int>(get_bits(w, kBusReq.lsb("beats"), 13));
+    int tag = static_cast<int>(get_bits(w, kBusReq.lsb("tag"), 9));
+    int q = tag >> 5;
+    RingQueue& s = q_[q];
+    uint64_t count = beats / 2;
+    check(beats >= 2 && beats <= 8 && beats % 2 == 0, q, "read of %d beats", beats);
+    check(addr == s.desc_base + 64 * (s.requested % s.desc_entries), q,
+          "read of descriptor %llu at 0x%llx", (unsigned long long)s.requested,
+          (unsigned long long)addr);
+    check(static_cast<uint64_t>(tag & 31) == (s.requested & 31), q, "read tag %d", tag);
+    check(s.requested + count <= s.capacity, q,
+          "read descriptors %llu to %llu while %llu completions are written and none consumed, "
+          "but its completion ring holds %llu",
+          (unsigned long long)s.requested + 1, (unsigned long long)(s.requested + count),
+          (unsigned long long)s.written, (unsigned long long)s.capacity);
+    check(s.requested + count - s.written <= 32, q, "has more than 32 jobs in flight");
+    reads_.push_back({q, s.requested, beats, tag, cycle_ + rand_int(2, 12)});
+    s.requested += count;
+  }
+  if (top_->desc_rd_data_valid_i && top_->desc_rd_data_ready_o) {
+    if (++read_beat_ == reads_.front().beats) {
+      read_beat_ = 0;
+      reads_.pop_front();
+    }
+  }
+
+  if (top_->desc_valid_o && top_->desc_ready_i) {
+    int q = top_->desc_jid_o >> 5;
+    RingQueue& s = q_[q];
+    check(s.delivered < s.requested, q, "delivered a descriptor it did not read");
+    check(static_cast<uint64_t>(top_->desc_jid_o & 31) == (s.delivered & 31), q,
+          "descriptor slot");
+    check(get_bits(top_->desc_o, kDesc.lsb("tag"), 32) == desc_tag(q, s.delivered), q,
+          "descriptor %llu tag", (unsigned long long)s.delivered);
+    s.jobs.push_back(s.delivered);
+    s.delivered++;
+  }
+
+  if (offered_ && top_->cpl_ready_o) {
+    q_[offer_queue_].jobs.pop_front();
+    offered_ = false;
+  }
+
+  if (top_->cpl_wr_req_valid_o && top_->cpl_wr_req_ready_i) {
+    const auto& w = top_->cpl_wr_req_o;
+    int tag = static_cast<int>(get_bits(w, kBusReq.lsb("tag"), 9));
+    check(get_bits(w, kBusReq.lsb("beats"), 13) == 1, tag >> 5, "completion write of one beat");
+    write_reqs_.push_back({get_bits(w, kBusReq.lsb("addr"), 64), tag});
+  }
+  if (top_->cpl_wr_data_valid_o && top_->cpl_wr_data_ready_i) {
+    std::array<uint32_t, 8> data;
+    for (int i = 0; i < 8; i++)
+      data[i] = get_bits(top_->cpl_wr_data_o, kWrData.lsb("data") + 32 * i, 32);
+    write_data_.push_back({data, static_cast<uint32_t>(
+                                     get_bits(top_->cpl_wr_data_o, kWrData.lsb("strb"), 32))});
+  }
+
+  // a write lands once its request and data have both gone
+  while (!write_reqs_.empty() && !write_data_.empty()) {
+    Write r = write_reqs_.front();
+    auto d = write_data_.front();
+    write_reqs_.pop_front();
+    write_data_.pop_front();
+    int q = r.tag >> 5;
+    RingQueue& s = q_[q];
+    int half = d.second == 0xffff0000u ? 1 : 0;
+    check(d.second == 0xffffu || d.second == 0xffff0000u, q, "completion strobes");
+    uint64_t offset = r.addr - s.cpl_base;
+    uint64_t position = offset / 32 * 2 + half;
+    uint64_t index = s.landed;
+    check(offset % 32 == 0 && position < s.cpl_entries, q,
+          "completion %llu written at 0x%llx, outside its ring", (unsigned long long)index + 1,
+          (unsigned long long)r.addr);
+    check(position == index % s.cpl_entries, q, "completion %llu written at position %llu",
+          (unsigned long long)index + 1, (unsigned long long)position);
+    if (position < s.cpl_entries) {
+      check(!s.held[position], q,
+            "completion %llu written at position %llu over an unconsumed entry",
+            (unsigned long long)index + 1, (unsigned long long)position);
+      if (!s.held[position]) s.occupied++;
+      s.held[position] = true;
+    }
+    check(d.first[half * 4] == desc_tag(q, index), q, "completion %llu tag",
+          (unsigned long long)index + 1);
+    check((d.first[half * 4 + 2] & 0xffff) == (index & 0xffff), q,
+          "completion %llu ring index %u", (unsigned long long)index + 1,
+          d.first[half * 4 + 2] & 0xffff);
+    s.landed++;
+    uint64_t due = cycle_ + rand_int(1, 30);
+    if (!write_rsps_.empty()) due = std::max(due, write_rsps_.back().first);
+    write_rsps_.push_back({due, r.tag});
+  }
+
+  if (top_->cpl_wr_rsp_valid_i) {
+    RingQueue& s = q_[write_rsps_.front().second >> 5];
+    if (s.first_written < 0) s.first_written = static_cast<int64_t>(cycle_);
+    s.written++;
+    write_rsps_.pop_front();
+  }
+}
+
+void RingBench::tick() {
+  drive();
+  top_->clk_i = 0;
+  top_->eval();
+  sample();
+  top_->clk_i = 1;
+  top_->eval();
+  cycle_++;
+}
+
+int RingBench::run() {
+  if (kInline) {
+    std::printf("cpl_ring: the completion ring size applies to the look-aside build only\n");
+    return 2;
+  }
+  lsb_desc_ci_ = kStatus.lsb("desc_ci");
+  lsb_cpl_pi_ = kStatus.lsb("cpl_pi");
+  lsb_cpl_ci_ = kStatus.lsb("cpl_ci");
+  configure();
+  top_->flush_req_i = 0;
+  top_->harq_idle_i = 0xffff;
+  top_->err_irq_i = 0;
+  top_->win_req_valid_i = 0;
+  top_->slot_lookup_queue_i = 0;
+  top_->slot_lookup_slot_i = 0;
+  top_->doorbell_valid_i = 0;
+  top_->cpl_ci_valid_i = 0;
+  top_->cpl_valid_i = 0;
+  top_->desc_rd_req_ready_i = 0;
+  top_->desc_rd_data_valid_i = 0;
+  top_->cpl_wr_req_ready_i = 0;
+  top_->cpl_wr_data_ready_i = 0;
+  top_->cpl_wr_rsp_valid_i = 0;
+
+  top_->rst_ni = 0;
+  top_->clk_i = 0;
+  top_->eval();
+  for (int i = 0; i < 4; i++) {
+    top_->clk_i = 1;
+    top_->eval();
+    top_->clk_i = 0;
+    top_->eval();
+  }
+  top_->rst_ni = 1;
+  top_->eval();
+
+  // fill, then hold with descriptors still posted
+  while (!full() && cycle_ < kLimit) tick();
+  bool filled = full();
+  uint64_t full_at = cycle_;
+  for (uint64_t i = 0; i < kHold; i++) tick();
+
+  for (int q = 0; q < kQueues; q++) {
+    RingQueue& s = q_[q];
+    if (s.ahead == 0) {
+      check(s.requested == 0 && s.written == 0, q, "fetched with nothing posted");
+      continue;
+    }
+    check(s.fetched == s.capacity && s.requested == s.capacity && s.delivered == s.capacity, q,
+          "fetched %llu, read %llu and delivered %llu, but its completion ring holds %llu",
+          (unsigned long long)s.fetched, (unsigned long long)s.requested,
+          (unsigned long long)s.delivered, (unsigned long long)s.capacity);
+    check(s.written == s.capacity && s.occupied == s.capacity, q,
+          "wrote %llu completions to %llu positions, but its completion ring holds %llu",
+          (unsigned long long)s.written, (unsigned long long)s.occupied,
+          (unsigned long long)s.capacity);
+    check(s.posted > s.fetched, q, "stopped with no descriptor posted");
+    if (s.cpl_entries == 0x10000)
+      check(s.posted > 0x10000, q, "posted only %llu descriptors", (unsigned long long)s.posted);
+    std::printf("cpl_ring: queue %d, completion ring log2 %d of %llu entries, %llu descriptors "
+                "posted, %llu fetched, %llu completions written\n",
+                q, s.cpl_log2, (unsigned long long)s.cpl_entries, (unsigned long long)s.posted,
+                (unsigned long long)s.fetched, (unsigned long long)s.written);
+  }
+  ++stats_.checks;
+  if (filled) {
+    std::printf("cpl_ring: rings full in cycle %llu, held for %llu cycles\n",
+                (unsigned long long)full_at, (unsigned long long)kHold);
+  } else {
+    std::printf("mismatch: the rings were not full within %llu cycles\n",
+                (unsigned long long)kLimit);
+    ++stats_.mismatches;
+  }
+
+  top_->final();
+  gdr_write_coverage(top_->contextp());
+  std::printf("cpl_ring: %llu checks, %llu mismatches (INLINE %d, seed %llu)\n",
+              (unsigned long long)stats_.checks, (unsigned long long)stats_.mismatches,
+              kInline ? 1 : 0, (unsigned long long)seed_);
+  return (stats_.mismatches == 0 && stats_.checks > 0) ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+  uint64_t seed = 777;
+  std::string seed_arg = ctx->commandArgsPlusMatch("seed=");
+  if (!seed_arg.empty()) seed = std::strtoull(seed_arg.c_str() + 6, nullptr, 10);
   std::string test = ctx->commandArgsPlusMatch("case=");
   if (test == "+case=stats_carry") {
     CarryBench bench(ctx.get());
+    return bench.run();
+  }
+  if (test == "+case=cpl_ring") {
+    RingBench bench(ctx.get(), seed);
     return bench.run();
   }
   if (!test.empty()) {
     std::fprintf(stderr, "unknown %s\n", test.c_str());
     return 2;
   }
-  uint64_t seed = 777;
-  std::string seed_arg = ctx->commandArgsPlusMatch("seed=");
-  if (!seed_arg.empty()) seed = std::strtoull(seed_arg.c_str() + 6, nullptr, 10);
   Bench bench(ctx.get(), seed);
   return bench.run();
 }

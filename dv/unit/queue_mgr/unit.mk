@@ -12,9 +12,9 @@ QUEUE_MGR_BINS := $(foreach b,$(QUEUE_MGR_BUILDS),$(QUEUE_MGR_BUILD)/$(b)/Vgdr_q
 
 UNIT_SHARED_BINS += $(QUEUE_MGR_BINS)
 
-UNIT_TESTS += unit-queue_mgr unit-queue_mgr-stats_carry
+UNIT_TESTS += unit-queue_mgr unit-queue_mgr-stats_carry unit-queue_mgr-cpl_ring_full16
 
-.PHONY: unit-queue_mgr unit-queue_mgr-stats_carry
+.PHONY: unit-queue_mgr unit-queue_mgr-stats_carry unit-queue_mgr-cpl_ring_full16
 unit-queue_mgr: $(QUEUE_MGR_BINS)
 	@status=0; for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 || status=1; done; \
 	  exit $$status
@@ -22,6 +22,10 @@ unit-queue_mgr: $(QUEUE_MGR_BINS)
 # statistics counters of every queue past 2^16 and 2^17, back to back across each carry
 unit-queue_mgr-stats_carry: $(QUEUE_MGR_BINS)
 	@for bin in $(QUEUE_MGR_BINS); do $$bin +verilator+rand+reset+2 +case=stats_carry || exit 1; done
+
+# completion rings of 2^16, 2^15 and one entry that software never consumes (look-aside)
+unit-queue_mgr-cpl_ring_full16: $(QUEUE_MGR_BUILD)/0/Vgdr_queue_mgr
+	@$< +verilator+rand+reset+2 +case=cpl_ring $(if $(QUEUE_MGR_SEED),+seed=$(QUEUE_MGR_SEED))
 
 $(QUEUE_MGR_BUILD)/%/Vgdr_queue_mgr: $(QUEUE_MGR_RTL) $(QUEUE_MGR_TB) $(QUEUE_MGR_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
