@@ -51,9 +51,22 @@ In the look-aside build the descriptor ring holds 2^``desc_ring_log2``
 descriptors of 64 bytes at ``desc_base`` and the completion ring
 2^``cpl_ring_log2`` entries of 16 bytes at ``cpl_base`` (log2 values above 16
 act as 16). In the inline build both sizes are 32 and the log2 fields are
-ignored. Software must keep ``desc_pi - desc_ci`` at most the descriptor ring
-size, and in the inline build it must not rewrite a descriptor slot before the
-completion of the descriptor in it has been written.
+ignored.
+
+Software must keep ``desc_pi - desc_ci`` at most the descriptor ring size. On
+a descriptor ring of 2^16 entries it must keep fewer than 65,536 descriptors
+posted ahead of ``Q_DESC_CI``, because a full ring of that size reads as
+empty. In the inline build software must not rewrite a descriptor slot before
+the completion of the descriptor in it has been written.
+
+``Q_RING_CFG`` and the ring base registers (``Q_DESC_BASE_*``,
+``Q_CPL_BASE_*``) of a queue may be changed only while the queue is disabled,
+``desc_ci`` equals ``desc_pi`` and the completion of every fetched descriptor
+has been written. The fetch limit is formed from the ring sizes a few cycles
+before the read request takes its address from the registers, and a
+completion takes its address when it is written. A change with descriptors
+posted or outstanding can therefore make a read run past the end of the new
+ring, or write a completion counted in the old ring into the new one.
 
 Fetch rule
 ----------
@@ -67,6 +80,11 @@ A descriptor is fetched only while all of the following hold:
 * a completion entry is free to reserve, that is
   ``(cpl_pi - cpl_ci) + outstanding`` is below the completion ring size,
   where outstanding counts the jobs fetched and not yet written.
+
+A completion ring of 2^16 entries counts as 65,535 entries in this rule, so
+it holds at most 65,535 unconsumed entries. With 16-bit indices a ring of
+65,536 unconsumed entries would read as empty, and the next completion would
+be written over an unconsumed entry.
 
 The reservation is taken at the fetch, so a queue whose software stops reading
 its completion ring stops fetching once the ring is full and no other queue is
@@ -256,3 +274,14 @@ are compared per queue. Queue 1 of that build has a completion ring of one
 entry, and every completion write is checked to lie inside its ring. Software consumes a ring wholly or in part, and the
 interrupt level is compared in every cycle with the reference, whose age
 restarts at every change of the consumer index.
+
+``make unit-queue_mgr-cpl_ring_full16`` runs the look-aside build with
+completion rings of log2 16, 31, 15 and 0 that software never consumes. The
+two queues with completion rings of 2^16 entries have descriptor rings of
+2^16 entries as well, and more than 65,536 descriptors are posted to each, at
+most 65,535 ahead of ``desc_ci``. The fetch must stop at 65,535, 65,535,
+32,768 and 1 entries and stay there for 4,000 cycles with descriptors still
+posted. Every completion must be written at its own ring position and never
+over an unconsumed entry, and the interrupt level must stay asserted from the
+second cycle after the first write response. ``+seed=`` (``QUEUE_MGR_SEED``)
+moves the rings to other queues and changes the bus timing.
