@@ -1446,7 +1446,7 @@ unit-queue_mgr``.
      - 1,283 (up to 42 cycles), 597 of them released by data taken after the
        request
      - 1,783
-     - passes, 3,105,234 checks
+     - passes, 4,803,089 checks
    * - inline
      - none
      - none
@@ -1457,6 +1457,17 @@ with 1,229 to 1,314 entries held in the first stage of the look-aside build. A l
 which the first stage waits on the write stage instead of the address stage,
 or in which the write stage frees on the request alone, fails at seed 777,
 with counts read early and late respectively.
+
+``unit-queue_mgr-cpl_ring_full16`` runs the look-aside build alone. Four
+queues never consume their completions, with completion rings of log2 16, 31
+(which acts as 16), 15 and 0, and software keeps up to 65,535 descriptors
+posted on the two rings of 2^16. Each queue must stop fetching at 65,535,
+65,535, 32,768 and 1 completions, no completion may land on a position that
+holds an unconsumed entry, and the interrupt level must stay asserted from the
+second cycle after the first write response. The other 12 queues are enabled
+with nothing posted and must neither fetch nor interrupt. On the RTL before
+2^16 rings were held at 65,535 the case fails at seeds 777, 1 and 2, with
+completion 65,537 written at position 0 over an unconsumed entry.
 
 ``unit-queue_mgr-stats_carry`` takes the statistics counters of all 16 queues
 far past 16 bits. On every queue ``S_ERRORS`` and ``S_HARQ_NOT_STORED`` pass
