@@ -7,7 +7,7 @@ module gdr_harq_alloc_prop
     localparam int unsigned COUNT_W = HARQ_PAGE_W + 1,
     localparam int unsigned INDEX_W = $clog2(PAGE_COUNT),
     localparam int unsigned CFG_W = 4,
-    localparam int unsigned STIM_W = CFG_W * (NUM_QUEUES + 1) + CB_PAGE_W + 9 + HARQ_PAGE_W
+    localparam int unsigned STIM_W = CFG_W * (NUM_QUEUES + 1) + CB_PAGE_W + 10 + HARQ_PAGE_W
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -17,6 +17,7 @@ module gdr_harq_alloc_prop
   `GDR_PROVE_START
 
   logic [NUM_QUEUES-1:0][CFG_W-1:0] quota_raw;
+  logic quota_hold_raw;
   logic [CFG_W-1:0] pages_raw;
   logic check_queue_raw;
   logic [CB_PAGE_W-1:0] check_pages_raw;
@@ -33,7 +34,8 @@ module gdr_harq_alloc_prop
   logic [QUEUE_W-1:0] pop_queue;
   logic [HARQ_PAGE_W-1:0] stale_data;
 
-  // configuration, taken in reset and held
+  // page count taken in reset and held, quotas free in every cycle
+  logic [NUM_QUEUES-1:0][CFG_W-1:0] quota_now;
   logic [NUM_QUEUES-1:0][CFG_W-1:0] quota_q;
   logic [CFG_W-1:0] pages_q;
   logic [HARQ_PAGE_W:0] quota[NUM_QUEUES];
@@ -48,8 +50,10 @@ module gdr_harq_alloc_prop
   logic [QUEUE_W-1:0] pop_queue_q;
   logic [COUNT_W-1:0] credit_total;
   logic [COUNT_W-1:0] model_free;
-  logic model_check_ok;
-  logic model_check_ok_q;
+  logic [COUNT_W:0] check_need;
+  logic model_fits;
+  logic [COUNT_W:0] model_need_q;
+  logic model_pool_q;
   logic [QUEUE_W-1:0] check_queue_q;
   logic [CB_PAGE_W-1:0] check_pages_q;
   logic moved_q;
@@ -94,7 +98,7 @@ module gdr_harq_alloc_prop
   logic [COUNT_W-1:0] fresh_count;
   logic pop_chain_q;
 
-  assign {quota_raw, pages_raw, check_queue_raw, check_pages_raw, check_hold_raw, charge_raw, pop_raw,
+  assign {quota_raw, quota_hold_raw, pages_raw, check_queue_raw, check_pages_raw, check_hold_raw, charge_raw, pop_raw,
           pop_queue_raw, join_raw, join_delay_raw, join_queue_raw, stale_data} = stim_i;
 
   // two queues, the first and the last, keep the bounded proof deep enough to reuse pages
@@ -102,15 +106,19 @@ module gdr_harq_alloc_prop
   assign join_queue = {QUEUE_W{join_queue_raw}};
   assign join_chain = join_queue_raw;
 
+  // A quota write can land in any cycle, the one between a check and its charge included. The
+  // hold bit only gives the random runs stretches of steady quotas.
+  assign quota_now = quota_hold_raw ? quota_q : quota_raw;
+
   always_ff @(posedge clk_i) begin
+    quota_q <= quota_now;
     if (!rst_ni) begin
-      quota_q <= quota_raw;
       pages_q <= pages_raw;
     end
   end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_quota
-    assign quota[queue] = (HARQ_PAGE_W + 1)'(quota_q[queue]);
+    assign quota[queue] = (HARQ_PAGE_W + 1)'(quota_now[queue]);
   end
 
   assign usable = (32'(pages_q) > PAGE_COUNT) ? COUNT_W'(PAGE_COUNT) : COUNT_W'(pages_q);
@@ -125,9 +133,11 @@ module gdr_harq_alloc_prop
   // pages popped and not joined back, counted rather than summed over the held flags, which
   // keeps the bounded proof out of a counting argument
   assign model_free = usable - taken_q;
-  assign model_check_ok = ({1'b0, used_q[check_queue]} + (COUNT_W + 1)'(check_pages)
-                           <= (COUNT_W + 1)'(quota[check_queue]))
-                       && (COUNT_W'(check_pages) <= model_free);
+
+  // quota and pool rule against the counts and the quota of this cycle
+  assign check_need = {1'b0, used_q[check_queue]} + (COUNT_W + 1)'(check_pages);
+  assign model_fits = (check_need <= (COUNT_W + 1)'(quota[check_queue]))
+                   && (COUNT_W'(check_pages) <= model_free);
 
   // Random stimulus holds the request in one cycle of two and joins in one of eight, so a
   // reservation is often charged and popped while the other queue's chain still waits for its
@@ -136,9 +146,9 @@ module gdr_harq_alloc_prop
   assign check_pages = check_hold_raw ? check_pages_q : check_pages_raw;
   assign join_request = join_raw && (&join_delay_raw);
 
-  // The check is registered, so a charge waits for a request held since the cycle before, with
-  // no page moved and nothing charged or joined in that cycle, as the process table holds its
-  // request.
+  // The sums of the check are registered, so a charge waits for a request held since the cycle
+  // before, with no page moved and nothing charged or joined in that cycle, as the process table
+  // holds its request.
   assign check_current = (check_queue == check_queue_q) && (check_pages == check_pages_q) && !moved_q;
 
   // One reservation at a time, its pages popped before the next, as the process table does. A
@@ -232,10 +242,11 @@ module gdr_harq_alloc_prop
       pop_queue_q <= '0;
       pop_chain_q <= 1'b0;
       taken_q <= '0;
-      model_check_ok_q <= 1'b0;
       check_queue_q <= '0;
       check_pages_q <= '0;
       moved_q <= 1'b0;
+      model_need_q <= '0;
+      model_pool_q <= 1'b0;
       chain_page_q <= '0;
       chain_count_q <= '0;
       chain_held_q <= '0;
@@ -245,10 +256,11 @@ module gdr_harq_alloc_prop
       expect_page_q <= '0;
       link_rd_q <= 1'b0;
     end else begin
-      model_check_ok_q <= model_check_ok;
       check_queue_q <= check_queue;
       check_pages_q <= check_pages;
       moved_q <= charge_valid || pop || join_valid;
+      model_need_q <= check_need;
+      model_pool_q <= (COUNT_W'(check_pages) <= model_free);
       taken_q <= taken_q + COUNT_W'(pop) - (join_valid ? join_count : '0);
       pop_pending_q <= pop;
       link_rd_q <= link_rd_en;
@@ -311,7 +323,9 @@ module gdr_harq_alloc_prop
   `GDR_PROVE(p_free_count, free_pages == model_free)
   `GDR_PROVE(p_list_count, list_count == list_len_q)
   `GDR_PROVE(p_reservation_backed, credit_total <= free_pages)
-  `GDR_PROVE(p_check, check_ok == model_check_ok_q)
+  // the request of the cycle before, against the quota of this cycle
+  `GDR_PROVE(p_check,
+             check_ok == (model_pool_q && (model_need_q <= (COUNT_W + 1)'(quota[check_queue_q]))))
 
   // after every join no page is on the free list and in a chain at once
   `GDR_PROVE(p_list_disjoint, list_disjoint)
@@ -321,14 +335,20 @@ module gdr_harq_alloc_prop
       !link_wr_en || ((link_wr_page == HARQ_PAGE_W'(list_q[list_len_q[INDEX_W-1:0]-1'b1])) && (link_wr_next == join_head) && (list_len_q > COUNT_W'(pop_list))))
   `GDR_PROVE(p_link_write_free, !link_wr_en || !held_q[INDEX_W'(link_wr_page)])
 
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_quota_checks
-    `GDR_PROVE(p_quota, {1'b0, used_q[queue]} <= (COUNT_W + 1)'(quota[queue]))
-  end
+  // a lowered quota may leave a queue above it, but no charge takes it there
+  `GDR_PROVE(p_charge_within_quota,
+             !charge_valid || (check_need <= (COUNT_W + 1)'(quota[check_queue])))
 
   `GDR_PROVE_COVER(c_all_held, held_q == '1)
   `GDR_PROVE_COVER(c_reuse, pop_valid && (list_count != '0))
   `GDR_PROVE_COVER(c_fresh_used_up, pop_valid && (fresh_count == usable))
   `GDR_PROVE_COVER(c_quota_refused, !check_ok && (COUNT_W'(check_pages) <= free_pages))
+  // decisions that the quota of the cycle before would have reversed
+  `GDR_PROVE_COVER(
+      c_quota_lowered_at_charge,
+      check_current && !model_fits && (COUNT_W'(check_pages) <= model_free) && (check_need <= (COUNT_W + 1)'(quota_q[check_queue])))
+  `GDR_PROVE_COVER(c_quota_raised_at_charge,
+                   charge_valid && (check_need > (COUNT_W + 1)'(quota_q[check_queue])))
   `GDR_PROVE_COVER(c_join_behind_list, link_wr_en)
   `GDR_PROVE_COVER(c_join_with_pop, join_valid && pop_list)
   `GDR_PROVE_COVER(c_join_takes_last, join_valid && pop_list && (list_len_q == COUNT_W'(1)))
