@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <map>
 #include <memory>
@@ -231,6 +232,11 @@ class Bench {
   uint64_t ahead_hits(int queue) const { return ahead_queue_hits_[queue]; }
 
   void set_quota(int queue, int pages) { quota_[queue] = pages; }
+  // quota writes on the queues of the mask, at random times and in every cycle of a stretch
+  void churn_quotas(uint32_t queues) { churn_mask_ = queues; }
+  uint64_t lowered_refusals() const { return lowered_refusals_; }
+  uint64_t raised_appends() const { return raised_appends_; }
+  uint64_t quota_writes() const { return quota_writes_; }
   // the scheduler's engine deficit of a queue, and one estimate for every job (0: by job)
   void set_deficit(int queue, int32_t deficit) { deficit_[queue] = deficit; }
   void clear_deficits() {
@@ -518,6 +524,11 @@ class Bench {
   Knobs knobs_;
   uint64_t cycle_ = 0;
   int quota_[kQueues] = {};
+  // quota driven from each cycle on, per queue
+  std::deque<std::pair<uint64_t, int>> quota_log_[kQueues];
+  uint32_t churn_mask_ = 0;
+  int stretch_left_ = 0;
+  uint64_t lowered_refusals_ = 0, raised_appends_ = 0, quota_writes_ = 0;
   int32_t deficit_[kQueues] = {};
   int fixed_estimate_ = 0;
 
@@ -670,6 +681,7 @@ class Bench {
     for (int q = 0; q < kQueues; ++q) {
       for (int w = 0; w < 7; ++w) top_->queue_cfg_i[q][w] = 0;
       set_bits(top_->queue_cfg_i[q], 183, 13, quota_[q]);
+      log_quota(q);
       top_->ahead_deficit_i[q] = static_cast<uint32_t>(deficit_[q]);
     }
   }
@@ -810,8 +822,39 @@ class Bench {
     }
   }
 
+  void log_quota(int queue) {
+    auto& log = quota_log_[queue];
+    if (log.empty() || log.back().second != quota_[queue]) log.push_back({cycle_, quota_[queue]});
+    while (log.size() > 1 && log[1].first + 1000 < cycle_) log.pop_front();
+  }
+
+  int quota_at(int queue, uint64_t cycle) const {
+    const auto& log = quota_log_[queue];
+    int quota = log.empty() ? quota_[queue] : log.front().second;
+    for (const auto& [from, value] : log)
+      if (from <= cycle) quota = value;
+    return quota;
+  }
+
+  // Half of the writes land near the model's count of the queue, so that a write between the
+  // request and its decision often changes the outcome.
+  void drive_quotas() {
+    if (churn_mask_ == 0 || !knobs_.random_traffic) return;
+    if (stretch_left_ > 0) {
+      --stretch_left_;
+    } else if (chance(0.002)) {
+      stretch_left_ = pick(50, 400);
+    }
+    for (int q = 0; q < kQueues; ++q) {
+      if (!((churn_mask_ >> q) & 1u) || !(stretch_left_ > 0 || chance(0.03))) continue;
+      quota_[q] = chance(0.5) ? std::max(0, held_[q] + pick(-6, 14)) : pick(0, 60);
+      ++quota_writes_;
+    }
+  }
+
   // stimulus
   void drive_stimulus() {
+    drive_quotas();
     if (!knobs_.random_traffic) return;
     // the scheduler's deficits move, so the pick order changes under the traffic
     if (ahead_ && chance(0.002)) deficit_[pick(0, knobs_.queues - 1)] = pick(-40000, 40000);
@@ -1148,6 +1191,7 @@ class Bench {
     int expect_cols = 0;
     bool append_allowed = false;
     bool none_allowed = false;
+    const char* what = "harq action";
 
     if (j.harq_en) {
       if (p.live && p.ndi != j.ndi) release_chain(j.queue, j.proc, users_of(j.queue, j.proc));
@@ -1156,16 +1200,28 @@ class Bench {
       } else if (j.cb < p.stored) {
         expect_act = kActCombine;
       } else if (j.cb == p.stored) {
+        // The quota is the one driven in the decision cycle, which lies P + 3 cycles before the
+        // response of an APPEND and 1 cycle before any other.
+        uint64_t decision = cycle_ - (act == kActAppend ? uint64_t(j.pages) + 3 : 1);
+        int quota = quota_at(j.queue, decision);
+        int before = quota_at(j.queue, decision - 1);
         long low = 0, high = 0;
         count_bounds(j.queue, j.req_cycle, low, high);
-        append_allowed = low + j.pages <= quota_[j.queue];
-        none_allowed = high + j.pages > quota_[j.queue] || j.min_free < j.pages;
-        if (append_allowed && high + j.pages > quota_[j.queue] && j.min_free >= j.pages) ++either_actions_;
+        append_allowed = low + j.pages <= quota;
+        none_allowed = high + j.pages > quota || j.min_free < j.pages;
+        if (append_allowed && high + j.pages > quota && j.min_free >= j.pages) ++either_actions_;
         expect_act = act == kActAppend && append_allowed ? kActAppend : (none_allowed ? kActNone : kActAppend);
+        what = act == kActAppend ? "append beyond the quota or pool of its decision cycle"
+                                 : "refusal within the quota and pool of its decision cycle";
+        // outcomes that the quota of the cycle before would have reversed
+        if (j.min_free >= j.pages && act == expect_act) {
+          if (act == kActNone && low + j.pages > quota && high + j.pages <= before) ++lowered_refusals_;
+          if (act == kActAppend && high + j.pages <= quota && low + j.pages > before) ++raised_appends_;
+        }
       }
     }
     stats.expect(geom == expect_geom, "geometry error", cycle_, geom, expect_geom);
-    stats.expect(act == expect_act, "harq action", cycle_, act, expect_act);
+    stats.expect(act == expect_act, what, cycle_, act, expect_act);
     if (expect_act == kActCombine) {
       uint32_t mask = block_mask(p.chain, j.cb);
       expect_cols = stored_cols(mask, p.ncb, p.zc);
@@ -1453,7 +1509,11 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   auto top = std::make_unique<Vgdr_harq_mgr>();
   unsigned long long seed = 0x5eed + kPages;
-  for (int i = 1; i < argc; ++i) std::sscanf(argv[i], "+seed=%llu", &seed);
+  bool quota_change = false;
+  for (int i = 1; i < argc; ++i) {
+    std::sscanf(argv[i], "+seed=%llu", &seed);
+    if (std::strcmp(argv[i], "+quota_change") == 0) quota_change = true;
+  }
   Bench bench(top.get(), seed);
   // the quota field is 13 bits wide, so 8,191 pages is the largest quota
   for (int q = 0; q < kQueues; ++q) bench.set_quota(q, std::min(kPages, 8191));
@@ -1473,6 +1533,31 @@ int main(int argc, char** argv) {
   slow.p_wr = 0.4;
 
   bench.reset(5);
+
+  // Queues 1 to 3 get new quotas at random times, and in every cycle of stretches, while their
+  // appends run. Queue 0 keeps the whole pool.
+  if (quota_change) {
+    bench.churn_quotas(0xe);
+    bench.run(400000, calm);
+    bench.run(200000, errors);
+    bench.churn_quotas(0);
+    bench.flush_all();
+    std::printf("harq_mgr %d pages: %llu jobs done, %llu quota writes, %llu appends, %llu combines, %llu refused\n",
+                kPages, (unsigned long long)bench.jobs_done(), (unsigned long long)bench.quota_writes(),
+                (unsigned long long)bench.appends(), (unsigned long long)bench.combines(),
+                (unsigned long long)bench.refusals());
+    std::printf("harq_mgr %d pages: %llu refusals and %llu appends that the quota of the cycle before the decision "
+                "would have reversed\n",
+                kPages, (unsigned long long)bench.lowered_refusals(), (unsigned long long)bench.raised_appends());
+    bool enough = bench.appends() > 100 && bench.refusals() > 10 && bench.lowered_refusals() > 10 &&
+                  bench.raised_appends() > 10;
+    bench.stats.expect(enough, "quota writes turned decisions both ways", bench.cycle());
+    std::printf("unit-harq_mgr-quota_change: %llu checks, %llu mismatches, seed %llu\n",
+                (unsigned long long)bench.stats.checks, (unsigned long long)bench.stats.mismatches, seed);
+    top->final();
+    gdr_write_coverage(top->contextp());
+    return (bench.stats.mismatches == 0 && bench.stats.checks > 0) ? 0 : 1;
+  }
 
   // random traffic with quotas tight on queues 1 and 2
   bench.run(60000, calm);

@@ -20,6 +20,16 @@ unit-harq_mgr: $(HARQ_MGR_BINS)
 	@for bin in $(HARQ_MGR_BINS); do \
 	  $$bin +verilator+rand+reset+2 $(if $(HARQ_MGR_SEED),+seed=$(HARQ_MGR_SEED)) || exit 1; done
 
+# quota writes under appends, at the smallest pool and the IN size
+HARQ_MGR_QUOTA_BINS := $(HARQ_MGR_BUILD)/64/Vgdr_harq_mgr $(HARQ_MGR_BUILD)/1024/Vgdr_harq_mgr
+
+UNIT_TESTS += unit-harq_mgr-quota_change
+
+.PHONY: unit-harq_mgr-quota_change
+unit-harq_mgr-quota_change: $(HARQ_MGR_QUOTA_BINS)
+	@for bin in $(HARQ_MGR_QUOTA_BINS); do \
+	  $$bin +verilator+rand+reset+2 +quota_change $(if $(HARQ_MGR_SEED),+seed=$(HARQ_MGR_SEED)) || exit 1; done
+
 $(HARQ_MGR_BUILD)/%/Vgdr_harq_mgr: $(HARQ_MGR_RTL) $(HARQ_MGR_TB) $(HARQ_MGR_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert --x-assign unique --x-initial unique \
