@@ -227,14 +227,24 @@ queue changes only in these operations:
 
 An APPEND is granted when the count plus cb_pages is at most the quota and
 cb_pages is at most ``free_pages_o``, both as left by the operations served
-before the reservation. A queue can therefore never take more pages than its
-quota and never takes pages from another queue. A chain detached by a
-reservation with new data is joined to the free list before that
-reservation's own APPEND is decided, so new data on a process whose old chain
-has no job in flight reuses the old chain's share of the quota. For example,
-with a quota of 20 pages and a 20-page chain of queue 3 detached by a
-transport-block end with ``crc_ok`` and no job in flight, a 10-page
-reservation of queue 3 taken after that end gets APPEND.
+before the reservation. The quota is compared in the decision cycle, the cycle
+after the reservation is taken, or three cycles later when the reservation
+detaches a chain. The decision cycle lies P + 3 cycles before ``rsp_valid_o``
+when the reservation appends and 1 cycle before it when it is refused. A write
+of ``Q_HARQ_QUOTA`` therefore takes effect for every decision made after it
+reaches ``queue_cfg_i``, including that of a reservation presented before the
+write.
+
+A queue never takes more pages than its quota as it stands in the decision
+cycle and never takes pages from another queue. A quota lowered below the
+count of its queue takes no pages back, so the count stays above the quota
+until chains of the queue are freed. A chain detached by a reservation with
+new data is joined to the free list before that reservation's own APPEND is
+decided, so new data on a process whose old chain has no job in flight reuses
+the old chain's share of the quota. For example, with a quota of 20 pages and
+a 20-page chain of queue 3 detached by a transport-block end with ``crc_ok``
+and no job in flight, a 10-page reservation of queue 3 taken after that end
+gets APPEND.
 
 The completion of a job is sent on ``done_*`` at least one cycle after its
 operation. A reservation presented after the completion of the last job on a
@@ -384,13 +394,13 @@ head of the prefetch order with a header mask of zero (job dropped or queue
 flushing, see Prefetch), the entry is discarded before the header is sent and
 sends nothing.
 
-A read that returns with ``error`` set does not discard its entry. Its words
-are stored as zero and marked, and the job that uses the entry receives them
-as it would receive a failed read of the card-memory path, so the job
-completes with ``error`` = 1 and its process is dropped (see Errors). A bound
-job is not moved to the card-memory path after a read error, because the data
-channel carries no job identity and a second header would misalign every later
-job.
+A read that returns with ``error`` set does not discard its entry. Its failed
+words are stored as zero and its page is marked, and the job that uses the
+entry receives them as it would receive a failed read of the card-memory path,
+so the job completes with ``error`` = 1 and its process is dropped (see
+Errors). A bound job is not moved to the card-memory path after a read error,
+because the data channel carries no job identity and a second header would
+misalign every later job.
 
 A discarded entry issues no more reads. Its buffer pages and the entry itself
 are freed once every read it issued has returned, so a late word never lands
@@ -742,20 +752,22 @@ AXI back end
 ~~~~~~~~~~~~
 
 ``gdr_harq_axi`` maps word address a to byte address ``harq_base_i`` + 32 a,
-and ``harq_base_i`` must be a multiple of 32. The back end keeps its own
-copy of the base, so a new base applies to requests taken from the cycle after
-it reaches ``harq_base_i``. Software changes the base only while no HARQ page
-is in use. Every burst is INCR with size 5
-(32 bytes), ID 0, cache attribute 0000, at most 32 beats, and never crosses a
-4 KiB boundary. A write burst also ends at the end of its page. At most 16 read
-bursts and 16 write bursts are outstanding. W data of a burst is sent only
-after its AW transfer. Because one ID is used, responses return in order. A
-response of SLVERR or DECERR sets ``error`` on every read word of the burst or
-in the acknowledgement of the page that contains the write burst. An EXOKAY
-response is a slave fault. Both request ports take their ready from a
-register, so no path of the back end reaches into the manager. A write beat
-that arrives while the burst split holds the one before waits in a skid
-register.
+and ``harq_base_i`` must be a multiple of 32. The back end keeps its own copy
+of the base, so a new base applies to requests taken from the cycle after it
+reaches ``harq_base_i``. Software changes the base only while no HARQ page is
+in use. Every burst is INCR with size 5 (32 bytes), ID 0, cache attribute
+0000, at most 32 beats, and never crosses a 4 KiB boundary. A write burst also
+ends at the end of its page. At most 16 read bursts and 16 write bursts are
+outstanding. W data of a burst is sent only after its AW transfer. Because one
+ID is used, responses return in order. A read beat with a response of SLVERR
+or DECERR sets ``error`` on its own word only, and a write burst with such a
+response sets ``error`` in the acknowledgement of the page that contains it.
+The manager gathers the read errors of a job, and of each buffer page for a
+read ahead of dispatch, so the job fails whichever of its beats failed (see
+Errors). An EXOKAY response is a slave fault. Both request ports take their
+ready from a register, so no path of the back end reaches into the manager. A
+write beat that arrives while the burst split holds the one before waits in a
+skid register.
 
 A read request is split at every 4 KiB boundary and after every 32 beats, so
 it takes the fewest bursts its placement allows. A read slot is counted from
@@ -790,7 +802,8 @@ fixed and can be set with ``HARQ_MGR_SEED``. On this RTL the test passed at
 the fixed seeds and at ``HARQ_MGR_SEED`` 1 to 12.
 
 An APPEND is expected from the rule under
-Quotas with the counts of the testbench's own model. The stored columns of a
+Quotas with the counts of the testbench's own model and the quota it drove in
+the decision cycle. The stored columns of a
 COMBINE are accepted for the flags of the completed jobs plus those of any
 set of writing jobs whose completion has not appeared on ``done_*``, because a
 job sets its flags in its own completion. Either action is
@@ -800,6 +813,21 @@ the pages of that chain decide it. In every cycle the parked-chain slots in
 use must not exceed the chains of the model that still have a job whose
 completion has not appeared on ``done_*``, so a slot must be free in the
 cycle after that completion appears.
+
+``make unit-harq_mgr-quota_change`` runs the same testbench at 64 and 1,024
+pages for 600,000 cycles of random traffic on queues 0 to 3, with injected
+read and write errors in the last 200,000, and then flushes every queue. The
+quotas of queues 1 to 3 are written in about 3% of the cycles each and in
+every cycle of stretches of 50 to 400 cycles, which begin about once in 500
+cycles. Half of the values written lie from 6 pages below to 14 above the
+queue's count in the model, and the rest from 0 to 60. The action of every
+reservation is checked as above against the quota of its decision cycle, so no
+APPEND may take a queue beyond that quota and no reservation that fits in it
+may be refused for it. The test also requires more than 10 refusals and more
+than 10 APPENDs whose outcome the quota of the cycle before the decision would
+have reversed. At the fixed seeds it counted 121 and 117 such refusals and 98
+and 120 such APPENDs at 64 and 1,024 pages, and it passed at ``HARQ_MGR_SEED``
+1 to 6.
 
 A directed case floods the pool. It builds a chain on each of the 16
 processes of queue 15 (400 pages each at 8,192 pages, 50 at 1,024 and 2 at
