@@ -22,6 +22,7 @@ unit-harq_mgr: $(HARQ_MGR_BINS)
 
 # quota writes under appends, at the smallest pool and the IN size
 HARQ_MGR_QUOTA_BINS := $(HARQ_MGR_BUILD)/64/Vgdr_harq_mgr $(HARQ_MGR_BUILD)/1024/Vgdr_harq_mgr
+UNIT_SHARED_BINS += $(HARQ_MGR_QUOTA_BINS)
 
 UNIT_TESTS += unit-harq_mgr-quota_change
 
