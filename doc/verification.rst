@@ -2260,20 +2260,20 @@ fails.
      - PDR, any length
      - proved, 9 to 123 s per task
    * - ``harq_alloc``
-     - ``gdr_harq_alloc``, 4 pages, queues 0 and 15, quotas 0 to 15, page
-       count register 0 to 15
+     - ``gdr_harq_alloc``, 4 pages, queues 0 and 15, quotas 0 to 15 that
+       may change in any cycle, page count register 0 to 15
      - page ownership: no page is handed out while a chain holds it, pages
        come from the usable range in the order of a reference free list
        (chains joined whole behind the pages left), the free count and the
        list length match, the free list and the chains never share a page
        after a join, a join writes only the link of the list's tail, a pop
        reads only the link of its head, ``check_ok_o`` one cycle after a
-       request matches the quota and pool rule for that request and the
-       counts of its cycle, no queue holds more than its quota, reserved
-       pages are always free
+       request matches the pool rule for that request and the counts of its
+       cycle and the quota of its own cycle, no charge takes a queue beyond
+       the quota of the cycle in which it is made, reserved pages are always
+       free
      - bounded, 12 cycles
-     - no failure up to 12 cycles, 41 s (15 s of process time) on a loaded
-       machine
+     - no failure up to 12 cycles, 20 s
    * - ``pool_alloc``
      - ``gdr_pool_alloc``, 4 pages, prefetch of 2, two chains
      - page ownership as above, free count, next-page lookups return the
@@ -2318,7 +2318,10 @@ table returns read data only in the cycle after the read and a free value
 otherwise, as other readers share the port. Because the allocator registers its quota check, a
 reservation is charged only when its request was presented unchanged in the
 cycle before and no page moved and nothing was charged in that cycle, as the
-process table holds a request until its decision. Quotas and the page count are fixed after reset.
+process table holds a request until its decision. The page count is taken in
+reset and held, and the quotas may change in any cycle, including the one
+between a check and its charge. On the RTL before the quota was compared in
+the decision cycle the proof fails at step 3.
 Two stimulus fields of the allocator wrapper only shape the random runs. One
 holds the request of the cycle before, and a join needs two more bits set,
 so in simulation a request is held in about half of the cycles and a join
@@ -3005,9 +3008,9 @@ have not been taken again.
      - 0
      - 0
    * - 1
-     - 2,622
-     - 56
-     - 9
+     - 2,836
+     - 69
+     - 8
    * - 2
      - 3,030
      - 75
@@ -3024,6 +3027,10 @@ have not been taken again.
      - 3,208
      - 79
      - 8
+
+Seed 1 was run again after the wrapper's quotas were freed to change in any
+cycle, which shifted its random stream. The rows of seeds 2 to 5 come from the
+wrapper before that change.
 
 ``make coverage-ci`` has not been timed in one piece. In an earlier run on
 the shared machine the two instrumented top-level models took 1,395 s

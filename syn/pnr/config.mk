@@ -79,7 +79,10 @@ GDR_UTILIZATION_rr_stage_bank = 20
 GDR_UTILIZATION_rr_stage_read = 25
 # 5,290 ports, most of them the queue configuration
 GDR_UTILIZATION_sched_dwrr_pick = 20
-# Port latency in ps, the middle of the tree's range from make pnr-latency-<unit>.
+# Port latency in ps from make pnr-latency-<unit>: the middle of the tree's range,
+# or its low end for a unit with macros. The tree of such a unit is up to 230 ps
+# wide and about a third faster at BC, and at the middle the outputs of the pool
+# store missed hold at BC by 39 ps.
 # The flow writes it into the synthesis SDC, so a unit whose figure changes is
 # laid out again from an empty folder. A unit without a figure is timed against
 # an ideal clock at its ports.
@@ -97,17 +100,17 @@ GDR_IO_LATENCY_axi_wr = 215
 # make pnr-latency-harq_axi: 115.3 to 210.0 ps
 GDR_IO_LATENCY_harq_axi = 163
 # make pnr-latency-queue_fetch_la: 152.3 to 278.6 ps
-GDR_IO_LATENCY_queue_fetch_la = 215
+GDR_IO_LATENCY_queue_fetch_la = 152
 # make pnr-latency-stream_ingress: 74.4 to 163.6 ps
 GDR_IO_LATENCY_stream_ingress = 119
 # make pnr-latency-axi_rd: 108.6 to 211.9 ps
 GDR_IO_LATENCY_axi_rd = 160
 # make pnr-latency-sched_dwrr_queue: 84.3 to 167.6 ps
 GDR_IO_LATENCY_sched_dwrr_queue = 126
-# make pnr-latency-pool_store: 237.6 to 467.0 ps. At 381 ps, the middle of the
-# falling edges' range, outputs launched by flops missed hold at BC by 39 ps,
-# because the tree is about a third faster there, so the low end is used.
+# make pnr-latency-pool_store: 237.6 to 467.0 ps
 GDR_IO_LATENCY_pool_store = 238
+# make pnr-latency-pool_pack: 190.9 to 376.0 ps
+GDR_IO_LATENCY_pool_pack = 191
 # make pnr-latency-llr_fetch: 128.2 to 240.3 ps (falling edges)
 GDR_IO_LATENCY_llr_fetch = 184
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)

@@ -145,10 +145,10 @@ Every figure below names the command that produced it. Runs are on a
 | CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim met for the suite as it stands, but coverage is not part of CI (known issue 22): the last local `.ci/run` on a clean clone took 1,654 s, of which `make mutants` took 1,412 s (two rows at a time through a compiler cache, beside the rest of the suite and two small layout runs). The ten-minute aim was not timed. lint and elab took 12 s and 94 to 100 s per build in that run | `.ci/run` |
 | deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 74 rows (28 of the first draw of 30, two having left with their lines, and 46 added over changed logic, 42 in control and 32 in data). 65 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 waived with reasons (rows 1 and 22). None open. The whole table took 2,214 s alone with these verdicts, two rows at a time through a compiler cache, and passed in 2,233 s in the last local `.ci/run` (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
-| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (41 s) | `make formal-harq_alloc.pages4` (outside CI) |
+| bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota of the decision cycle with quotas changing in any cycle) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (20 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | every property also written as concurrent SVA and run in Verilator, no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
 | line and branch coverage per unit, unit tests, proof wrappers and both top-level suites merged | 90% of the RTL's lines and branches, every exclusion with a reason | met in 59 of the 65 units with line points, `gdr_sched`, `gdr_sched_dwrr` and `gdr_sched_admit` among them; missed in `gdr_apb_slave`, `gdr_bg_pkg`, `gdr_circ_shifter`, `gdr_crc`, `gdr_llr_fetch` and `gdr_pool_store` only by the points listed for each with their reasons (the report fails a unit that misses more line and branch points than its row lists); all units 98.9% of lines, 98.9% of branches, 89.7% of the toggles of the unit builds; `unit-harq_backend` and `top-in-flush_busy` failed in the run for testbench faults fixed since (known issue 11); per unit in `doc/verification.rst` | `make coverage` (outside CI; its parts overlapped, 5,538 s from start to report) |
-| cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit in that run, and hit 56 and 9 times at seed 1 once the wrapper's stimulus was shaped (`doc/verification.rst`, Coverage results) | same |
+| cover points of the job space and corner cases | every cover point of the test plan | 72 of 72 job-space points hit, every corner case of the requirements among them; 149 of 172 with the design's own and the proof wrappers' points, every design point hit in the unit or the top-level build, `c_join_with_pop` and `c_join_takes_last` of `formal-sim-harq_alloc_p8` never hit in that run, and hit 69 and 8 times at seed 1 once the wrapper's stimulus was shaped (`doc/verification.rst`, Coverage results) | same |
 | decoded bits and iteration counts against the C++ transaction-level model | bit-exact in decoded bits and iteration count | the scoreboard compares the iterations and flags of every `OK` completion and the bytes of every transport block whose code blocks are all `OK` (`doc/verification.rst`, Scoreboard), and `unit-ldpc_core` compares decoded bits and iterations at 384 and 96 lanes (`doc/engine.rst`, Measured results). No known failure is a mismatch, because the test runner excuses a listed target only when it missed its named measured checks and failed no data check (`doc/verification.rst`, Known failures). Every top-level target was run on this RTL in the last local `.ci/run` (seed 1 and the seeded variants): 60 of 62 pass on LA and 58 of 61 on IN, and the five that fail are the known failures, all on shares, engine gaps or latency, with every completion matching the model | `make test VARIANT=la`, `make test VARIANT=in`, `make top-<variant>-<test>` |
 | every accepted descriptor completes exactly once, in order, on its own queue | holds in every test | checked in every top-level test, where each completion is matched to the oldest job of its queue (`doc/verification.rst`, Scoreboard). Proved for the output order lists at 2 queues, 4 ring slots and 4 output slots (complete proofs above) | `make test`, `make formal-short` |
 | no page in two chains, no queue above its quota | holds in every test | no failure in the bounded proof (12 cycles at 4 pages, above). `unit-harq_mgr` checks that no page is in two chains at 64, 1,024 and 8,192 pages (`doc/harq.rst`, Unit tests) and passed on this RTL with 4,668,404 to 4,728,836 checks per size and no mismatch, and at `HARQ_MGR_SEED` 1 to 12, and in every top-level test a HARQ-stored flag that takes a queue beyond its quota fails the test (`doc/verification.rst`, Scoreboard). The page chains have no complete proof (known issue 10) | `make formal-harq_alloc.pages4`, `make unit-harq_mgr`, `make test` |
