@@ -524,14 +524,20 @@ buffering. The rows of ``gdr_rate_recovery``, ``gdr_axi_rd``, ``gdr_axi_wr``,
 have the held-round deficit rules, whose per-queue limit sums and room
 registers make the unit about 50% larger than before. Both ``gdr_sched``
 rows were taken after ``gdr_sched_dwrr`` was split into its per-queue and
-choice modules (see Layout, Sizes), and after the charged deficit limits
+choice modules (see Layout, Sizes), after the charged deficit limits
 were formed from the credits and the charge sums were moved into
-``gdr_sched_dwrr`` (:doc:`scheduling`, Deficit round robin). Synthesis
-flattens the unit, so the split changes only the names of the registers. Before the split the same targets gave 239 ps (176,851
-cells, ``u_admit.pend_valid_q`` to ``u_dwrr.cap_room_q``) and 271 ps
-(198,508 cells, ``retire_q`` to ``base_q``). The look-aside figure moved by
-25 ps on a path outside the deficit logic, which is within the spread of the
-mapping described below. The other rows come from earlier runs and were not
+``gdr_sched_dwrr`` (:doc:`scheduling`, Deficit round robin), and after
+admission was withheld for a cycle when a slot limit or an enable changes
+(:doc:`scheduling`, Admission). The look-aside worst path is the new compare
+of the enables with their values of the cycle before. Synthesis
+flattens the unit, so the split changes only the names of the registers. The
+rows of ``gdr_harq_mgr`` and ``gdr_harq_la_synth`` were taken after the
+allocator's quota compare moved into the decision cycle (:doc:`harq`,
+Quotas), and the worst path of ``gdr_harq_mgr`` now starts at the registered
+queue of that compare. The rows of ``gdr_queue_mgr`` were taken after a
+completion ring of 2^16 entries was held at 65,535 (:doc:`queues`, Fetch
+rule), and the row of ``gdr_job_parser`` after the parser was split into two
+parts (Layout, Sizes). The other rows come from earlier runs and were not
 repeated, and ``make synth`` as a whole was not
 run again. Both ``gdr_llr_pool`` rows come from ``make
 synth-unit-gdr_llr_pool`` and ``make synth-unit-gdr_llr_pool_la`` after the
@@ -549,16 +555,16 @@ with 800 and 796 macros.
      - worst path end
    * - ``gdr_sched``
      - INLINE=1
-     - 172,011
-     - 228
-     - ``u_dwrr.g_queue[5].u_queue.fe_q``
-     - ``u_admit.bank_estimate_q``
+     - 173,113
+     - 319
+     - ``u_admit.pend_valid_q``
+     - ``u_dwrr.g_queue[3].u_queue.round_add_q``
    * - ``gdr_sched``
      - INLINE=0
-     - 194,132
-     - 295
-     - ``u_admit.pend_valid_q``
-     - ``u_dwrr.g_queue[0].u_queue.cap_room_q``
+     - 194,680
+     - 207
+     - ``u_admit.enable_seen_q``
+     - ``pool_free_gen_o``
    * - ``gdr_llr_pool``
      - INLINE=1
      - 202,739
@@ -585,16 +591,16 @@ with 800 and 796 macros.
      - ``u_position.row_q``
    * - ``gdr_harq_mgr``
      - PAGE_COUNT=1024, PREFETCH_PAGES=24
-     - 74,122
-     - 278
-     - process-table macro
+     - 74,879
+     - 260
+     - ``u_alloc.check_queue_q``
      - ``u_alloc.used_q``
    * - ``gdr_harq_la_synth``
      - PAGE_COUNT=8192, PREFETCH_PAGES=24
-     - 103,898
-     - 175
-     - ``u_harq_mgr.u_proc.op_queue_q``
-     - ``u_harq_mgr.u_proc.u_chain.slot_count_q``
+     - 93,750
+     - 252
+     - process-table macro
+     - ``u_harq_mgr.u_alloc.used_q``
    * - ``gdr_harq_sram``
      - PAGE_COUNT=128
      - 40,313
@@ -621,10 +627,10 @@ with 800 and 796 macros.
      - ``crc_q``
    * - ``gdr_job_parser``
      - LANES=96
-     - 41,273
-     - 542
-     - ``ctx_q``
-     - ``ctx_q``
+     - 41,198
+     - 561
+     - ``u_front.ctx_q``
+     - ``u_front.ctx_q``
    * - ``gdr_queue_mgr``
      - INLINE=1
      - 70,384
@@ -633,9 +639,9 @@ with 800 and 796 macros.
      - ``g_inline.u_ring.posted_q``
    * - ``gdr_queue_mgr``
      - INLINE=0
-     - 43,985
-     - 204
-     - ``flushing_q``
+     - 44,074
+     - 317
+     - ``allow_q``
      - ``desc_ci_q``
    * - ``gdr_regs``
      - LANES=96
