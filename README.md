@@ -182,7 +182,7 @@ Every figure below names the command that produced it. Runs are on a
 | full-size design (384 lanes, 2 MiB of HARQ storage) synthesized and timed | synthesized and timed at 533 MHz (1,876 ps) by `make synth` | not run: `make synth` runs the units at reduced sizes (`doc/timing.rst`, Results) and was not run again as a whole. The tops were synthesized at the layout configuration (96 lanes, 256 KiB) and the engine alone at 384 lanes (rows below, known issue 21) | `make synth` |
 | 96-lane engine synthesis, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | met: +504 ps worst slack (the fetch walk's prepared next position; write select +695 ps or more, shift reduction +933 ps, read select +506 ps), 246,925 cells | `make synth-engine` |
 | 384-lane engine synthesis, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met: +456 ps worst slack (the lane array's Q-buffer row register to `write_q`; fetch walk +470 ps, read select +524 ps, write select above +537 ps), 837,492 cells, 456 register-file macros, 118,493 flip-flops; 38 minutes, no process above 3.9 GB (`doc/timing.rst`, Engine) | `make synth-engine ENGINE_LANES=384` |
-| unit synthesis of the other units, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +204 ps after its statistics counters were split (+141 ps before); per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
+| unit synthesis of the other units, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +317 ps, the scheduler's at +207 ps and the HARQ manager at +260 ps on the current RTL; per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 533 MHz (1,876 ps), with 150 ps left for layout | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
 | module layout at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 533 MHz (1,876 ps) | met for 20 modules. Seven were laid out with the port latency of their own clock tree: `gdr_apb_slave` (58 ps), `gdr_axil_slave` (90 ps), `gdr_stream_egress` (152 ps), `gdr_axi_wr` (215 ps), `gdr_harq_axi` (163 ps), `gdr_stream_ingress` (119 ps) and `gdr_axi_rd` (160 ps, on the RTL with the per-beat error flag). Over the seven the worst setup slack is +402.3 ps and the worst hold slack +7.3 ps, with 0 DRC and 0 antenna violations. The other 13 met modules were laid out against an ideal clock at their ports (0 ps of port latency): `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_out_deseg_ctrl`, `gdr_out_deseg_crc`, `gdr_out_deseg_beat`, `gdr_sched_dwrr_queue` (QUEUE=0), `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna). Their setup margins exceed the tree delays measured for four of them (40 to 316 ps), but their hold margins do not, so hold at their outputs is not shown. Not met: `gdr_pool_share` and `gdr_sched_dwrr_pick` (2 DRC violations left in each, timing met, worst setup +94.8 ps in `gdr_sched_dwrr_pick`), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing. Five more modules have no negative slack after global routing and were not routed for lack of memory or time, four were stopped in clock-tree synthesis or placement and six not run (`gdr_rr_deinterleave`, `gdr_rr_combine`, `gdr_rr_stage_bank`, `gdr_rr_stage_read`, `gdr_out_deseg_carry`, `gdr_out_gather`). Not laid out: `gdr_job_parser` (43,440 cells, known issue 20), `gdr_llr_fetch`, `gdr_pool_pack`, and `gdr_queue_fetch` and `gdr_pool_share` in their look-aside build (INLINE=0). The look-aside `gdr_queue_fetch` (215 ps of port latency) reached detailed routing with +114.8 ps of setup and +39.5 ps of hold after global routing and was stopped there. (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
