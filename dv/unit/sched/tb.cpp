@@ -181,6 +181,9 @@ class Bench {
   bool deficit_rules = true;
   bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
   size_t llr_hold = 0;  // jobs every queue stores before the pool completes any LLRs
+  uint64_t model_reservations = 0;
+  uint64_t model_tight_reserve = 0;
+  uint64_t model_last_slot = 0;
   uint64_t model_starts = 0;
   uint64_t model_engines = 0;
   uint64_t model_rounds = 0;
@@ -191,6 +194,7 @@ class Bench {
   uint64_t model_idle_faults = 0;
   int idle_limit = 96;
   long deficit(int q) const { return de_[q]; }
+  int held(int q) const { return held_[q]; }
   long fe_deficit(int q) const { return df_[q]; }
 
   // New quanta from the next cycle. The limits follow within three cycles and the deficits one
@@ -352,12 +356,42 @@ class Bench {
       stats.expect(!spare, cycle_, "second spare bank of one queue on one engine", queue, e);
     }
     stats.expect(slot_owner_[record.slot] < 0, cycle_, "dispatch to a held slot", record.slot);
-    stats.expect(held_[queue] < slot_limit[queue], cycle_, "slot limit", held_[queue], slot_limit[queue]);
+    check_reservation(record.jid, queue);
+  }
+
+  // The slot limit and the reserve of the decision cycle, with the slots held and free as the
+  // scheduler saw them then. Slots returned since the decision are counted back.
+  void check_reservation(int jid, int queue) {
+    auto seen = harq_seen_.find(jid);
+    stats.expect(seen != harq_seen_.end() && seen->second >= 3, cycle_, "reservation without a decision cycle", jid);
+    if (seen == harq_seen_.end() || seen->second < 3) return;
+    const uint64_t t = seen->second - 3;
+    const Config& config = config_at(t);
+    int held[kQueues];
     int free_slots = 0;
+    for (int q = 0; q < kQueues; ++q) held[q] = held_[q];
     for (int s = 0; s < kOutSlots; ++s) free_slots += slot_owner_[s] < 0;
+    for (const auto& [at, owner] : slot_returns_) {
+      if (at < t) continue;
+      --free_slots;
+      if (owner >= 0) ++held[owner];
+    }
     int needy = 0;
-    for (int q = 0; q < kQueues; ++q) needy += (q != queue) && enable[q] && held_[q] == 0;
-    stats.expect(free_slots > needy, cycle_, "one slot kept for every other enabled queue", free_slots, needy);
+    for (int q = 0; q < kQueues; ++q) needy += q != queue && (config.enables >> q & 1) && held[q] == 0;
+    ++model_reservations;
+    model_tight_reserve += free_slots == needy + 1;
+    model_last_slot += held[queue] + 1 == config.limit[queue];
+    if (config.limit[queue] == 0) {
+      stats.mismatch(t, "slot taken by a queue whose slot limit is zero", queue, 0, held[queue] + 1);
+    } else if (held[queue] >= config.limit[queue]) {
+      stats.mismatch(t, "slot taken above the slot limit of the decision cycle", queue, config.limit[queue],
+                     held[queue] + 1);
+    }
+    if (free_slots <= needy)
+      stats.mismatch(t, "slot taken from the reserve of the enabled queues of the decision cycle", queue, needy + 1,
+                     free_slots);
+    while (!slot_returns_.empty() && slot_returns_.front().first < t) slot_returns_.pop_front();
+    while (config_log_.size() > 1 && config_log_[1].from + 1 < t) config_log_.pop_front();
   }
 
   int expected_status(const JobSpec& spec) const {
@@ -377,6 +411,22 @@ class Bench {
 
  private:
   static constexpr uint64_t kNever = ~uint64_t(0);
+
+  // slot limits and enables as driven, from the cycle of each change
+  struct Config {
+    uint64_t from = 0;
+    int limit[kQueues] = {};
+    uint32_t enables = 0;
+    bool same(const Config& other) const {
+      return enables == other.enables && std::equal(limit, limit + kQueues, other.limit);
+    }
+  };
+
+  const Config& config_at(uint64_t c) const {
+    for (auto it = config_log_.rbegin(); it != config_log_.rend(); ++it)
+      if (it->from <= c) return *it;
+    return config_log_.front();
+  }
 
   // one dispatch as the rules see it, with the cycles of its bank events
   struct Placed {
@@ -668,6 +718,7 @@ class Bench {
     uint32_t eligible = 0;
     uint32_t ready = 0;  // eligible and surely admissible on either engine
     uint32_t active = 0;
+    int limit[kQueues] = {};
     bool spare[kEngines] = {};
     bool busy[kEngines] = {};
     bool deciding = false;
@@ -967,6 +1018,7 @@ class Bench {
     // explain both deficits without a round, else with one
     bool changed = false;
     bool round_seen = false;
+    long charge_seen[kQueues] = {};
     for (int q = 0; q < kQueues; ++q) changed |= now[q] != de_[q] || fe_now[q] != df_[q];
     if (changed) {
       std::vector<std::pair<size_t, long>> used[kQueues];
@@ -984,6 +1036,8 @@ class Bench {
         report_deficits(now, fe_now, may_zero);
       } else {
         for (int q = 0; q < kQueues; ++q) {
+          for (const auto& [index, value] : used[q])
+            if (deficit_events_[q][index].charge) charge_seen[q] += value;
           book(q, used[q], round, now[q], fe_now[q]);
           apply_used(q, used[q]);
           model_fe_changes += fe_now[q] != df_[q];
@@ -1021,19 +1075,28 @@ class Bench {
         bool all_zero = true;
         bool all_up = true;
         bool all_down = true;
+        bool some_pinned = false;
         for (long value : event.values) {
           all_zero &= value == 0;
           all_up &= value > 0;
           all_down &= value < 0;
+          some_pinned |= value == 0 || (value > 0 && now[q] >= cap(q)) || (value < 0 && now[q] <= -cap(q));
         }
         bool fe_unseen = event.fe == 0 || fe_now[q] <= -fe_cap(q);
         bool pinned = all_zero || (all_up && now[q] >= cap(q)) || (all_down && now[q] <= -cap(q));
+        // The scale of a charge taken at a limit is unknown, so its correction may have either
+        // sign, and the value that left no trace may be the one applied.
+        pinned |= !event.charge && some_pinned;
         // a credit to an inactive queue is zeroed in the cycle after
         pinned |= !event.charge && all_up && now[q] == 0 && may_zero[q];
         // a correction summed with a round whose credit still reaches the upper limit
         bool absorbed = !event.charge && round_seen && now[q] >= cap(q);
         for (long value : event.values) absorbed &= before + value + credit(q) >= cap(q);
         pinned |= absorbed;
+        // a correction summed with a charge that still reaches the lower limit
+        bool sunk = !event.charge && charge_seen[q] < 0 && now[q] <= -cap(q);
+        for (long value : event.values) sunk &= before + value + charge_seen[q] <= -cap(q);
+        pinned |= sunk;
         event.hidden |= fe_unseen && pinned;
         if (event.last >= cycle_) continue;
         stats.expect(event.hidden, cycle_, event.charge ? "charge never reached the deficit" : "correction never reached the deficit",
@@ -1086,13 +1149,18 @@ class Bench {
     snap = Snapshot();
     snap.cycle = cycle_;
     snap.deciding = deciding_jid_ >= 0;
+    // admission is withheld in the cycle of a change of the queue's slot limit or of any enable
+    const Config& before = config_at(cycle_ - 1);
+    const Config& config = config_at(cycle_);
     for (int q = 0; q < kQueues; ++q) {
       snap.de[q] = now[q];
       snap.df[q] = fe_now[q];
+      snap.limit[q] = config.limit[q];
       if (is_active(q)) snap.active |= 1u << q;
       if (!head_eligible(q)) continue;
       snap.eligible |= 1u << q;
-      if (slot_allowed(q) && can_place(q, 0) && can_place(q, 1)) snap.ready |= 1u << q;
+      bool withheld = config.limit[q] != before.limit[q] || config.enables != before.enables;
+      if (!withheld && slot_allowed(q) && can_place(q, 0) && can_place(q, 1)) snap.ready |= 1u << q;
     }
     for (int e = 0; e < kEngines; ++e) {
       snap.busy[e] = decode_left_[e] > 0;
@@ -1139,7 +1207,7 @@ class Bench {
     if (cycle_ < 12) return;
     for (int q = 0; q < kQueues; ++q) {
       bool held = throughout(cycle_ - 9, cycle_ - 2, [&](const Snapshot& snap) {
-        return !snap.deciding && (snap.eligible >> q & 1) && entitled(snap, q) && slot_limit[q] > 0;
+        return !snap.deciding && (snap.eligible >> q & 1) && entitled(snap, q) && snap.limit[q] > 0;
       });
       stats.expect(!held, cycle_, "round added while a queue was holding", q, de_[q]);
       if (held && getenv("TB_DEBUG")) dump_deficits(q, de_);
@@ -1178,7 +1246,7 @@ class Bench {
       for (uint64_t c = first; c <= last; ++c) {
         const Snapshot* snap = at(c);
         for (int other = 0; other < kQueues && snap != nullptr; ++other)
-          holding |= other != q && (snap->eligible >> other & 1) && entitled(*snap, other) && slot_limit[other] > 0;
+          holding |= other != q && (snap->eligible >> other & 1) && entitled(*snap, other) && snap->limit[other] > 0;
       }
       stats.expect(holding, cycle_, "dispatch without credit while no queue was holding", q);
     }
@@ -1253,6 +1321,11 @@ class Bench {
       put_wide(shares, q * 10, 10, uint64_t(share[q]));
       enables |= uint32_t(enable[q]) << q;
     }
+    Config config;
+    config.from = cycle_;
+    std::copy(slot_limit, slot_limit + kQueues, config.limit);
+    config.enables = enables;
+    if (config_log_.empty() || !config_log_.back().same(config)) config_log_.push_back(config);
     for (int w = 0; w < 4; ++w) dut_->weight_i[w] = weights[w];
     for (int w = 0; w < 3; ++w) dut_->slot_limit_i[w] = limits[w];
     for (int w = 0; w < 5; ++w) dut_->share_i[w] = shares[w];
@@ -1405,6 +1478,7 @@ class Bench {
       dut_->slot_free_valid_i = 1;
       dut_->slot_free_i = slot;
       stats.expect(slot_owner_[slot] >= 0, cycle_, "slot freed twice in the packer model", slot);
+      slot_returns_.push_back({cycle_, slot_owner_[slot]});
       if (slot_owner_[slot] >= 0) --held_[slot_owner_[slot]];
       slot_owner_[slot] = -1;
       slot_free_queue_.pop_front();
@@ -1508,6 +1582,7 @@ class Bench {
         bool was_freed = freed_.erase(record.jid) != 0;
         stats.expect(was_freed == (record.status != kOk), cycle_, "pool release exactly for retired jobs",
                      was_freed, record.status);
+        if (record.status == kErrHarqGeom && harq_seen_.count(record.jid)) check_reservation(record.jid, q);
         if (record.status == kOk) {
           check_rules_for(record, q);
           check_dispatch(record, q);
@@ -1617,6 +1692,8 @@ class Bench {
   int decode_cycles_[kEngines] = {};
   std::deque<Event> readouts_[kEngines];
   std::deque<Event> slot_free_queue_;
+  std::deque<std::pair<uint64_t, int>> slot_returns_;  // cycle driven and owner of every returned slot
+  std::deque<Config> config_log_;
   size_t fetched_[kQueues] = {};
   int slot_skip_[kQueues] = {};
   std::vector<uint64_t> accepted_at_[kQueues];
