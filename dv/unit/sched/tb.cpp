@@ -181,6 +181,7 @@ class Bench {
   bool deficit_rules = true;
   bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
   size_t llr_hold = 0;  // jobs every queue stores before the pool completes any LLRs
+  int slot_hold = 0;  // the packer keeps a slot up to this many cycles longer
   uint64_t model_reservations = 0;
   uint64_t model_tight_reserve = 0;
   uint64_t model_last_slot = 0;
@@ -1462,7 +1463,9 @@ class Bench {
         free_bank |= uint32_t(readouts_[e].front().jid_bank) << (2 * e);
         bank_[e][readouts_[e].front().jid_bank] = Bank::kFree;
         placed_freed(readouts_[e].front().jid, cycle_);
-        slot_free_queue_.push_back({cycle_ + uint64_t(percent() % 30), dispatched_[readouts_[e].front().jid].slot});
+        uint64_t kept = uint64_t(percent() % 30);
+        if (slot_hold > 0) kept += uint64_t(std::uniform_int_distribution<int>(0, slot_hold)(rng_));
+        slot_free_queue_.push_back({cycle_ + kept, dispatched_[readouts_[e].front().jid].slot});
         readouts_[e].pop_front();
       }
     }
@@ -2478,6 +2481,83 @@ void test_floor_change(uint32_t seed, Stats& total) {
   total.mismatches += bench.stats.mismatches;
 }
 
+// The slot limits of queues 0 to 3 are cut, to zero or to the slots held, and raised, and the
+// enables of queues 4 to 15 are toggled, at random times and often in consecutive cycles. The
+// packer keeps slots for up to 3,000 cycles more, so the limits and the reserve bind. Every
+// reservation is checked against the slot limits and enables of its decision cycle.
+void test_slot_limit_change(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.parser_fill = true;
+  bench.slot_hold = 3000;
+  const int weights[6] = {1, 2, 1, 3, 1, 1};
+  for (int q = 0; q < kQueues; ++q) {
+    bench.weight[q] = q < 6 ? weights[q] : 1;
+    bench.slot_limit[q] = q < 4 ? 4 : 12;
+    bench.enable[q] = q < 6 || bench.percent() < 50;
+  }
+  for (int q = 0; q < 6; ++q)
+    for (int i = 0; i < 500; ++i) bench.add_job(plain(bench.rng(), q));
+  bench.reset();
+
+  long limit_writes = 0;
+  long zero_cuts = 0;
+  long held_cuts = 0;
+  long raises = 0;
+  long enable_writes = 0;
+  long consecutive = 0;
+  bool changed_before = false;
+  std::uniform_int_distribution<int> limited(0, 3);
+  std::uniform_int_distribution<int> toggled(4, kQueues - 1);
+  std::uniform_int_distribution<int> value(1, 8);
+  const uint64_t stop = bench.cycle() + 150000;
+  while (bench.cycle() < stop && !bench.all_registered()) {
+    // a write in about one cycle of eight, and then in the next cycle with even odds
+    bool change = bench.percent() < (changed_before ? 50 : 12);
+    if (change) {
+      consecutive += changed_before;
+      int kind = bench.percent();
+      if (kind < 60) {
+        int q = limited(bench.rng());
+        int old = bench.slot_limit[q];
+        int want = kind < 15 ? 0 : kind < 35 ? bench.held(q) : kind < 45 ? bench.held(q) + 1 : value(bench.rng());
+        bench.slot_limit[q] = want;
+        ++limit_writes;
+        zero_cuts += want == 0 && old > 0;
+        held_cuts += want > 0 && want == bench.held(q) && old > want;
+        raises += want > old;
+      } else {
+        int q = toggled(bench.rng());
+        bench.enable[q] = !bench.enable[q];
+        ++enable_writes;
+      }
+    }
+    changed_before = change;
+    bench.step();
+  }
+  for (int q = 0; q < 4; ++q) bench.slot_limit[q] = 4;
+  bench.run_until_done(400000);
+
+  std::printf("  %ld slot-limit writes (%ld cuts to zero, %ld to the slots held, %ld raises), %ld enable writes, %ld in "
+              "the cycle after another\n",
+              limit_writes, zero_cuts, held_cuts, raises, enable_writes, consecutive);
+  std::printf("  %llu reservations checked, %llu with one slot above the reserve, %llu taking the last slot below the "
+              "limit, %llu rounds\n",
+              (unsigned long long)bench.model_reservations, (unsigned long long)bench.model_tight_reserve,
+              (unsigned long long)bench.model_last_slot, (unsigned long long)bench.model_rounds);
+  bench.stats.expect(zero_cuts > 0 && held_cuts > 0 && raises > 0 && enable_writes > 0 && consecutive > 0, bench.cycle(),
+                     "every kind of write made");
+  bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on the deficits");
+  bench.stats.expect(bench.model_tight_reserve > 0 && bench.model_last_slot > 0, bench.cycle(),
+                     "reservations against a binding reserve and limit", long(bench.model_tight_reserve),
+                     long(bench.model_last_slot));
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the slot-limit run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2486,17 +2566,25 @@ int main(int argc, char** argv) {
   bool early_stop_shares = false;
   bool front_end_shares = false;
   bool limit_change = false;
+  bool slot_limit_change = false;
   for (int i = 1; i < argc; ++i) {
     std::sscanf(argv[i], "+seed=%u", &seed);
     if (std::string(argv[i]) == "+early_stop_shares") early_stop_shares = true;
     if (std::string(argv[i]) == "+front_end_shares") front_end_shares = true;
     if (std::string(argv[i]) == "+limit_change") limit_change = true;
+    if (std::string(argv[i]) == "+slot_limit_change") slot_limit_change = true;
   }
   Stats total;
   if (limit_change) {
     test_limit_change(seed + 18, total);
     test_floor_change(seed + 19, total);
     std::printf("unit-sched limit change%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+                (unsigned long long)total.checks, (unsigned long long)total.mismatches);
+    return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
+  }
+  if (slot_limit_change) {
+    test_slot_limit_change(seed + 20, total);
+    std::printf("unit-sched slot-limit change%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
                 (unsigned long long)total.checks, (unsigned long long)total.mismatches);
     return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
   }

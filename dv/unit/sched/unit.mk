@@ -12,9 +12,11 @@ SCHED_VLT := dv/unit/sched/waivers.vlt
 SCHED_BINS := $(SCHED_BUILD)/in/Vgdr_sched_tb $(SCHED_BUILD)/la/Vgdr_sched_tb
 UNIT_SHARED_BINS += $(SCHED_BINS)
 
-UNIT_TESTS += unit-sched unit-sched-early_stop unit-sched-front_end unit-sched-limit_change
+UNIT_TESTS += unit-sched unit-sched-early_stop unit-sched-front_end unit-sched-limit_change \
+  unit-sched-slot_limit_change
 
-.PHONY: unit-sched unit-sched-early_stop unit-sched-front_end unit-sched-limit_change
+.PHONY: unit-sched unit-sched-early_stop unit-sched-front_end unit-sched-limit_change \
+  unit-sched-slot_limit_change
 unit-sched: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) || exit 1; done
 
@@ -29,6 +31,10 @@ unit-sched-early_stop: $(SCHED_BINS)
 # cuts of both quanta against charges above the new cap and rounds below the new floor
 unit-sched-limit_change: $(SCHED_BINS)
 	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +limit_change || exit 1; done
+
+# slot limits and enables rewritten while reservations are made
+unit-sched-slot_limit_change: $(SCHED_BINS)
+	@for bin in $(SCHED_BINS); do $$bin +verilator+rand+reset+2 +seed=$(SCHED_SEED) +slot_limit_change || exit 1; done
 
 $(SCHED_BUILD)/%/Vgdr_sched_tb: $(SCHED_RTL) $(SCHED_TB) $(SCHED_VLT) rtl/gdr_assert.svh
 	@mkdir -p $(@D)
