@@ -146,6 +146,15 @@ four cycles after the bank states they are computed from. A queue whose head
 has changed is therefore not ready until its head has been present for three
 cycles, so its own ``fe_estimate`` has reached the decision.
 
+Admission is judged one cycle ahead of the decision. A change of a queue's
+``slot_limit`` withholds the admission of that queue for one cycle, and a
+change of any ``enable`` withholds the admission of every queue, so every
+reservation meets the slot limits and enables of its own cycle.
+``unit-sched-slot_limit_change`` cuts and raises the slot limits of four
+queues and toggles the enables of the others at random times, often in
+consecutive cycles, and checks every reservation against the slot limit and
+the reserve of its decision cycle.
+
 After the HARQ response the same ``gdr_dispatch_t`` is presented on
 ``dispatch_*`` to the front end and on ``register_*`` to the output packer.
 The two handshakes are independent, and the next decision starts only after
