@@ -181,6 +181,10 @@ class Bench {
   bool deficit_rules = true;
   bool parser_fill = false;  // start choice, sparse mark and engine choice against the rules
   size_t llr_hold = 0;  // jobs every queue stores before the pool completes any LLRs
+  int slot_hold = 0;  // the packer keeps a slot up to this many cycles longer
+  uint64_t model_reservations = 0;
+  uint64_t model_tight_reserve = 0;
+  uint64_t model_last_slot = 0;
   uint64_t model_starts = 0;
   uint64_t model_engines = 0;
   uint64_t model_rounds = 0;
@@ -191,6 +195,7 @@ class Bench {
   uint64_t model_idle_faults = 0;
   int idle_limit = 96;
   long deficit(int q) const { return de_[q]; }
+  int held(int q) const { return held_[q]; }
   long fe_deficit(int q) const { return df_[q]; }
 
   // New quanta from the next cycle. The limits follow within three cycles and the deficits one
@@ -352,12 +357,42 @@ class Bench {
       stats.expect(!spare, cycle_, "second spare bank of one queue on one engine", queue, e);
     }
     stats.expect(slot_owner_[record.slot] < 0, cycle_, "dispatch to a held slot", record.slot);
-    stats.expect(held_[queue] < slot_limit[queue], cycle_, "slot limit", held_[queue], slot_limit[queue]);
+    check_reservation(record.jid, queue);
+  }
+
+  // The slot limit and the reserve of the decision cycle, with the slots held and free as the
+  // scheduler saw them then. Slots returned since the decision are counted back.
+  void check_reservation(int jid, int queue) {
+    auto seen = harq_seen_.find(jid);
+    stats.expect(seen != harq_seen_.end() && seen->second >= 3, cycle_, "reservation without a decision cycle", jid);
+    if (seen == harq_seen_.end() || seen->second < 3) return;
+    const uint64_t t = seen->second - 3;
+    const Config& config = config_at(t);
+    int held[kQueues];
     int free_slots = 0;
+    for (int q = 0; q < kQueues; ++q) held[q] = held_[q];
     for (int s = 0; s < kOutSlots; ++s) free_slots += slot_owner_[s] < 0;
+    for (const auto& [at, owner] : slot_returns_) {
+      if (at < t) continue;
+      --free_slots;
+      if (owner >= 0) ++held[owner];
+    }
     int needy = 0;
-    for (int q = 0; q < kQueues; ++q) needy += (q != queue) && enable[q] && held_[q] == 0;
-    stats.expect(free_slots > needy, cycle_, "one slot kept for every other enabled queue", free_slots, needy);
+    for (int q = 0; q < kQueues; ++q) needy += q != queue && (config.enables >> q & 1) && held[q] == 0;
+    ++model_reservations;
+    model_tight_reserve += free_slots == needy + 1;
+    model_last_slot += held[queue] + 1 == config.limit[queue];
+    if (config.limit[queue] == 0) {
+      stats.mismatch(t, "slot taken by a queue whose slot limit is zero", queue, 0, held[queue] + 1);
+    } else if (held[queue] >= config.limit[queue]) {
+      stats.mismatch(t, "slot taken above the slot limit of the decision cycle", queue, config.limit[queue],
+                     held[queue] + 1);
+    }
+    if (free_slots <= needy)
+      stats.mismatch(t, "slot taken from the reserve of the enabled queues of the decision cycle", queue, needy + 1,
+                     free_slots);
+    while (!slot_returns_.empty() && slot_returns_.front().first < t) slot_returns_.pop_front();
+    while (config_log_.size() > 1 && config_log_[1].from + 1 < t) config_log_.pop_front();
   }
 
   int expected_status(const JobSpec& spec) const {
@@ -377,6 +412,22 @@ class Bench {
 
  private:
   static constexpr uint64_t kNever = ~uint64_t(0);
+
+  // slot limits and enables as driven, from the cycle of each change
+  struct Config {
+    uint64_t from = 0;
+    int limit[kQueues] = {};
+    uint32_t enables = 0;
+    bool same(const Config& other) const {
+      return enables == other.enables && std::equal(limit, limit + kQueues, other.limit);
+    }
+  };
+
+  const Config& config_at(uint64_t c) const {
+    for (auto it = config_log_.rbegin(); it != config_log_.rend(); ++it)
+      if (it->from <= c) return *it;
+    return config_log_.front();
+  }
 
   // one dispatch as the rules see it, with the cycles of its bank events
   struct Placed {
@@ -668,6 +719,7 @@ class Bench {
     uint32_t eligible = 0;
     uint32_t ready = 0;  // eligible and surely admissible on either engine
     uint32_t active = 0;
+    int limit[kQueues] = {};
     bool spare[kEngines] = {};
     bool busy[kEngines] = {};
     bool deciding = false;
@@ -967,6 +1019,7 @@ class Bench {
     // explain both deficits without a round, else with one
     bool changed = false;
     bool round_seen = false;
+    long charge_seen[kQueues] = {};
     for (int q = 0; q < kQueues; ++q) changed |= now[q] != de_[q] || fe_now[q] != df_[q];
     if (changed) {
       std::vector<std::pair<size_t, long>> used[kQueues];
@@ -984,6 +1037,8 @@ class Bench {
         report_deficits(now, fe_now, may_zero);
       } else {
         for (int q = 0; q < kQueues; ++q) {
+          for (const auto& [index, value] : used[q])
+            if (deficit_events_[q][index].charge) charge_seen[q] += value;
           book(q, used[q], round, now[q], fe_now[q]);
           apply_used(q, used[q]);
           model_fe_changes += fe_now[q] != df_[q];
@@ -1021,19 +1076,28 @@ class Bench {
         bool all_zero = true;
         bool all_up = true;
         bool all_down = true;
+        bool some_pinned = false;
         for (long value : event.values) {
           all_zero &= value == 0;
           all_up &= value > 0;
           all_down &= value < 0;
+          some_pinned |= value == 0 || (value > 0 && now[q] >= cap(q)) || (value < 0 && now[q] <= -cap(q));
         }
         bool fe_unseen = event.fe == 0 || fe_now[q] <= -fe_cap(q);
         bool pinned = all_zero || (all_up && now[q] >= cap(q)) || (all_down && now[q] <= -cap(q));
+        // The scale of a charge taken at a limit is unknown, so its correction may have either
+        // sign, and the value that left no trace may be the one applied.
+        pinned |= !event.charge && some_pinned;
         // a credit to an inactive queue is zeroed in the cycle after
         pinned |= !event.charge && all_up && now[q] == 0 && may_zero[q];
         // a correction summed with a round whose credit still reaches the upper limit
         bool absorbed = !event.charge && round_seen && now[q] >= cap(q);
         for (long value : event.values) absorbed &= before + value + credit(q) >= cap(q);
         pinned |= absorbed;
+        // a correction summed with a charge that still reaches the lower limit
+        bool sunk = !event.charge && charge_seen[q] < 0 && now[q] <= -cap(q);
+        for (long value : event.values) sunk &= before + value + charge_seen[q] <= -cap(q);
+        pinned |= sunk;
         event.hidden |= fe_unseen && pinned;
         if (event.last >= cycle_) continue;
         stats.expect(event.hidden, cycle_, event.charge ? "charge never reached the deficit" : "correction never reached the deficit",
@@ -1086,13 +1150,18 @@ class Bench {
     snap = Snapshot();
     snap.cycle = cycle_;
     snap.deciding = deciding_jid_ >= 0;
+    // admission is withheld in the cycle of a change of the queue's slot limit or of any enable
+    const Config& before = config_at(cycle_ - 1);
+    const Config& config = config_at(cycle_);
     for (int q = 0; q < kQueues; ++q) {
       snap.de[q] = now[q];
       snap.df[q] = fe_now[q];
+      snap.limit[q] = config.limit[q];
       if (is_active(q)) snap.active |= 1u << q;
       if (!head_eligible(q)) continue;
       snap.eligible |= 1u << q;
-      if (slot_allowed(q) && can_place(q, 0) && can_place(q, 1)) snap.ready |= 1u << q;
+      bool withheld = config.limit[q] != before.limit[q] || config.enables != before.enables;
+      if (!withheld && slot_allowed(q) && can_place(q, 0) && can_place(q, 1)) snap.ready |= 1u << q;
     }
     for (int e = 0; e < kEngines; ++e) {
       snap.busy[e] = decode_left_[e] > 0;
@@ -1139,7 +1208,7 @@ class Bench {
     if (cycle_ < 12) return;
     for (int q = 0; q < kQueues; ++q) {
       bool held = throughout(cycle_ - 9, cycle_ - 2, [&](const Snapshot& snap) {
-        return !snap.deciding && (snap.eligible >> q & 1) && entitled(snap, q) && slot_limit[q] > 0;
+        return !snap.deciding && (snap.eligible >> q & 1) && entitled(snap, q) && snap.limit[q] > 0;
       });
       stats.expect(!held, cycle_, "round added while a queue was holding", q, de_[q]);
       if (held && getenv("TB_DEBUG")) dump_deficits(q, de_);
@@ -1178,7 +1247,7 @@ class Bench {
       for (uint64_t c = first; c <= last; ++c) {
         const Snapshot* snap = at(c);
         for (int other = 0; other < kQueues && snap != nullptr; ++other)
-          holding |= other != q && (snap->eligible >> other & 1) && entitled(*snap, other) && slot_limit[other] > 0;
+          holding |= other != q && (snap->eligible >> other & 1) && entitled(*snap, other) && snap->limit[other] > 0;
       }
       stats.expect(holding, cycle_, "dispatch without credit while no queue was holding", q);
     }
@@ -1253,6 +1322,11 @@ class Bench {
       put_wide(shares, q * 10, 10, uint64_t(share[q]));
       enables |= uint32_t(enable[q]) << q;
     }
+    Config config;
+    config.from = cycle_;
+    std::copy(slot_limit, slot_limit + kQueues, config.limit);
+    config.enables = enables;
+    if (config_log_.empty() || !config_log_.back().same(config)) config_log_.push_back(config);
     for (int w = 0; w < 4; ++w) dut_->weight_i[w] = weights[w];
     for (int w = 0; w < 3; ++w) dut_->slot_limit_i[w] = limits[w];
     for (int w = 0; w < 5; ++w) dut_->share_i[w] = shares[w];
@@ -1389,7 +1463,9 @@ class Bench {
         free_bank |= uint32_t(readouts_[e].front().jid_bank) << (2 * e);
         bank_[e][readouts_[e].front().jid_bank] = Bank::kFree;
         placed_freed(readouts_[e].front().jid, cycle_);
-        slot_free_queue_.push_back({cycle_ + uint64_t(percent() % 30), dispatched_[readouts_[e].front().jid].slot});
+        uint64_t kept = uint64_t(percent() % 30);
+        if (slot_hold > 0) kept += uint64_t(std::uniform_int_distribution<int>(0, slot_hold)(rng_));
+        slot_free_queue_.push_back({cycle_ + kept, dispatched_[readouts_[e].front().jid].slot});
         readouts_[e].pop_front();
       }
     }
@@ -1405,6 +1481,7 @@ class Bench {
       dut_->slot_free_valid_i = 1;
       dut_->slot_free_i = slot;
       stats.expect(slot_owner_[slot] >= 0, cycle_, "slot freed twice in the packer model", slot);
+      slot_returns_.push_back({cycle_, slot_owner_[slot]});
       if (slot_owner_[slot] >= 0) --held_[slot_owner_[slot]];
       slot_owner_[slot] = -1;
       slot_free_queue_.pop_front();
@@ -1508,6 +1585,7 @@ class Bench {
         bool was_freed = freed_.erase(record.jid) != 0;
         stats.expect(was_freed == (record.status != kOk), cycle_, "pool release exactly for retired jobs",
                      was_freed, record.status);
+        if (record.status == kErrHarqGeom && harq_seen_.count(record.jid)) check_reservation(record.jid, q);
         if (record.status == kOk) {
           check_rules_for(record, q);
           check_dispatch(record, q);
@@ -1617,6 +1695,8 @@ class Bench {
   int decode_cycles_[kEngines] = {};
   std::deque<Event> readouts_[kEngines];
   std::deque<Event> slot_free_queue_;
+  std::deque<std::pair<uint64_t, int>> slot_returns_;  // cycle driven and owner of every returned slot
+  std::deque<Config> config_log_;
   size_t fetched_[kQueues] = {};
   int slot_skip_[kQueues] = {};
   std::vector<uint64_t> accepted_at_[kQueues];
@@ -2401,6 +2481,83 @@ void test_floor_change(uint32_t seed, Stats& total) {
   total.mismatches += bench.stats.mismatches;
 }
 
+// The slot limits of queues 0 to 3 are cut, to zero or to the slots held, and raised, and the
+// enables of queues 4 to 15 are toggled, at random times and often in consecutive cycles. The
+// packer keeps slots for up to 3,000 cycles more, so the limits and the reserve bind. Every
+// reservation is checked against the slot limits and enables of its decision cycle.
+void test_slot_limit_change(uint32_t seed, Stats& total) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->randReset(2);
+  Bench bench(seed, context.get());
+  bench.parser_fill = true;
+  bench.slot_hold = 3000;
+  const int weights[6] = {1, 2, 1, 3, 1, 1};
+  for (int q = 0; q < kQueues; ++q) {
+    bench.weight[q] = q < 6 ? weights[q] : 1;
+    bench.slot_limit[q] = q < 4 ? 4 : 12;
+    bench.enable[q] = q < 6 || bench.percent() < 50;
+  }
+  for (int q = 0; q < 6; ++q)
+    for (int i = 0; i < 500; ++i) bench.add_job(plain(bench.rng(), q));
+  bench.reset();
+
+  long limit_writes = 0;
+  long zero_cuts = 0;
+  long held_cuts = 0;
+  long raises = 0;
+  long enable_writes = 0;
+  long consecutive = 0;
+  bool changed_before = false;
+  std::uniform_int_distribution<int> limited(0, 3);
+  std::uniform_int_distribution<int> toggled(4, kQueues - 1);
+  std::uniform_int_distribution<int> value(1, 8);
+  const uint64_t stop = bench.cycle() + 150000;
+  while (bench.cycle() < stop && !bench.all_registered()) {
+    // a write in about one cycle of eight, and then in the next cycle with even odds
+    bool change = bench.percent() < (changed_before ? 50 : 12);
+    if (change) {
+      consecutive += changed_before;
+      int kind = bench.percent();
+      if (kind < 60) {
+        int q = limited(bench.rng());
+        int old = bench.slot_limit[q];
+        int want = kind < 15 ? 0 : kind < 35 ? bench.held(q) : kind < 45 ? bench.held(q) + 1 : value(bench.rng());
+        bench.slot_limit[q] = want;
+        ++limit_writes;
+        zero_cuts += want == 0 && old > 0;
+        held_cuts += want > 0 && want == bench.held(q) && old > want;
+        raises += want > old;
+      } else {
+        int q = toggled(bench.rng());
+        bench.enable[q] = !bench.enable[q];
+        ++enable_writes;
+      }
+    }
+    changed_before = change;
+    bench.step();
+  }
+  for (int q = 0; q < 4; ++q) bench.slot_limit[q] = 4;
+  bench.run_until_done(400000);
+
+  std::printf("  %ld slot-limit writes (%ld cuts to zero, %ld to the slots held, %ld raises), %ld enable writes, %ld in "
+              "the cycle after another\n",
+              limit_writes, zero_cuts, held_cuts, raises, enable_writes, consecutive);
+  std::printf("  %llu reservations checked, %llu with one slot above the reserve, %llu taking the last slot below the "
+              "limit, %llu rounds\n",
+              (unsigned long long)bench.model_reservations, (unsigned long long)bench.model_tight_reserve,
+              (unsigned long long)bench.model_last_slot, (unsigned long long)bench.model_rounds);
+  bench.stats.expect(zero_cuts > 0 && held_cuts > 0 && raises > 0 && enable_writes > 0 && consecutive > 0, bench.cycle(),
+                     "every kind of write made");
+  bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on the deficits");
+  bench.stats.expect(bench.model_tight_reserve > 0 && bench.model_last_slot > 0, bench.cycle(),
+                     "reservations against a binding reserve and limit", long(bench.model_tight_reserve),
+                     long(bench.model_last_slot));
+  bench.stats.expect(!context->gotError(), bench.cycle(), "no assertion failed in the slot-limit run");
+  total.checks += bench.stats.checks;
+  total.mismatches += bench.stats.mismatches;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2409,17 +2566,25 @@ int main(int argc, char** argv) {
   bool early_stop_shares = false;
   bool front_end_shares = false;
   bool limit_change = false;
+  bool slot_limit_change = false;
   for (int i = 1; i < argc; ++i) {
     std::sscanf(argv[i], "+seed=%u", &seed);
     if (std::string(argv[i]) == "+early_stop_shares") early_stop_shares = true;
     if (std::string(argv[i]) == "+front_end_shares") front_end_shares = true;
     if (std::string(argv[i]) == "+limit_change") limit_change = true;
+    if (std::string(argv[i]) == "+slot_limit_change") slot_limit_change = true;
   }
   Stats total;
   if (limit_change) {
     test_limit_change(seed + 18, total);
     test_floor_change(seed + 19, total);
     std::printf("unit-sched limit change%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
+                (unsigned long long)total.checks, (unsigned long long)total.mismatches);
+    return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
+  }
+  if (slot_limit_change) {
+    test_slot_limit_change(seed + 20, total);
+    std::printf("unit-sched slot-limit change%s: %llu checks, %llu mismatches\n", TB_INLINE ? "" : " (look-aside)",
                 (unsigned long long)total.checks, (unsigned long long)total.mismatches);
     return (total.mismatches == 0 && total.checks > 0) ? 0 : 1;
   }
