@@ -1286,6 +1286,17 @@ the look-aside build, and it stops at the first build that fails.
    * - ``unit-sched-front_end``
      - shares and rules of weighted queues bound by the front end
        (``quantum_i`` 60,000, ``fe_quantum_i`` 256)
+   * - ``unit-sched-slot_limit_change``
+     - six queues with traffic for 150,000 cycles while the slot limits of
+       queues 0 to 3 are cut to 0, cut to the slots held or set to other
+       values and the enables of queues 4 to 15 are toggled, about 29,000
+       writes, half of them in the cycle after another; slots are held up
+       to 3,000 cycles longer so that the reserve binds
+     - every reservation within the slot limit and the reserve of its
+       decision cycle, none under a zero limit; the run fails unless
+       reservations were made at the reserve and at the last slot below the
+       limit. On the RTL before admission was withheld after such writes it
+       fails at seeds 1 and 2 in both builds (85 to 96 mismatches)
    * - ``unit-sched-limit_change``
      - cuts of ``quantum_i`` and ``fe_quantum_i`` three cycles before a
        charge of a queue whose deficit lies above the new cap, and cuts of
@@ -1321,7 +1332,18 @@ the testbench's view, since it may already have been applied.
 A charge is given at both estimate scales that the decision may have seen. When
 it takes De to its lower limit, every one of those values that gives the same
 clipped De may have been charged, and the correction is accepted with any of
-them.
+them. A correction of a charge taken at either limit, whose scale is then
+unknown, is accepted when one of the values that scale allows leaves De
+unchanged, and a correction summed with a charge that leaves De at its lower
+limit is accepted like one summed with a round at the upper limit. Both show
+when slots are held for thousands of cycles and the queues dispatched by rule
+3 sit at the lower limit.
+
+The slot limits and enables are logged as the testbench drives them. Every
+reservation is judged against the slot limit, the slots held and the slot
+reserve of its decision cycle, three cycles before its HARQ request, and a
+queue is not taken as ready in a cycle in which its slot limit or any enable
+changed.
 
 Rounds, entitlement, rule 3 and the order of dispatch are judged from the
 deficits on the ports. A dispatch of a queue that was not entitled in any of
