@@ -1290,13 +1290,13 @@ the look-aside build, and it stops at the first build that fails.
      - six queues with traffic for 150,000 cycles while the slot limits of
        queues 0 to 3 are cut to 0, cut to the slots held or set to other
        values and the enables of queues 4 to 15 are toggled, about 29,000
-       writes, half of them in the cycle after another; slots are held up
-       to 3,000 cycles longer so that the reserve binds
-     - every reservation within the slot limit and the reserve of its
-       decision cycle, none under a zero limit; the run fails unless
-       reservations were made at the reserve and at the last slot below the
-       limit. On the RTL before admission was withheld after such writes it
-       fails at seeds 1 and 2 in both builds (85 to 96 mismatches)
+       writes, half of them in the cycle after another. Slots are held up
+       to 3,000 cycles longer so that the reserve binds. Every reservation
+       must meet the slot limit and the reserve of its decision cycle, and
+       the run fails unless reservations were made at the reserve and at the
+       last slot below the limit. On the RTL before admission was withheld
+       after such writes it fails at seeds 1 and 2 in both builds (85 to 96
+       mismatches)
    * - ``unit-sched-limit_change``
      - cuts of ``quantum_i`` and ``fe_quantum_i`` three cycles before a
        charge of a queue whose deficit lies above the new cap, and cuts of
