@@ -114,9 +114,9 @@ size whatever their parameters, so they are laid out as their submodules,
 some at LANES=8 or 16 or at 16 pages, and the glue of the parent modules is
 not laid out. The queue fetch and the LLR pool's share check are laid out in
 both builds (`make pnr-queue_fetch_la` and `make pnr-pool_share_la` for
-look-aside). The job parser (43,440 cells) is not laid out, because no
-parameter brings it under 40,000 cells and it has not been split into parts.
-The engine is not laid out whole at the 96-lane build that the requirements
+look-aside). The job parser is laid out as its two parts
+(`gdr_job_parser_front` and `gdr_job_parser_back`), because no parameter
+brings it under 40,000 cells. The engine is not laid out whole at the 96-lane build that the requirements
 name (known issue 20). Each unit's ports are timed against its own clock-tree
 delay where `make pnr-latency-<unit>` has measured it, and against an ideal
 clock otherwise (known issue 7). The modules, sizes and reasons are listed
