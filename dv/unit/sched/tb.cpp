@@ -2504,6 +2504,7 @@ void test_slot_limit_change(uint32_t seed, Stats& total) {
 
   long limit_writes = 0;
   long zero_cuts = 0;
+  long wide_cuts = 0;
   long held_cuts = 0;
   long raises = 0;
   long enable_writes = 0;
@@ -2522,9 +2523,15 @@ void test_slot_limit_change(uint32_t seed, Stats& total) {
       if (kind < 60) {
         int q = limited(bench.rng());
         int old = bench.slot_limit[q];
-        int want = kind < 15 ? 0 : kind < 35 ? bench.held(q) : kind < 45 ? bench.held(q) + 1 : value(bench.rng());
+        // limits of 32 and above make the next cut change the top bit of the field
+        int want = kind < 15   ? 0
+                   : kind < 35 ? bench.held(q)
+                   : kind < 45 ? bench.held(q) + 1
+                   : kind < 52 ? bench.held(q) + 32
+                               : value(bench.rng());
         bench.slot_limit[q] = want;
         ++limit_writes;
+        wide_cuts += old >= 32 && want < 32;
         zero_cuts += want == 0 && old > 0;
         held_cuts += want > 0 && want == bench.held(q) && old > want;
         raises += want > old;
@@ -2540,14 +2547,15 @@ void test_slot_limit_change(uint32_t seed, Stats& total) {
   for (int q = 0; q < 4; ++q) bench.slot_limit[q] = 4;
   bench.run_until_done(400000);
 
-  std::printf("  %ld slot-limit writes (%ld cuts to zero, %ld to the slots held, %ld raises), %ld enable writes, %ld in "
-              "the cycle after another\n",
-              limit_writes, zero_cuts, held_cuts, raises, enable_writes, consecutive);
+  std::printf("  %ld slot-limit writes (%ld cuts to zero, %ld to the slots held, %ld from 32 or more, %ld raises), %ld "
+              "enable writes, %ld in the cycle after another\n",
+              limit_writes, zero_cuts, held_cuts, wide_cuts, raises, enable_writes, consecutive);
   std::printf("  %llu reservations checked, %llu with one slot above the reserve, %llu taking the last slot below the "
               "limit, %llu rounds\n",
               (unsigned long long)bench.model_reservations, (unsigned long long)bench.model_tight_reserve,
               (unsigned long long)bench.model_last_slot, (unsigned long long)bench.model_rounds);
-  bench.stats.expect(zero_cuts > 0 && held_cuts > 0 && raises > 0 && enable_writes > 0 && consecutive > 0, bench.cycle(),
+  bench.stats.expect(zero_cuts > 0 && held_cuts > 0 && wide_cuts > 0 && raises > 0 && enable_writes > 0 && consecutive > 0,
+                     bench.cycle(),
                      "every kind of write made");
   bench.stats.expect(bench.model_rounds > 0, bench.cycle(), "rounds seen on the deficits");
   bench.stats.expect(bench.model_tight_reserve > 0 && bench.model_last_slot > 0, bench.cycle(),
