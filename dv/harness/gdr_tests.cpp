@@ -1571,6 +1571,9 @@ std::vector<TestCase> build_registry() {
   for (const TestCase& test : stream_edge_tests()) {
     tests.push_back(test);
   }
+  for (const TestCase& test : config_write_tests()) {
+    tests.push_back(test);
+  }
   return tests;
 }
 

@@ -75,6 +75,8 @@ std::vector<TestCase> deep_tests();
 std::vector<TestCase> defect_tests();
 // short input beats at chain-beat, page and share edges, in gdr_tests_stream_edges.cpp
 std::vector<TestCase> stream_edge_tests();
+// slot-limit, quota, iteration-cap and enable writes under traffic, in gdr_tests_config_writes.cpp
+std::vector<TestCase> config_write_tests();
 const TestCase* find_test(const std::string& name);
 
 // Traffic runs of the command line

@@ -8,7 +8,7 @@ HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,gdr_main.cpp gdr_sim.cpp gdr_axi_mem
   gdr_reg_bus.cpp gdr_stream.cpp gdr_stimulus.cpp gdr_env.cpp gdr_tests.cpp gdr_tests_cover.cpp gdr_traffic.cpp \
   gdr_throughput.cpp gdr_latency.cpp gdr_tests_spec.cpp gdr_tests_sched.cpp gdr_tests_reverse.cpp \
   gdr_tests_flush_flag.cpp gdr_tests_harq_free.cpp gdr_tests_share.cpp gdr_tests_deep.cpp \
-  gdr_tests_defects.cpp gdr_tests_stream_edges.cpp)
+  gdr_tests_defects.cpp gdr_tests_stream_edges.cpp gdr_tests_config_writes.cpp)
 # scheduler events for the latency split, bound into gdr_sched
 HARNESS_PROBES := $(HARNESS_DIR)/gdr_latency_probe.sv
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
@@ -99,6 +99,9 @@ HARNESS_COMMON_TESTS += quantum_cut
 # among them, and slots reused after a partial beat was held
 HARNESS_IN_TESTS += in_one_llr_beats in_harq_short_beats in_chain_edges in_pool_share_split \
   in_slot_reuse_partial in_dropped_beats
+# slot limits, HARQ quotas, iteration caps and idle-queue enables rewritten
+# during HARQ and short-decode traffic
+HARNESS_COMMON_TESTS += config_writes
 
 $(foreach v,la in,$(foreach t,$(HARNESS_COMMON_TESTS),$(eval $(call HARNESS_TOP_TEST,$(v),$(t),$(t),$(HARNESS_SEED),))))
 $(foreach t,$(HARNESS_LA_TESTS),$(eval $(call HARNESS_TOP_TEST,la,$(t),$(t),$(HARNESS_SEED),)))
