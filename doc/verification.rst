@@ -533,6 +533,27 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        1,024. On the inline build it passed at seeds 1 to 7 on the
        RTL before the charged-limit change as well, so only the look-aside
        run is shown to catch that fault
+   * - ``config_writes``
+     - four queues post batches of short BG2 blocks with early termination
+       off. Queues 0 and 1 send 3 to 8 HARQ blocks of one to three pages a
+       batch, one per process (rv0 at 1 to 3 dB, then rv2 and rv3), queues 2
+       and 3 send 4 to 12 Zc 16 blocks without HARQ.
+       For 300,000 cycles ``Q_SLOT_LIMIT`` (0, 1 to 3 or 4 to 8),
+       ``Q_HARQ_QUOTA`` (below the pages held, 0 to 6 or raised) and
+       ``Q_ITER_CAP`` (0, 1 to 5 or 31) of these queues and the enables of
+       the 12 idle queues are written at random cycles, some in back-to-back
+       bus writes. The limits are then restored
+     - each completion is read before the scoreboard takes it. Its
+       iterations must be the descriptor's limit capped by a ``Q_ITER_CAP``
+       value in force between the doorbell and the completion (``ERR_ITER``
+       for a cap of 0), and the model runs with that limit. A block that asks
+       for pages is stored only if they fit some quota of that window, and
+       refused only if they exceed one. The pages held are exact except for
+       chains freed by earlier blocks of the same batch. With no HARQ job in
+       flight ``FREE_PAGES`` and the model agree with the pages held. From
+       400 cycles after a slot limit of 0, a queue completes no more jobs
+       than the largest limit it was given. Every queue drains after the
+       restore, and the idle queues complete nothing
    * - ``weights``
      - four queues of weights 4, 1, 2 and 1, each kept at eight posted BG1
        Zc 96 rate-0.89 blocks for 400,000 cycles, early termination off, at
