@@ -1328,10 +1328,15 @@ Flow settings
   ``GDR_IO_LATENCY``. In the chip the flops at both ends of a port path are on
   one balanced tree, so the ports should see the unit's own insertion delay.
   ``make pnr-latency-<unit>`` builds the unit's tree without timing repair
-  and prints the smallest and largest insertion delay at its clock pins.
-  ``syn/pnr/config.mk`` sets ``GDR_IO_LATENCY_<unit>`` to the middle of that
-  range, so a port path gains or loses about half the skew at most. The
-  flow writes the figure into the synthesis SDC (``1_synth.sdc``), so a unit
+  and prints the smallest and largest insertion delay at its clock pins,
+  for rising and then for falling edges. ``syn/pnr/config.mk`` sets
+  ``GDR_IO_LATENCY_<unit>`` to the middle of that range, so a port path
+  gains or loses about half the skew at most. A unit with macros takes the
+  low end instead. Its range is up to 230 ps wide, the tree is about a third
+  faster at BC, and the virtual clock keeps its latency at both corners, so
+  at the middle of the range (381 ps) the outputs of ``gdr_pool_store``,
+  launched by flops about 170 ps down the BC tree, missed hold at BC by
+  39 ps. The flow writes the figure into the synthesis SDC (``1_synth.sdc``), so a unit
   whose figure changes must be laid out again from an empty folder.
   ``gdr_harq_sram`` (800 ps) and ``gdr_harq_mgr`` (420 ps) take the delay of
   the flops behind their ports from an earlier layout. The first layout of

@@ -105,7 +105,7 @@ GDR_IO_LATENCY_queue_fetch_la = 152
 GDR_IO_LATENCY_stream_ingress = 119
 # make pnr-latency-axi_rd: 108.6 to 211.9 ps
 GDR_IO_LATENCY_axi_rd = 160
-# make pnr-latency-sched_dwrr_queue: 84.3 to 167.6 ps
+# make pnr-latency-sched_dwrr_queue: 84.3 to 167.6 ps (falling edges)
 GDR_IO_LATENCY_sched_dwrr_queue = 126
 # make pnr-latency-pool_store: 237.6 to 467.0 ps
 GDR_IO_LATENCY_pool_store = 238
