@@ -553,7 +553,12 @@ Each test runs on both builds unless the table says otherwise, with seed 1,
        flight ``FREE_PAGES`` and the model agree with the pages held. From
        400 cycles after a slot limit of 0, a queue completes no more jobs
        than the largest limit it was given. Every queue drains after the
-       restore, and the idle queues complete nothing
+       restore, and the idle queues complete nothing. A copy of the RTL
+       from before admission was withheld after a slot-limit or enable
+       change and before the quota was compared in the decision cycle
+       passes seed 1 in both builds as well, so those one-cycle races are
+       caught only by ``unit-sched-slot_limit_change`` and
+       ``unit-harq_mgr-quota_change``
    * - ``weights``
      - four queues of weights 4, 1, 2 and 1, each kept at eight posted BG1
        Zc 96 rate-0.89 blocks for 400,000 cycles, early termination off, at
