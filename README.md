@@ -363,3 +363,10 @@ failure.
     cut on the inline build. The inline case is shown by
     `unit-sched-limit_change` alone, which failed on that RTL in both builds
     (`doc/verification.rst`, Top-level tests).
+28. `top-la-config_writes` and `top-in-config_writes` pass seed 1 on a copy
+    of the RTL from before admission was withheld after a slot-limit or
+    enable write and before the HARQ quota was compared in the decision
+    cycle, because their register writes reach the one-cycle windows of
+    those races too rarely. The races are shown by
+    `unit-sched-slot_limit_change` and `unit-harq_mgr-quota_change` alone,
+    which fail on that RTL (`doc/verification.rst`, Top-level tests).
