@@ -366,7 +366,7 @@ failure.
 28. `top-la-config_writes` and `top-in-config_writes` pass seed 1 on a copy
     of the RTL from before admission was withheld after a slot-limit or
     enable write and before the HARQ quota was compared in the decision
-    cycle, because their register writes reach the one-cycle windows of
-    those races too rarely. The races are shown by
+    cycle. Their register writes were not seen to meet the one-cycle
+    windows of those races. The races are shown by
     `unit-sched-slot_limit_change` and `unit-harq_mgr-quota_change` alone,
     which fail on that RTL (`doc/verification.rst`, Top-level tests).
