@@ -1471,7 +1471,7 @@ count, and the figures come from ``make pnr-synth-<module>``.
    * -
      - ``gdr_pool_pack``
      -
-     - not synthesized for layout, not laid out
+     - 6,398 (12)
    * -
      - ``gdr_pool_alloc``
      - PAGE_COUNT=16
@@ -1699,14 +1699,60 @@ are not sign-off figures, and the target of a module (all nets routed, no
 router DRC or antenna violation, no negative setup or hold slack at either
 corner) is open until the report script prints ``met`` for it.
 
-Each run below has the port latency of its own tree, measured by ``make
-pnr-latency-<module>`` and set in ``syn/pnr/config.mk`` (Flow settings). These
+Each run of the first table was made on the current RTL of its module (the
+RTL of commit ``aa800f8``, and no RTL file has changed since), one at a time
+with four threads (six from ``gdr_queue_fetch`` on), with the port latency of
+its own tree from ``make pnr-latency-<module>``. Elapsed time and peak memory
+are those of the whole ``make pnr-<module>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - tree, port latency
+     - state
+     - figures
+   * - ``gdr_sched_dwrr_queue`` (QUEUE=0)
+     - 84.3 to 167.6 ps (falling edges), 126 ps
+     - routed, met (9 minutes, 3.6 GB)
+     - setup +402.2 / +932.5 ps, hold +62.5 / +27.9 ps, 0 DRC, 0 antenna,
+       43.0%, 4.605 mW
+   * - ``gdr_llr_fetch``
+     - 128.2 to 240.3 ps (falling edges), 184 ps
+     - routed, met (23 minutes, 6.4 GB)
+     - setup +146.7 / +856.6 ps, hold +83.7 / +37.2 ps, 0 DRC, 0 antenna,
+       42.4%, 8.966 mW
+   * - ``gdr_pool_pack``
+     - 190.9 ps (flops) to 376.0 ps (macros), 191 ps
+     - routed, met (23 minutes, 9.9 GB)
+     - setup +257.7 / +671.8 ps, hold +103.2 / +50.8 ps, 0 DRC, 0 antenna,
+       16.1%, 39.05 mW
+   * - ``gdr_job_parser_back``
+     - 129.3 to 258.7 ps, 194 ps
+     - routed, met (21 minutes, 6.8 GB)
+     - setup +576.9 / +939.5 ps, hold +81.6 / +36.0 ps, 0 DRC, 0 antenna,
+       42.8%, 18.08 mW
+   * - ``gdr_queue_fetch`` (INLINE=0, ``queue_fetch_la``)
+     - 152.3 ps (flops) to 278.6 ps (macros), 152 ps
+     - routed, met (second run, 17 minutes, 8.5 GB). The first run, at
+       215 ps, was stopped at the time limit in detailed routing
+     - setup +186.7 / +695.2 ps, hold +67.1 / +36.9 ps, 0 DRC, 0 antenna,
+       17.1%, 27.19 mW
+   * - ``gdr_pool_store`` (PAGE_COUNT=16)
+     - 237.6 to 467.0 ps (rising), 253.7 to 508.0 ps (falling), first run
+       at 381 ps
+     - first run routed, missed: 157 endpoints short of hold at BC, all
+       outputs launched by flops (32 minutes, 15.6 GB)
+     - setup +782.9 / +960.0 ps, hold +87.7 / -39.3 ps (total -2,147.1 ps
+       at BC), 0 DRC, 0 antenna, 21.7%, 79.55 mW
+
+Each run of the next table also had the port latency of its own tree. These
 runs were made one at a time with four threads, on the RTL of commit
-``ad6903b``, except that a layout of ``gdr_regs`` started by mistake ran
+``ad6903b``. The RTL of these modules has not changed since, except that
+of ``gdr_axi_rd``. A layout of ``gdr_regs`` started by mistake ran
 beside the run of ``gdr_stream_egress`` and was stopped in detailed routing.
-``gdr_stream_ingress``, whose RTL did not change after that commit, and
-``gdr_axi_rd``, on the RTL with its per-beat error flag, were laid out later
-with three threads beside a test run.
+``gdr_stream_ingress`` and ``gdr_axi_rd``, on the RTL with its per-beat error
+flag, were laid out later with three threads beside a test run.
 
 .. list-table::
    :header-rows: 1
@@ -1750,30 +1796,8 @@ with three threads beside a test run.
      - routed, met (17 minutes, three threads)
      - setup +750.5 / +1,088.5 ps, hold +85.0 / +41.7 ps, 0 DRC, 0 antenna,
        43.3%, 7.669 mW
-   * - ``gdr_queue_fetch`` (INLINE=0, ``queue_fetch_la``)
-     - 152.3 ps (flops) to 278.6 ps (macros), 215 ps
-     - stopped at the time limit in detailed routing, at the start of the
-       first optimization pass (1,454 violations after the initial pass)
-     - after global routing: setup +114.8 ps, hold +39.5 ps
-   * - ``gdr_job_parser``
-     -
-     - not laid out, 43,440 cells (Sizes)
-     - none
-   * - ``gdr_pool_share`` (INLINE=0), ``gdr_llr_fetch``, ``gdr_pool_pack``
-     - not measured
-     - not run
-     - none
 
-Every run in this table but those of ``gdr_stream_ingress`` and
-``gdr_axi_rd`` was made on the RTL before the pool began to pack
-beats of fewer than 32 LLRs (``gdr_pool_pack``, the two banks of
-``gdr_pool_store``), before the read engine's error flag became per beat
-and before the charged deficit limits changed (``gdr_sched_dwrr_queue``).
-Of the units laid out here, only ``gdr_axi_rd`` changed, and it was laid out
-on the new RTL. The earlier rows of ``gdr_pool_store`` and ``gdr_sched_dwrr_queue``
-below stand for the RTL before those changes.
-
-Both units were first laid out at 0 ps by mistake, from the synthesis of an
+``gdr_apb_slave`` and ``gdr_axil_slave`` were first laid out at 0 ps by mistake, from the synthesis of an
 earlier ``make pnr-synth-<module>``, and met there too. ``gdr_axil_slave``
 then had +5.1 ps of hold at WC against +85.8 ps at 90 ps, which fits an input
 path, whose hold slack grows by the port latency.
@@ -1834,11 +1858,6 @@ small ones going.
      - routed, met
      - setup +424.4 / +963.0 ps, hold +27.2 / +45.1 ps, 0 DRC, 0 antenna,
        41.6%, 9.13 mW
-   * - ``gdr_sched_dwrr_queue``
-     - routed, met (QUEUE=0, current RTL, run alone with four threads, 24
-       minutes, 3.6 GB at the peak)
-     - setup +477.7 / +1,055.9 ps, hold +28.8 / +26.0 ps, 0 DRC, 0 antenna,
-       42.8%, 5.006 mW
    * - ``gdr_ldpc_fetch``
      - stopped in its fourth detailed-routing pass (2,225 violations after
        the third) to leave the machine to the test run
@@ -1880,7 +1899,9 @@ small ones going.
    * - ``gdr_rr_harq_buf``, ``gdr_pool_store``, ``gdr_queue_fetch``
      - clock-tree synthesis stopped at the hold-buffer limit
      - 3,517, 1,246 and 439 endpoints with hold violations at a port
-       latency of 0 ps, against trees that reach 24, 24 and 7 macros. For
+       latency of 0 ps, against trees that reach 24, 24 and 7 macros
+       (``gdr_pool_store`` on the RTL before its two banks, laid out since
+       with its own latency, see the first table). For
        ``gdr_queue_fetch`` ``make pnr-latency-queue_fetch`` gives an
        insertion delay of 136.6 ps to the flops and 249.8 ps to the macros
        (113.2 ps of skew), and the layout was not run again with it. The
@@ -1949,7 +1970,7 @@ below it.
      - +797.5 ps
      - +14.2 ps
 
-The trees of the other nine met modules were not measured. Their worst setup
+The trees of the other eight met modules were not measured. Their worst setup
 slack is +164.7 ps (``gdr_rr_setup``) to +911.4 ps and their worst hold slack
 +7.4 to +37.3 ps, so their hold at the outputs is open as well, and the setup
 margin of ``gdr_rr_setup`` is within the range of the trees above.
