@@ -1467,7 +1467,7 @@ count, and the figures come from ``make pnr-synth-<module>``.
    * - LLR pool
      - ``gdr_pool_store``
      - PAGE_COUNT=16
-     - 7,981 (24)
+     - 7,966 (24)
    * -
      - ``gdr_pool_pack``
      -
@@ -1499,7 +1499,7 @@ count, and the figures come from ``make pnr-synth-<module>``.
    * -
      - ``gdr_sched_dwrr_queue``
      - QUEUE=0
-     - 7,486 (0), one of 16 instances
+     - 7,204 (0), one of 16 instances
    * -
      - ``gdr_sched_dwrr_pick``
      -
