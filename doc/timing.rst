@@ -1727,6 +1727,11 @@ are those of the whole ``make pnr-<module>``.
      - routed, met (23 minutes, 9.9 GB)
      - setup +257.7 / +671.8 ps, hold +103.2 / +50.8 ps, 0 DRC, 0 antenna,
        16.1%, 39.05 mW
+   * - ``gdr_job_parser_front``
+     - 179.3 to 316.0 ps, 248 ps
+     - routed, met (26 minutes, 10.7 GB)
+     - setup +361.8 / +855.5 ps, hold +81.6 / +25.7 ps, 0 DRC, 0 antenna,
+       42.0%, 17.07 mW
    * - ``gdr_job_parser_back``
      - 129.3 to 258.7 ps, 194 ps
      - routed, met (21 minutes, 6.8 GB)

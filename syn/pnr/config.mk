@@ -113,6 +113,12 @@ GDR_IO_LATENCY_pool_store = 238
 GDR_IO_LATENCY_pool_pack = 191
 # make pnr-latency-llr_fetch: 128.2 to 240.3 ps (falling edges)
 GDR_IO_LATENCY_llr_fetch = 184
+# make pnr-latency-job_parser_back: 129.3 to 258.7 ps
+GDR_IO_LATENCY_job_parser_back = 194
+# make pnr-latency-job_parser_front: 179.3 to 316.0 ps
+GDR_IO_LATENCY_job_parser_front = 248
+# make pnr-latency-pool_share_la: 252.3 to 427.9 ps
+GDR_IO_LATENCY_pool_share_la = 340
 export GDR_IO_LATENCY = $(or $(GDR_IO_LATENCY_$(GDR_UNIT)),0)
 
 # the engine's base-graph tables and the parser's constant lookups are case
