@@ -2528,8 +2528,8 @@ or waived in ``dv/mutants/resolved.tsv``, and none was left unrun.
 After the held-round scheduler rules it was run by ``make mutants`` alone in
 3,516 s and inside ``.ci/run`` in 3,280 s, with the same verdicts. Through
 the compiler cache of ``scripts/mutants.py`` it ran alone in 2,214 s with the
-same verdicts, and it passed inside ``.ci/run`` on a clean clone in 2,233 s
-after the LLR-pool release fix.
+same verdicts. With rows 1 to 85 it passed inside ``.ci/run`` on a clean
+clone in 1,356 s.
 
 Coverage
 --------

@@ -142,8 +142,8 @@ Every figure below names the command that produced it. Runs are on a
 | RTL formatting | formatted with Verible | met: every one of the 81 files of `rtl/` passes `verible-verilog-format --verify` with the default options (the project has no options file) | `make lint-format` (part of `make lint` and CI) |
 | RTL rules and house style | one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs, clock gates and synchronizers behind wrappers, concurrent assertions on handshakes, FIFOs and invariants, no loop that searches a RAM and no divide operator on signals. Prefix `gdr_`, `_i`/`_o` ports, `_d`/`_q` registers, packed structs and enums from packages, active-low asynchronous reset, assertion macros in each module | not measured. Only the Verible format, lint and elaboration rows above are checked by a target, because no standard tool checks the other rules and home-made lint tools are out of scope | none |
 | test suite in CI | self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on, measuring the stated targets. Every target passes or is listed in `dv/known_failures.txt` with the checks it misses | 189 targets: `lint-la`, `lint-in`, `lint-format`, `elab-la`, `elab-in`, `mutants`, 28 unit targets (the model self-test among them), `harness-selftest`, `bler-reference`, `bler-smoke`, 62 top-level tests on LA and 61 on IN, 16 complete proofs and 13 proof wrappers. Five are listed as known failures, each for one measured check (`top-la-fair` and `top-in-fair` for `p99_latency`, `top-in-sched_short_long_ordered` for `share`, `top-la-sched_scale_swing` and `top-in-sched_scale_swing` for `engine_gap`, known issues 1, 2 and 19). The test runner fails a listed target on any other failure, and a scoreboard mismatch planted in a copy failed `top-in-fair` (`doc/verification.rst`, Known failures). All five were reported as known failures with only their listed misses on this RTL. The last local `.ci/run` on a clean clone with an empty `HOME` passed the other 184 and the nine builds that come first ("193 passed, 0 failed"), with the five known failures reported with only their listed misses. The top-level models start from random state (`+verilator+rand+reset+2`) with assertions on (`doc/verification.rst`, Harness). The throughput target, the 2,000-block flood run and the full BLER matrix are measured outside CI (`doc/verification.rst`, Throughput and Not in CI) | `make ci` |
-| CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim met for the suite as it stands, but coverage is not part of CI (known issue 22): the last local `.ci/run` on a clean clone took 1,654 s, of which `make mutants` took 1,412 s (two rows at a time through a compiler cache, beside the rest of the suite and two small layout runs). The ten-minute aim was not timed. lint and elab took 12 s and 94 to 100 s per build in that run | `.ci/run` |
-| deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 83 rows (28 of the first draw of 30, two having left with their lines, and 55 added over changed logic, 51 in control and 32 in data). 74 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 are waived with reasons (rows 1 and 22). None open. The table up to row 64 took 2,214 s alone, two rows at a time through a compiler cache. It passed in 2,233 s in the last local `.ci/run`, before rows 77 to 85 were added. Those nine rows took 211 s alone from an empty cache (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
+| CI time | ten minutes for lint, test and elab, half an hour with coverage, formal and mutants | half-hour aim met for the suite as it stands, but coverage is not part of CI (known issue 22): the last local `.ci/run` on a clean clone took 1,557 s (206 passed, the five listed known failures reported with only their listed misses), of which `make mutants` took 1,356 s for 83 rows, two rows at a time through a compiler cache, beside the rest of the suite and a layout run. The ten-minute aim was not timed. lint and elab took 9 and 8 s and 63 and 64 s per build in that run | `.ci/run` |
+| deliberate one-line faults | 30 one-line RTL faults on lines drawn once with shuf across the units, half in control logic, kept in one table of old text, new text and catching test. Every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | met: 83 rows (28 of the first draw of 30, two having left with their lines, and 55 added over changed logic, 51 in control and 32 in data). 74 killed, 9 survive their tests, of which 7 are proved equivalent (rows 3, 4, 11, 19, 20, 37 and 40, row 4 at 96 lanes only) and 2 are waived with reasons (rows 1 and 22). None open. The whole table passed in 1,356 s inside the last local `.ci/run`, two rows at a time through a compiler cache (`dv/mutants/README.rst`) | `make mutants` (in CI), `python3 dv/mutants/equiv/prove.py 19 37 40` (outside CI) |
 | complete proofs: shifter against a direct rotation (8 and 13 lanes, every Zc and shift), FIFO (depth 1, 3, 4), RAM wrappers, CRC24A, CRC24B and CRC16 against a bitwise CRC, LLR-pool allocator at 4 pages, output order lists at 2 queues, 4 ring slots and 4 output slots (k-induction with stated invariants), LLR-pool share of both builds at 2 queues against shadow counts (PDR) | proved by SymbiYosys at small sizes | proved, 197 s for the 12 earlier tasks, 10 to 48 s for the allocator, 24 to 187 s for the order lists, 2.7 s and 11.4 s for the share | `make formal-short` (in CI) |
 | bounded proof: HARQ page allocator with chains joined whole to the free list (no page handed out twice, none on the free list and in a chain at once, free count, quota of the decision cycle with quotas changing in any cycle) | no failure, the depth stated | none up to 12 cycles after reset at 4 pages (20 s) | `make formal-harq_alloc.pages4` (outside CI) |
 | proof wrappers in Verilator, 200,000 random cycles each with resets | every property also written as concurrent SVA and run in Verilator, no assertion fires | 13 of 13 pass, the share wrappers at 16 queues (`formal-sim-harq_alloc_p8` after its reference took the registered quota check) | `make formal-sim` (in CI) |
@@ -328,11 +328,10 @@ failure.
     synthesized as a whole, because one top at the layout configuration
     (96 lanes) already takes 86 to 139 minutes and up to 7.3 GB
     (`doc/timing.rst`, Whole tops).
-22. CI misses its half-hour aim, because `make mutants` alone takes 2,233 s
-    of the 2,668 s of a local `.ci/run`, and it leaves coverage out, because
-    the instrumented top-level builds take 23 to 65 minutes
-    (`doc/verification.rst`, Coverage results). The ten-minute aim of lint,
-    test and elab was not timed.
+22. CI leaves coverage out, because the instrumented top-level builds take
+    23 to 65 minutes, and `make mutants` already takes 1,356 s of the 1,557 s
+    of a local `.ci/run` (`doc/verification.rst`, Coverage results). The
+    ten-minute aim of lint, test and elab was not timed.
 23. The random top-level test keeps at most one transport block per queue in
     flight and makes 24 transmissions per run. A sweep of 971 runs at new
     seeds (random, flush and reset_traffic, both builds, 25.9 million cycles
