@@ -1743,6 +1743,12 @@ are those of the whole ``make pnr-<module>``.
        215 ps, was stopped at the time limit in detailed routing
      - setup +186.7 / +695.2 ps, hold +67.1 / +36.9 ps, 0 DRC, 0 antenna,
        17.1%, 27.19 mW
+   * - ``gdr_pool_share`` (INLINE=0, ``pool_share_la``)
+     - 252.3 to 427.9 ps, 340 ps
+     - routed, missed: setup at WC and hold at BC (40 minutes, 14.3 GB)
+     - setup -122.1 / +512.3 ps (total -182,638 ps at WC, 3,721 endpoints),
+       hold +86.6 / -46.4 ps (total -5,282 ps at BC, 164 endpoints), 0 DRC,
+       0 antenna, 16.3%, 15.36 mW
    * - ``gdr_pool_store`` (PAGE_COUNT=16)
      - 237.6 to 467.0 ps (rising), 253.7 to 508.0 ps (falling), first run
        at 381 ps
@@ -1750,6 +1756,17 @@ are those of the whole ``make pnr-<module>``.
        outputs launched by flops (32 minutes, 15.6 GB)
      - setup +782.9 / +960.0 ps, hold +87.7 / -39.3 ps (total -2,147.1 ps
        at BC), 0 DRC, 0 antenna, 21.7%, 79.55 mW
+
+The look-aside share check misses setup on paths that enter at
+``fetch_req_i`` and leave at ``fetch_take_o`` or end in the reservation
+store (``g_forward.u_resv_ram``). The forwarding decision is combinational
+from the request to the take, so such a path has 1,876 ps less the 375 ps
+of input and the 375 ps of output delay of the SDC, and its logic and the
+wires of the 16% die took about 1,250 ps. Its hold misses at BC are on
+outputs launched by flops (``llr_fetch_req_o``), as in the first run of the
+pool store. Registering the request at the port, which adds a cycle to the
+forwarding of a job, and a run at the low end of the tree's range were not
+tried.
 
 Each run of the next table also had the port latency of its own tree. These
 runs were made one at a time with four threads, on the RTL of commit
