@@ -1359,8 +1359,9 @@ Flow settings
   beat store (24) are at 20%,
   because at 40% the macros with their halos left the macro placer no legal
   solution (MPL-0040 and MPL-0065). The queue fetch buffer (7 macros beside
-  1,939 cells), the output slot store (6 macros beside 413 cells) and the
-  LLR pool's share check (3,727 ports) are at 15%. The queue fetch and the
+  1,939 cells), the output slot store (6 macros beside 413 cells), the pool
+  packer (12 macros beside 6,398 cells, which stopped in macro placement at
+  40%) and the LLR pool's share check (3,727 ports) are at 15%. The queue fetch and the
   share check are at 15% in their look-aside runs as well, because at 40%
   the look-aside queue fetch (7 macros beside 6,503 cells) stopped in macro
   placement (MPL-0065). The scheduler's order
@@ -1750,10 +1751,14 @@ are those of the whole ``make pnr-<module>``.
        hold +86.6 / -46.4 ps (total -5,282 ps at BC, 164 endpoints), 0 DRC,
        0 antenna, 16.3%, 15.36 mW
    * - ``gdr_pool_store`` (PAGE_COUNT=16)
-     - 237.6 to 467.0 ps (rising), 253.7 to 508.0 ps (falling), first run
-       at 381 ps
-     - first run routed, missed: 157 endpoints short of hold at BC, all
-       outputs launched by flops (32 minutes, 15.6 GB)
+     - 237.6 to 467.0 ps (rising), 253.7 to 508.0 ps (falling), 238 ps
+     - routed, met (second run, 19 minutes, 16.4 GB)
+     - setup +593.0 / +980.0 ps, hold +84.3 / +8.7 ps, 0 DRC, 0 antenna,
+       21.9%, 79.65 mW
+   * - ``gdr_pool_store``, first run
+     - 381 ps, the middle of the falling edges' range
+     - routed, missed: 157 endpoints short of hold at BC, all outputs
+       launched by flops (32 minutes, 15.6 GB)
      - setup +782.9 / +960.0 ps, hold +87.7 / -39.3 ps (total -2,147.1 ps
        at BC), 0 DRC, 0 antenna, 21.7%, 79.55 mW
 

@@ -185,9 +185,9 @@ Every figure below names the command that produced it. Runs are on a
 | unit synthesis of the other units, the same conditions | 533 MHz (1,876 ps), with 150 ps left for layout | met in every unit: the front end (`gdr_rate_recovery`, LANES=96) at +209 ps after its write-back, converter and position paths were shortened (+73 ps before), the queue manager's look-aside build at +317 ps, the scheduler's at +207 ps and the HARQ manager at +260 ps on the current RTL; per unit in `doc/timing.rst`, Results, some rows from earlier RTL | `make synth-unit-<top>`, one run per unit (`make synth` as a whole was not run again) |
 | whole LA top at the layout configuration, slow corner, ideal clock, no wires | 533 MHz (1,876 ps), with 150 ps left for layout | setup met, margin not met: +32 ps worst slack in the fifth run, every unit of the core mapped on its own (the front end's write-back cursor to a HARQ buffer RAM address, +73 ps in its unit run; 322 of the worst 1,000 endpoints below the margin, all in the front end and its paths out), 1,383,853 cells, 1,326 macros; earlier flattened runs -179, -208 and -229 ps (`doc/timing.rst`, Whole tops) | `make synth-top-la` |
 | whole IN top at the layout configuration (256 KiB HARQ storage) | 533 MHz (1,876 ps), with 150 ps left for layout | not met: -1 ps worst slack (-0.55 ps, the queue manager's doorbell source to the ring's posted flags, +268 ps in its unit run), 692 of the worst 1,000 endpoints below the margin (front-end write-back cursor to a HARQ buffer RAM address +68 ps, output order +107 ps, HARQ manager +115 ps); no engine path among them, 1,342,632 cells, 1,279 macros; engines and scheduler mapped on their own before flattening, on the RTL before the staging-buffer and release-stream splits and the queue manager's counter change; first run -293 ps (`doc/timing.rst`, Whole tops) | `make synth-top-in` |
-| module layout at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 533 MHz (1,876 ps) | met for 20 modules. Seven were laid out with the port latency of their own clock tree: `gdr_apb_slave` (58 ps), `gdr_axil_slave` (90 ps), `gdr_stream_egress` (152 ps), `gdr_axi_wr` (215 ps), `gdr_harq_axi` (163 ps), `gdr_stream_ingress` (119 ps) and `gdr_axi_rd` (160 ps, on the RTL with the per-beat error flag). Over the seven the worst setup slack is +402.3 ps and the worst hold slack +7.3 ps, with 0 DRC and 0 antenna violations. The other 13 met modules were laid out against an ideal clock at their ports (0 ps of port latency): `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_out_deseg_ctrl`, `gdr_out_deseg_crc`, `gdr_out_deseg_beat`, `gdr_sched_dwrr_queue` (QUEUE=0), `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna). Their setup margins exceed the tree delays measured for four of them (40 to 316 ps), but their hold margins do not, so hold at their outputs is not shown. Not met: `gdr_pool_share` and `gdr_sched_dwrr_pick` (2 DRC violations left in each, timing met, worst setup +94.8 ps in `gdr_sched_dwrr_pick`), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing. Five more modules have no negative slack after global routing and were not routed for lack of memory or time, four were stopped in clock-tree synthesis or placement and six not run (`gdr_rr_deinterleave`, `gdr_rr_combine`, `gdr_rr_stage_bank`, `gdr_rr_stage_read`, `gdr_out_deseg_carry`, `gdr_out_gather`). Not laid out: `gdr_job_parser` (43,440 cells, known issue 20), `gdr_llr_fetch`, `gdr_pool_pack`, and `gdr_queue_fetch` and `gdr_pool_share` in their look-aside build (INLINE=0). The look-aside `gdr_queue_fetch` (215 ps of port latency) reached detailed routing with +114.8 ps of setup and +39.5 ps of hold after global routing and was stopped there. (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
-| layout configuration | `make pnr` unit by unit from one config and one SDC, the engine at a 96-lane build, HARQ SRAM at 256 KiB, the README saying which | one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ storage is laid out whole at 256 KiB. The engine is laid out as its four submodules, two of them at LANES=16, and not at 96 lanes (known issue 20). The job parser (43,440 cells) is not laid out, because no parameter brings it under 40,000 cells and it has not been split into parts. The queue fetch and the LLR pool's share check have a look-aside run each (`queue_fetch_la`, `pool_share_la`). The modules and sizes are listed in `doc/timing.rst`, Sizes, and under Build and test above | `make pnr` |
-| layout constraints | the stated clock, separate minimum and maximum delays on all ports, every timing exception with a reason | met in the SDC, not in every run: a 1,876 ps clock, and a maximum external delay of 375 ps and a minimum of 94 ps on every input and output, reset included. The port delays refer to a virtual clock that carries the unit's own insertion delay (`GDR_IO_LATENCY_<unit>` in `syn/pnr/config.mk`, from `make pnr-latency-<unit>`), for the reason given in `doc/timing.rst`, Flow settings. That delay is set for `gdr_harq_sram`, `gdr_harq_mgr` and the five host-side units laid out with it (`gdr_apb_slave`, `gdr_axil_slave`, `gdr_stream_egress`, `gdr_axi_wr`, `gdr_harq_axi`). Every other unit was laid out at 0 ps, that is, against an ideal clock at its ports, which overstates the setup slack of each input path and the hold slack of each output path by the tree delay of the flop at its inner end. The SDC has no false or multicycle path. The synthesis runs leave paths from `rst_ni` untimed, because the reset is not buffered before placement (`doc/timing.rst`, Conditions) | `make pnr-<module>` (the flow reads `syn/pnr/constraint.sdc`), `make pnr-latency-<module>` |
+| module layout at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 533 MHz (1,876 ps) | met for 26 of the 47 modules of `make pnr`. Fourteen were laid out with the port latency of their own clock tree: `gdr_apb_slave` (58 ps), `gdr_axil_slave` (90 ps), `gdr_stream_egress` (152 ps), `gdr_axi_wr` (215 ps), `gdr_harq_axi` (163 ps), `gdr_stream_ingress` (119 ps), `gdr_axi_rd` (160 ps), `gdr_sched_dwrr_queue` (QUEUE=0, 126 ps), `gdr_llr_fetch` (184 ps), `gdr_pool_pack` (191 ps), `gdr_job_parser_front` (248 ps), `gdr_job_parser_back` (194 ps), `gdr_queue_fetch` at INLINE=0 (152 ps) and `gdr_pool_store` (238 ps). Over these the worst setup slack is +146.7 ps (`gdr_llr_fetch`) and the worst hold slack +7.3 ps (`gdr_axi_wr` at BC), with 0 DRC and 0 antenna violations. The other 12 met modules were laid out against an ideal clock at their ports (0 ps of port latency): `gdr_regs`, `gdr_irq_coalesce`, `gdr_pool_alloc`, `gdr_pool_release`, `gdr_out_slots`, `gdr_out_cpl`, `gdr_out_order`, `gdr_out_deseg_ctrl`, `gdr_out_deseg_crc`, `gdr_out_deseg_beat`, `gdr_ldpc_readout` (LANES=16) and `gdr_rr_setup` (worst setup +164.7 ps, worst hold +7.4 ps, 0 DRC, 0 antenna). Their setup margins exceed the tree delays measured for four of them (40 to 316 ps), but their hold margins do not, so hold at their outputs is not shown. Not met: `gdr_pool_share` at INLINE=1 and `gdr_sched_dwrr_pick` (2 DRC violations left in each, timing met, worst setup +94.8 ps in `gdr_sched_dwrr_pick`), the look-aside `gdr_pool_share` (first run at 340 ps: -122.1 ps setup at WC on its request-to-take path and -46.4 ps hold at BC), `gdr_harq_sram` (best of three runs -214 ps setup after clock-tree synthesis), `gdr_harq_mgr` (-52.3 ps setup after global routing), `gdr_queue_ring` (-202.7 ps) and `gdr_rr_position` (-1.1 ps) after global routing. Five more modules have no negative slack after global routing and were not routed for lack of memory or time, three were stopped in clock-tree synthesis or placement and six not run (`gdr_rr_deinterleave`, `gdr_rr_combine`, `gdr_rr_stage_bank`, `gdr_rr_stage_read`, `gdr_out_deseg_carry`, `gdr_out_gather`). `gdr_sched_admit` and `gdr_harq_mgr` changed after their last runs (`doc/timing.rst`, Layout results) | `make pnr-<module>`, `make pnr` |
+| layout configuration | `make pnr` unit by unit from one config and one SDC, the engine at a 96-lane build, HARQ SRAM at 256 KiB, the README saying which | one configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`). The HARQ storage is laid out whole at 256 KiB. The engine is laid out as its four submodules, two of them at LANES=16, and not at 96 lanes (known issue 20). The job parser is laid out as its two parts (28,275 and 16,076 cells), because no parameter brings it under 40,000 cells. The queue fetch and the LLR pool's share check have a look-aside run each (`queue_fetch_la`, `pool_share_la`). The modules and sizes are listed in `doc/timing.rst`, Sizes, and under Build and test above | `make pnr` |
+| layout constraints | the stated clock, separate minimum and maximum delays on all ports, every timing exception with a reason | met in the SDC, not in every run: a 1,876 ps clock, and a maximum external delay of 375 ps and a minimum of 94 ps on every input and output, reset included. The port delays refer to a virtual clock that carries the unit's own insertion delay (`GDR_IO_LATENCY_<unit>` in `syn/pnr/config.mk`, from `make pnr-latency-<unit>`), for the reason given in `doc/timing.rst`, Flow settings. That delay is set for `gdr_harq_sram`, `gdr_harq_mgr` and the 14 units met with it (known issue 7), and it was set for the runs of the look-aside `gdr_pool_share` (340 ps) and the first run of `gdr_pool_store` (381 ps), which missed. Every other unit was laid out at 0 ps, that is, against an ideal clock at its ports, which overstates the setup slack of each input path and the hold slack of each output path by the tree delay of the flop at its inner end. The SDC has no false or multicycle path. The synthesis runs leave paths from `rst_ni` untimed, because the reset is not buffered before placement (`doc/timing.rst`, Conditions) | `make pnr-<module>` (the flow reads `syn/pnr/constraint.sdc`), `make pnr-latency-<module>` |
 | gate-level netlists under their unit tests: circulant shifter (96 lanes), CRC unit, output packer (96 lanes, LA) | no mismatch | 2,818, 244,181 and 20,097 checks, no mismatch (24,564, 5,416 and 89,290 cells) | `make gatesim` (outside CI) |
 | whole LA netlist at two lanes leaving reset from X in Icarus | every control output known | met on the RTL before the LLR-pool release fix, with the version 1.0 `ID`: 4,980 checks over 8 reset and 269 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (575,825 cells and 7.3 GB at the peak in the run before the front end's timing change, which gave the same checks) | `make gatesim-top-la-xcheck` (outside CI) |
 | whole IN netlist at two lanes and 4 KiB of HARQ storage (573,102 cells, 132 behavioural RAM arrays), the same check | every control output known | met on the RTL before the front end's timing change, with the version 1.0 `ID`: 1,402 checks over 8 reset and 271 later cycles, `ID` (0x47445210) and `CAPS` read back as specified (1,365 s of synthesis, 31 minutes in all, 7.3 GB at the peak) | `make gatesim-top-in-xcheck` (outside CI) |
@@ -233,27 +233,21 @@ failure.
    because it posts each rv2 only after its rv0 has completed, so it follows
    the latency of single jobs through host and card memory
    (`doc/verification.rst`, Throughput).
-7. `make pnr` does not pass. Of its 46 modules, 20 are routed and met.
-   Seven of them (`gdr_apb_slave`, `gdr_axil_slave`, `gdr_stream_egress`,
-   `gdr_axi_wr`, `gdr_harq_axi`, `gdr_stream_ingress`, `gdr_axi_rd`) were
-   laid out with the port latency of their own clock tree. The other 13 were laid out against an ideal clock
-   at their ports, and their worst hold slack (+7.4 to +39.3 ps) is below
-   the tree delay measured for four of them (40 to 316 ps), so hold at
-   their outputs is not shown. `gdr_pool_share` and `gdr_sched_dwrr_pick`
-   are routed with two DRC violations each, `gdr_harq_sram` (-214 ps),
-   `gdr_queue_ring` (-202.7 ps) and `gdr_harq_mgr` (-52.3 ps) miss setup in
-   runs made before their fixes, `gdr_rr_position` misses by 1.1 ps in a run
-   made before its segment pieces were summed in parallel, and 15 were
-   stopped or not run, because detailed routing of the larger modules takes
-   7 to 13 GB and runs one at a time for up to two hours. `gdr_job_parser`
-   (known issue 20), `gdr_llr_fetch`, `gdr_pool_pack` and the look-aside
-   runs of `gdr_queue_fetch` and `gdr_pool_share` are not laid out. The look-aside `gdr_queue_fetch` was stopped in detailed
-   routing, with +114.8 ps of setup after global routing. The layouts were
-   made on the RTL before the pool began to pack short beats and before the
-   charged deficit limits changed (all but `gdr_axi_rd` and
-   `gdr_stream_ingress`), so the met row of `gdr_sched_dwrr_queue` and the
-   runs of `gdr_pool_store` stand for older RTL (`doc/timing.rst`, Layout
-   results).
+7. `make pnr` does not pass. Of its 47 modules, 26 are routed and met.
+   Fourteen of them were laid out with the port latency of their own clock
+   tree. The other 12 were laid out against an ideal clock at their ports,
+   and their worst hold slack (+7.4 to +39.3 ps) is below the tree delay
+   measured for four of them (40 to 316 ps), so hold at their outputs is not
+   shown. `gdr_pool_share` at INLINE=1 and `gdr_sched_dwrr_pick` are routed
+   with two DRC violations each, the look-aside `gdr_pool_share` misses
+   setup by 122.1 ps and hold at BC by 46.4 ps in its first run,
+   `gdr_harq_sram` (-214 ps), `gdr_queue_ring` (-202.7 ps) and
+   `gdr_harq_mgr` (-52.3 ps) miss setup in runs made before their fixes,
+   `gdr_rr_position` misses by 1.1 ps in a run made before its segment
+   pieces were summed in parallel, and 14 were stopped or not run, because
+   detailed routing of the larger modules takes 7 to 16 GB and runs one at a
+   time for up to two hours. `gdr_sched_admit` and `gdr_harq_mgr` changed
+   after their last runs (`doc/timing.rst`, Layout results).
 8. Both tops miss the 150 ps margin before placement, LA at +32 ps and IN at
    -1 ps, in runs made before the front end's write-back, converter and
    position paths were shortened (its unit run is now at +209 ps from +73
@@ -320,10 +314,7 @@ failure.
 20. The engine is laid out as its four submodules, two of them at LANES=16,
     and not at the 96-lane build that the requirements name, because the
     96-lane engine is 246,925 cells, about four times what detailed routing
-    fits in the machine's memory (`doc/timing.rst`, Layout results). The job
-    parser is not laid out. It is 43,440 cells at LANES=384 and 43,552 at
-    LANES=96, because no parameter sizes its context pipeline, and it has
-    not been split into parts under 40,000 cells (`doc/timing.rst`, Sizes).
+    fits in the machine's memory (`doc/timing.rst`, Layout results).
 21. The full-size design (384 lanes, 2 MiB of HARQ storage) has not been
     synthesized as a whole, because one top at the layout configuration
     (96 lanes) already takes 86 to 139 minutes and up to 7.3 GB
